@@ -1,0 +1,173 @@
+..
+   ============================================================================
+   design_review.rst : faults found in the plan and their cover
+   ============================================================================
+
+==========================
+Kaslo-DCLS Design Review
+==========================
+
+.. sectnum::
+
+Findings
+========
+
+The plan of record was reviewed before design work by reviewers who had only
+the requirements and the plan, and it was read again later for the cases
+R12 to R17. Each finding below was worked through the plan with a concrete
+case, and the plan now carries the fix. The last column names the test or
+run that would fail without the fix. The state of each test is in the
+known-issues list of the README.
+
+The findings are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 19
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A normal store to slow memory, then a doorbell store to a device. The
+       posted OKAY lets the core's fence finish, and the doorbell is released
+       before the memory write completes, so the device reads stale data.
+       Two writes to one address with different IDs can also pass each other.
+     - high
+     - Device reads and writes wait for the system write response of every
+       older write. All system writes use AWID 0.
+     - ``top_r1_doorbell``
+   * - R2
+     - Scrub reads x10, a commit writes a new x10, and scrub writes the old
+       value back with valid ECC, so a later rollback restores a stale
+       register. Scrub also finds the self-test's planted double error.
+     - high
+     - Write back only corrected words, cancel the write-back on a queue
+       write to the same word, and skip the self-test words.
+     - ``shadow_r2_scrub_race``, ``shadow_r2_scrub_test_words``
+   * - R3
+     - A loopback is pending at leaf 37 when alarm 37 rises, so the alarm is
+       dropped or merged, and a level alarm held high makes the loopback
+       fail forever.
+     - high
+     - Two pending bits per leaf with the alarm first, edges taken from the
+       synchronized pin only, loopback injected after the synchronizer.
+     - Alarm-leaf test, to be written with the alarm network
+   * - R4
+     - Store AW accepted at *t*, its W at *t+2*, and a younger load's AR at
+       *t+1*. Forwarding finds no data and the load returns the old value
+       in both cores.
+     - high
+     - AW and W are accepted together, and ARREADY stays low while an AW or
+       W waits for its partner.
+     - ``gate_r4_w_after_aw``
+   * - R5
+     - ``csrsi mstatus,8`` commits in the same cycle as a trap entry. MPIE is
+       derived from the SRAM word before the write, so a later rollback
+       restores MPIE at 0 and interrupts stay off after ``mret``.
+     - high
+     - mstatus machine-mode bits live in protected flops updated in commit
+       order, and no commit reads the SRAM.
+     - ``top_r5_mstatus_irq_rollback``
+   * - R6
+     - The hold buffer is full of slow device writes. Store S retires before
+       its write is accepted, the next pc confirms, and S commits. A later
+       mismatch resets both cores and S's write is lost.
+     - high
+     - A store commits only once its write is in the hold buffer, and
+       committed entries survive a freeze and are released in order (R13).
+     - ``top_r6_store_commit``
+   * - R7
+     - After a rollback a normal load goes out with ARID 0, then a replayed
+       device load with ARID 0 is answered from the log before the normal
+       load's data returns, so the two values swap in both cores.
+     - high
+     - Answers made inside the gate wait until every older same-ID read has
+       been answered.
+     - ``top_r7_replay_order``
+   * - R8
+     - One upset gives differences in several consecutive compare cycles.
+       Each event restarts and counts the rollback, so the third reaches
+       fail-safe.
+     - high
+     - Events until both cores are held belong to one rollback, and the
+       compare is flushed at core reset. Only later mismatches restart and
+       count. A collector rollback reaction never restarts one.
+     - ``top_r8_multicycle``, ``top_upset_campaign``
+   * - R9
+     - Self-test injects into the idle AW field while a real retire
+       difference occurs in the same cycle. The single event is tagged as a
+       test and the real fault is never reported.
+     - high
+     - Injection is a field mask. The injected field is removed from the
+       real result and reported on its own flag.
+     - ``compare_r9_inject``
+   * - R10
+     - Four 16-beat fetches outstanding take 64 beats, so the drain is near
+       96 cycles, not 32. An upset in ARLEN sends a long burst out unchecked
+       and pushes resume past 200 cycles.
+     - high
+     - Reads released at once must have a contract shape. Other reads wait
+       for the compare, and an agreed illegal shape gets SLVERR and the
+       protocol source. The budget is about 100 cycles.
+     - ``top_r10_rollback_time``
+   * - R11
+     - The area estimate left out the cost of loadable reset flops in
+       SG13G2, leaving the dual build near 28,800 cells against 30,000.
+     - medium
+     - Budget from flop counts, per-word clock gating of wide banks, no reset
+       on payload storage, and synthesis of the dual build once it exists.
+     - ``make synth``
+   * - R12
+     - The hold buffer is full and a store to A waits with AW and W valid. A
+       younger load from A is accepted because ARREADY only looked for a
+       missing partner, and returns the old value. In reverse, a load that
+       waits behind a same-ID read can be forwarded a younger store's data.
+     - high
+     - Loads and stores are accepted strictly in the order first presented.
+       The contract forbids presenting both in one cycle.
+     - ``top_ld_st_order``
+   * - R13
+     - Four device writes with 32-cycle responses are released over about
+       96 cycles while the core retires them at once and loops in cached
+       code. Checked records pile up behind the unreleased stores, with no
+       room to hold them.
+     - high
+     - A store commits when checked, confirmed and accepted, without waiting
+       for release. At a freeze committed entries are kept and released in
+       order, and only uncommitted ones are discarded.
+     - ``top_store_pileup``
+   * - R14
+     - An upset turns a fetch address into a device address (bit 30). The
+       fetch is released at once as normal memory and pops a receive FIFO
+       before the compare reports the difference.
+     - high
+     - Fetches are classified by the normal-memory windows. A fetch outside
+       them waits for the compare.
+     - ``top_fetch_device``
+   * - R15
+     - A boot loader copies code with stores that get posted OKAY, then
+       fetches it. The fetch is released while the last store is still held,
+       and memory returns the old code to both cores.
+     - high
+     - A fetch waits while its burst range overlaps a held write that has no
+       system write response.
+     - ``top_fetch_after_store``
+   * - R16
+     - The resume pc is a ``wfi`` with interrupts masked, followed by a logged
+       device read. The replay mask keeps the wake-up interrupt away, the
+       read never runs again, and both cores sleep.
+     - high
+     - A checked ``wfi`` commits at once with its pc plus 4 as next pc.
+     - ``top_wfi_rollback``
+   * - R17
+     - A load answered with SLVERR traps, and its trap record is not counted
+       as a memory instruction. The next device read's log entry is never
+       freed, and after a rollback a later poll matches the stale entry and
+       never reaches the device.
+     - high
+     - The gate flags loads it answered with an error, and their
+       access-fault trap records count as committed memory instructions.
+     - ``top_load_err_seq``

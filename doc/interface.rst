@@ -1,0 +1,637 @@
+..
+   ============================================================================
+   interface.rst : ports, contract, codes and registers
+   ============================================================================
+
+=====================================
+Kaslo-DCLS Interface Specification
+=====================================
+
+.. sectnum::
+
+Overview
+========
+
+Kaslo-DCLS sits between two RV32IMC cores and the system. The leading core
+(core 0) drives the system side, and the trailing core (core 1) runs the same
+code two cycles later. Every core output is compared bit by bit. Writes and
+device reads are held until both copies agree on them, and a divergence rolls
+both cores back to the last committed instruction. A fault collector turns
+every fault source into a configured reaction and drives a dual-rail
+fail-safe pin pair.
+
+Two builds are defined. The dual build (top ``ksl_dual_top``) has the compare
+unit, the I/O log and the rollback sequencer. The triple build (top
+``ksl_triple_top``) replaces them with a two-of-three voter. The triple build,
+the alarm network and the latent-fault self-test are specified here but are
+not yet part of the delivered RTL, as the README states.
+
+Every port is synchronous to ``clk`` (96 MHz) except ``alarm_i``. The reset
+``rst_n`` is active low and synchronous, and the integrator synchronizes it.
+
+Ports
+=====
+
+Parameters
+----------
+
+The top modules take the parameters below.
+
+=================  ===============  ===============================================
+Parameter          Default          Meaning
+=================  ===============  ===============================================
+``NMI_VECTOR``     ``0x0000_0100``  Address at which an NMI entry continues
+``RESET_VECTOR``   ``0x0000_0000``  Pc of the cores after reset, restored by a
+                                    rollback before the first commit
+=================  ===============  ===============================================
+
+Bus widths
+----------
+
+Every AXI4 port uses the widths below. Optional AXI4 signals that are not
+listed (QoS, region, user) are absent.
+
+==========  =====  ==========  =====
+Field       Bits   Field       Bits
+==========  =====  ==========  =====
+address     32     ``*len``    8
+data        32     ``*size``   3
+strobe      4      ``*burst``  2
+ID          2      ``*lock``   1
+``*resp``   2      ``*cache``  4
+``*prot``   3
+==========  =====  ==========  =====
+
+Core-side ports
+---------------
+
+Each core ``N`` (0 and 1 in the dual build, also 2 in the triple build) has
+the ports below. On the AXI4 ports the core is the manager and Kaslo-DCLS the
+subordinate. Core 1 receives every one of its inputs exactly two cycles after
+core 0 (one cycle per copy step in the triple build). Only core 0's outputs
+drive the system side. The other copies' outputs are compared, never used.
+
+================================  =========  ====================================================
+Port                              Direction  Description
+================================  =========  ====================================================
+``s_cN_instr_ar*``                in/out     Instruction read address channel (``arready`` out)
+``s_cN_instr_r*``                 out/in     Instruction read data channel (``rready`` in)
+``s_cN_data_aw*``                 in/out     Data write address channel
+``s_cN_data_w*``                  in/out     Data write data channel
+``s_cN_data_b*``                  out/in     Data write response channel
+``s_cN_data_ar*``                 in/out     Data read address channel
+``s_cN_data_r*``                  out/in     Data read data channel
+``cN_retire_valid_i``             in         Retire record valid
+``cN_retire_pc_i[31:0]``          in         Record pc
+``cN_retire_insn_i[31:0]``        in         Instruction word (compressed in bits 15:0)
+``cN_retire_rd_addr_i[4:0]``      in         Destination register, 0 for none
+``cN_retire_rd_data_i[31:0]``     in         Destination register value
+``cN_retire_csr_we_i``            in         CSR written by the instruction
+``cN_retire_csr_addr_i[11:0]``    in         CSR address
+``cN_retire_csr_data_i[31:0]``    in         New CSR value, or mtval in a trap record
+``cN_retire_trap_i``              in         Trap entry or halt record
+``cN_retire_cause_i[7:0]``        in         Cause, ``{interrupt, code[6:0]}``
+``cN_irq_o[63:0]``                out        Interrupt lines, masked during replay
+``cN_nmi_o``                      out        Non-maskable interrupt, held until its entry commits
+``cN_rst_n_o``                    out        Core reset, active low
+``cN_halt_req_o``                 out        Halt request
+``cN_halt_ack_i``                 in         Halt acknowledge
+``cN_restore_reg_we_o``           out        Register write strobe
+``cN_restore_reg_addr_o[4:0]``    out        Register number
+``cN_restore_reg_data_o[31:0]``   out        Register value
+``cN_restore_csr_we_o``           out        CSR write strobe
+``cN_restore_csr_addr_o[11:0]``   out        CSR address
+``cN_restore_csr_data_o[31:0]``   out        CSR value
+``cN_restore_pc_we_o``            out        Pc load strobe
+``cN_restore_pc_o[31:0]``         out        Pc value
+``cN_resume_o``                   out        Resume, one-cycle pulse
+================================  =========  ====================================================
+
+Each AXI4 channel carries the fields ``valid``, ``ready``, ``id`` and the
+request or response fields of AXI4: ``addr``, ``len``, ``size``, ``burst``,
+``lock``, ``cache`` and ``prot`` on AR and AW, ``data``, ``strb`` and
+``last`` on W, ``resp`` on B, and ``data``, ``resp`` and ``last`` on R. The
+instruction port has AR and R only.
+
+System-side ports
+-----------------
+
+On the system side Kaslo-DCLS is the AXI4 manager.
+
+======================  =========  =================================================
+Port                    Direction  Description
+======================  =========  =================================================
+``m_instr_ar*``         out/in     Instruction read address channel
+``m_instr_r*``          in/out     Instruction read data channel
+``m_data_aw*``          out/in     Data write address channel, ``awid`` always 0
+``m_data_w*``           out/in     Data write data channel
+``m_data_b*``           in/out     Data write response channel
+``m_data_ar*``          out/in     Data read address channel
+``m_data_r*``           in/out     Data read data channel
+``s_apb_psel``          in         APB4 select
+``s_apb_penable``       in         APB4 enable
+``s_apb_pwrite``        in         APB4 write
+``s_apb_paddr[11:0]``   in         APB4 byte address
+``s_apb_pwdata[31:0]``  in         APB4 write data
+``s_apb_pstrb[3:0]``    in         APB4 write strobes (registers are written whole)
+``s_apb_pprot[2:0]``    in         APB4 protection (not decoded)
+``s_apb_prdata[31:0]``  out        APB4 read data
+``s_apb_pready``        out        APB4 ready, low only in reset
+``s_apb_pslverr``       out        APB4 error
+``irq_i[63:0]``         in         Interrupt lines, level sensitive
+``nmi_i``               in         NMI, taken on its rising edge
+``alarm_i[127:0]``      in         Asynchronous alarm inputs
+``fail_safe_o[1:0]``    out        Dual-rail fail-safe pair
+``irq_fault_o``         out        Fault interrupt
+``reset_req_o``         out        Reset request to the system
+======================  =========  =================================================
+
+Triple build
+------------
+
+``ksl_triple_top`` has the ports of ``ksl_dual_top`` plus a third core-side
+set with ``N`` equal to 2. Core 1 sees its inputs one cycle after core 0 and
+core 2 two cycles after core 0. Its BUILD register reads ``0x0000_0132``.
+
+Core Interface Contract
+=======================
+
+The cores are not part of the block, so the rules below are part of this
+specification. Kaslo-DCLS is correct only for cores that keep them, and the
+testbench stand-ins keep them exactly.
+
+The contract rules are listed in the table below.
+
+=================  ===========================================================
+Rule               Content
+=================  ===========================================================
+Determinism        With the same reset and the same input sequence a core
+                   produces the same outputs cycle by cycle. Every output bit
+                   is defined every cycle, payload included while its valid is
+                   low.
+Retire order       At most one retire record per cycle, in program order. A
+                   record is emitted for every executed instruction, every trap
+                   entry and every halt entry.
+Data requests      A load or store that does not trap before its access issues
+                   exactly one single-beat request on the data port, in program
+                   order. Misaligned accesses trap without a request. The
+                   retire record of a load or store is presented no earlier
+                   than the cycle after its request is accepted (the AR
+                   handshake of a load, both the AW and the W handshake of a
+                   store). A load's AR and a store's AW or W are never first
+                   presented in the same cycle. Every accepted data request
+                   belongs to an instruction that retires (no speculative
+                   requests), and at most four are accepted and not yet
+                   retired.
+Fetch              Reads only, ARSIZE of 4 bytes, single beat, INCR up to 16
+                   beats or WRAP of 2, 4, 8 or 16 beats, never crossing 4 KB.
+Writes             AW and W may be presented in either order or together. The
+                   response is posted by Kaslo-DCLS, so a store may retire
+                   before or after it.
+Halt               On halt request the core stops at an instruction boundary,
+                   emits a halt record, raises halt acknowledge, accepts
+                   register, CSR and pc writes and continues at the loaded pc
+                   on resume. A core held in halt request through its reset
+                   leaves reset halted.
+Traps              Trap entry and ``mret`` follow the RISC-V machine-mode rules.
+Interrupts         The 64 lines are level sensitive and held by their sources
+                   until serviced.
+=================  ===========================================================
+
+Retire Records
+==============
+
+A trap record has ``cN_retire_trap_i`` set and the trapped pc in the pc
+field. The cause codes are listed in the table below.
+
+================================  ===============  ================================================
+Record                            Cause            Next pc
+================================  ===============  ================================================
+Exception                         RISC-V code      ``mtvec`` base
+Interrupt line ``i`` (0 to 63)    ``0x80|(16+i)``  ``mtvec`` base, plus ``4*(16+i)`` when vectored
+NMI entry                         ``0xFF``         ``NMI_VECTOR``
+Halt                              ``0x3F``         The record's own pc
+================================  ===============  ================================================
+
+A trap entry sets ``mepc`` to the record pc, ``mcause`` to
+``{cause[7], 24'b0, cause[6:0]}``, ``mtval`` to the record's CSR data field,
+``mstatus.MPIE`` to ``MIE``, ``MIE`` to 0 and ``MPP`` to 3. ``mret`` sets
+``MIE`` to ``MPIE`` and ``MPIE`` to 1.
+
+The shadow state keeps the CSRs listed below, in this table order. A record
+that writes any other CSR raises the unshadowed-CSR source, and that value is
+not restored by a rollback.
+
+=====  ==========  ===============================
+Index  Address     CSR
+=====  ==========  ===============================
+0      ``0x300``   mstatus (MIE, MPIE, MPP)
+1      ``0x304``   mie
+2      ``0x305``   mtvec
+3      ``0x340``   mscratch
+4      ``0x341``   mepc
+5      ``0x342``   mcause
+6      ``0x343``   mtval
+7      ``0x7C0``   mirqen0, enables of lines 0 to 31
+8      ``0x7C1``   mirqen1, enables of lines 32 to 63
+=====  ==========  ===============================
+
+A record is checked when every field compares equal in both copies. It is
+committed when it is checked and the pc of the next instruction is
+confirmed. The next pc is confirmed by the next record's pc field comparing
+equal, or it is computed: for a trap entry from ``mtvec`` or
+``NMI_VECTOR``, and for ``wfi`` (``0x1050_0073``) as its pc plus 4. A halt
+record confirms the record before it and is not an instruction. A store
+commits only once its write has been accepted into the hold buffer. Commit
+stops at the first compared difference and resumes after the next restore.
+
+Compare and Mismatch Codes
+==========================
+
+Core 0's outputs in cycle *t* are compared with core 1's in cycle *t+2*,
+every bit every cycle. The mismatch event reaches the sequencer, the commit
+gate, the shadow state and the collector in cycle *t+4*, two cycles after
+core 1 presents the output. The specification's limit is four cycles.
+
+The mismatch code is ``{port[3:0], field[3:0]}``. When several fields differ
+in one compare cycle the lowest code is reported. The field index in the
+last column is the one used by INJ_CMP.
+
+====  ==============  =========================================================  =======
+Port  Group           Fields 0, 1, 2, ...                                        Index
+====  ==============  =========================================================  =======
+1     Instruction     arvalid, arid, araddr, arlen, arsize, arburst, arlock,     0-9
+                      arcache, arprot, rready
+2     Data AW         awvalid, awid, awaddr, awlen, awsize, awburst, awlock,     10-18
+                      awcache, awprot
+3     Data W and B    wvalid, wdata, wstrb, wlast, bready                        19-23
+4     Data AR and R   arvalid, arid, araddr, arlen, arsize, arburst, arlock,     24-33
+                      arcache, arprot, rready
+5     Retire          valid, pc, insn, rd_addr, rd_data, csr_we, csr_addr,       34-43
+                      csr_data, trap, cause
+6     Restore         halt_ack                                                   44
+====  ==============  =========================================================  =======
+
+Only the first event of a rollback is reported. Further differences caused
+by the same fault are absorbed until both cores are held in reset, and the
+compare is suppressed during that time.
+
+System Side Behaviour
+=====================
+
+Request classes
+---------------
+
+Up to four normal-memory windows are set in WINn_BASE and WINn_MASK. An
+address is normal memory when a window is enabled and
+``(addr & mask) == (base & mask)`` over bits 31 to 12. Every other address is
+device region. After reset no window is enabled, so every access is treated
+as a device access until software sets the windows.
+
+The release rules are listed in the table below. *Compared* means that core
+1's request has been found equal to core 0's, which is known three cycles
+after core 0 presents it.
+
+==============================  ====================================================
+Request                         Released to the system
+==============================  ====================================================
+Fetch of a legal shape in a     One cycle after core 0's handshake, unless its burst
+window                          range overlaps a held write that has no system
+                                write response yet
+Fetch outside every window      When compared. No younger fetch is accepted
+                                meanwhile.
+Data read of a legal shape in   One cycle after core 0's handshake
+a window
+Device read                     When compared, every older held entry released,
+                                every older write answered by the system, and no
+                                rollback in progress
+Write                           When AW and W are compared, the store's retire
+                                record is checked, every older entry is
+                                released and every older memory instruction has
+                                committed
+Device write                    As a write, and every older write answered by the
+                                system
+Illegal shape                   Never. If compared equal it is answered locally
+                                with SLVERR (reads) and raises the protocol source.
+==============================  ====================================================
+
+A legal data access has a length of one beat and a size of 1, 2 or 4
+bytes. A legal fetch follows the contract's fetch rule.
+
+Write responses toward the core are posted: OKAY is returned when the write
+enters the four-entry hold buffer, in acceptance order. An error response
+from the system to a released write raises the write bus error source and
+is never reported to the core. All system writes use AWID 0, so two writes
+to one address always reach memory in program order.
+
+Loads and stores are accepted strictly in the order in which they are first
+presented. A normal read receives, byte by byte, the data of the youngest
+older write that has not yet been answered by the system, merged into the
+data returned by memory. Read responses toward the core keep AXI same-ID
+order, including answers made inside Kaslo-DCLS (log replay, local SLVERR).
+At most four requests per port are outstanding. When the shadow state's
+write queue passes its watermark, instruction read data toward the cores is
+withheld.
+
+Sequence numbers and the I/O log
+--------------------------------
+
+Every accepted data request gets an 8-bit sequence number in program order.
+The shadow state counts committed memory instructions, which are committed
+loads and stores and load-access-fault trap records of loads that Kaslo-DCLS
+answered with an error. The I/O log records every write and device read
+released before its instruction commits, with its response data. An entry
+is freed when its instruction commits. The log holds eight entries, and a
+release waits while it is full.
+
+After a rollback the sequence numbers restart at the committed count. A
+re-executed held access whose sequence number matches a logged entry is not
+sent out: a read is answered with the logged data and response, and a write
+is dropped. A difference in kind, address, size, strobes or write data, a
+normal read at a logged sequence number, or a held access that passes a
+logged one is a departure. The access is not released and the departure
+source is raised (fail-safe by default). During the replay every data read
+is held for the compare like a device read, so that a departure is only
+declared for an access on which both copies agree. A store at or after the
+replay entry commits only once its match has dropped it. Interrupts and NMI
+toward the cores are masked from resume until every entry logged before the
+rollback has been replayed.
+
+Rollback
+========
+
+A rollback starts on a mismatch event, on a collector reaction of rollback
+or on a software request (SW_CMD bit 0), while CTRL bit 0 is set. The cores
+see the sequence below.
+
+=======  ============================================================================
+Step     Seen at the ports
+=======  ============================================================================
+Freeze   Readies and responses toward the cores stop. Released transactions
+         complete on the system side, and committed held writes are still released.
+Reset    ``c0_rst_n_o`` pulses low with ``c0_halt_req_o`` held high. Core 1 follows
+         two cycles later.
+Restore  After both halt acknowledges, registers x1 to x31, the table CSRs and the
+         pc are written through the restore port, one item per cycle.
+Resume   ``c0_resume_o`` pulses once the restore is written and the system side has
+         drained. Core 1 resumes two cycles later.
+=======  ============================================================================
+
+The specification's limit is 200 cycles from the mismatch event to core 0's
+resume when memory answers within 32 cycles. A mismatch after both cores are
+held, an uncorrectable shadow word or a halt time-out restarts the sequence
+from the reset step and counts as another rollback. Three rollbacks within
+RB_WINDOW cycles, an uncorrectable shadow word during a restore, a drain
+time-out or a departure escalate to fail-safe.
+
+Fault Collector
+===============
+
+Sources
+-------
+
+The collector has 32 internal sources and 128 external ones. External alarm
+``k`` is source ``32+k``. The internal sources are listed in the table below
+with the information word captured for the first fault.
+
+======  ===========================  ======================  ==========================
+Source  Name                         Raised by               Information word
+======  ===========================  ======================  ==========================
+0       Lockstep mismatch            Compare                 Mismatch code
+1       Rollback escalation          Sequencer               Cause and count
+2       Log departure                I/O log                 Sequence numbers, reason
+3       Shadow correctable error     Shadow state            Word and origin
+4       Shadow uncorrectable error   Shadow state            Word and origin
+5       Shadow write-queue overflow  Shadow state            0
+6       Unshadowed CSR write         Shadow state            CSR address
+7       Write bus error              Commit gate             Write address
+8       Protocol violation           Commit gate             Request address
+9       Configuration integrity      Configuration           P2 register index
+10      Drain time-out               Sequencer               0
+11      Halt time-out                Sequencer               0
+12      Watchdog                     Collector               0
+13      Dead link                    Alarm network           Subtree number
+14      Self-test failure            Self-test               Test number
+15      Software alarm               Configuration           0
+16      Voter disagreement           Voter                   Field and copy
+17      Voter uncorrectable          Voter                   Field
+18-31   Reserved                     Never raised            0
+======  ===========================  ======================  ==========================
+
+Sources 13, 14, 16 and 17 belong to units that the delivered dual build does
+not contain yet. The packed information words are listed below.
+
+======  ==============================================================================
+Source  Information word
+======  ==============================================================================
+1       [3:0] cause (1 three rollbacks in the window, 2 uncorrectable word in a
+        restore, 3 drain time-out, 4 departure), [31:16] rollback count
+2       [7:0] the request's sequence number, [15:8] the replay entry's, [19:16]
+        reason (1 field difference, 2 a held access passed the entry, 3 a read at
+        a logged number)
+3, 4    [5:0] word, [7:6] origin (0 scrub, 1 restore, 2 injection check, 3
+        protected flop with word 0 pc, 1 count, 2 mtvec, 3 mstatus)
+======  ==============================================================================
+
+Reactions
+---------
+
+Each source has a three-bit reaction, listed in the table below. Escalation
+(source 1) always takes fail-safe whatever its setting.
+
+=====  =============  =============================================================
+Code   Reaction       Effect
+=====  =============  =============================================================
+0      None           Sticky status only
+1      Interrupt      ``irq_fault_o`` high while the source's sticky bit is set
+2      NMI            NMI toward the cores, held until its entry commits
+3      Rollback       Rollback (restore in the triple build), ignored while one runs
+4      Reset request  ``reset_req_o`` high until FAULT_CLEAR bit 1
+5-7    Fail-safe      ``fail_safe_o`` frozen at ``00`` until ``rst_n``
+=====  =============  =============================================================
+
+Every source sets its sticky bit and takes its reaction one cycle after it
+fires. The first-fault register captures the source number and information
+word of the first fault after a clear. When several sources fire in one
+cycle the lowest source number is captured, and the multiple-fault flag is
+set whenever a fault arrives while a first fault is held or two arrive
+together.
+
+While healthy ``fail_safe_o`` alternates between ``01`` and ``10`` every
+cycle. After fail-safe it stays at ``00`` until ``rst_n``, and no single flop
+upset can make it toggle again.
+
+The watchdog, when CTRL bit 3 is set, must be serviced by writing
+``0x5AFE_C0DE`` to WDG_SERVICE. A service earlier than WDG_OPEN cycles after
+the previous one, no service within WDG_CLOSE cycles, or a write of any
+other value raises source 12.
+
+Register Map
+============
+
+Registers are 32 bits wide and written whole. P2 registers are safety
+settings: a write needs the unlock sequence, each is held twice with the
+second copy inverted, and both copies are compared every cycle. A write to
+an unmapped address, to a read-only register, or to a P2 or injection
+register while locked is answered with PSLVERR and changes nothing. A read
+of an unmapped address returns 0 with PSLVERR. PREADY is high except while
+``rst_n`` is low.
+
+Writing ``0x4B53_4C55`` and then ``0xB4AC_B3AA`` to KEY, in two consecutive
+KEY writes, unlocks. Any other KEY write locks again.
+
+The registers are listed in the table below.
+
+==============  =================  ======  ==  =================  ==================================================
+Offset          Name               Access  P2  Reset              Fields
+==============  =================  ======  ==  =================  ==================================================
+``0x000``       ID                 RO          ``0x4B53_4C01``    Block identifier
+``0x004``       BUILD              RO          ``0x0000_0221``    [1:0] build (1 dual, 2 triple), [7:4] copies,
+                                                                  [11:8] skew step in cycles
+``0x008``       KEY                WO                             Unlock sequence, reads 0
+``0x00C``       LOCK               RO          ``0``              [0] unlocked
+``0x010``       CTRL               RW      P2  ``0x0000_0003``    [0] rollback enable, [1] scrub enable,
+                                                                  [2] self-test enable, [3] watchdog enable
+``0x014``       RB_WINDOW          RW      P2  ``0x0010_0000``    Rollback counting window, cycles
+``0x018``       DRAIN_TMO          RW      P2  ``0x0000_0100``    [15:0] drain time-out, cycles
+``0x01C``       HALT_TMO           RW      P2  ``0x0000_0040``    [15:0] halt time-out, cycles
+``0x020``       SCRUB_RATE         RW      P2  ``0x0000_0400``    [15:0] cycles between scrub reads
+``0x024``       SELFTEST_CFG       RW      P2  ``0x0000_1000``    [15:0] self-test period, cycles
+``0x028``       WDG_OPEN           RW      P2  ``0x0000_0000``    Cycles from a service until the window opens
+``0x02C``       WDG_CLOSE          RW      P2  ``0x0010_0000``    Cycles from a service until the window closes
+``0x030``       WDG_SERVICE        WO                             ``0x5AFE_C0DE`` services the watchdog
+``0x040+8n``    WINn_BASE          RW      P2  ``0``              n = 0 to 3. [31:12] base, [0] enable
+``0x044+8n``    WINn_MASK          RW      P2  ``0``              [31:12] mask
+``0x060``       SW_CMD             WO                             [0] rollback request, [1] clear mismatch capture,
+                                                                  [2] software alarm
+``0x064``       INJ_CMP            WO                             Needs unlock. [5:0] field index, [31] go
+``0x068``       INJ_ECC            WO                             Needs unlock. [5:0] shadow word, [13:8] bit a,
+                                                                  [21:16] bit b, [30] double, [31] go
+``0x06C``       INJ_CFG            WO                             Needs unlock. [5:0] P2 index, [12:8] bit, [31] go
+``0x070``       MM_STATUS          RO          ``0``              [7:0] first mismatch code, [31:16] event count
+``0x074``       RB_STATUS          RO          ``0``              [15:0] rollback count, [31:16] last duration
+``0x078``       OCC_STATUS         RO          ``0``              [2:0] hold-buffer occupancy, [11:8] log
+                                                                  occupancy, [16] replay active, [17] rollback busy
+``0x07C``       ECC_STATUS         RO          ``0``              [15:0] corrected count, [31:16] uncorrectable count
+``0x080``       FF_SOURCE          RO          ``0``              [7:0] first-fault source, [31] valid
+``0x084``       FF_INFO            RO          ``0``              First-fault information word
+``0x088``       FAULT_STATUS       RO          ``0``              [0] multiple faults, [1] fail-safe, [2] reset request
+``0x08C``       FAULT_CLEAR        WO                             [0] clear first fault and multiple flag,
+                                                                  [1] clear reset request
+``0x090``       SRC_INT            W1C         ``0``              Sticky status of sources 0 to 31
+``0x0A0+4k``    SRC_EXTk           W1C         ``0``              k = 0 to 3, sticky status of sources 32+32k upward
+``0x100+4k``    REACT_INTk         RW      P2  see below          k = 0 to 3, source 8k+j at bits [4j+2:4j]
+``0x140+4k``    REACT_EXTk         RW      P2  ``0x1111_1111``    k = 0 to 15, external source 8k+j at bits [4j+2:4j]
+``0x180+4k``    ALARM_ENk          RW      P2  ``0xFFFF_FFFF``    k = 0 to 3, enable of alarms 32k to 32k+31
+==============  =================  ======  ==  =================  ==================================================
+
+Counters saturate. Bit 3 of every reaction nibble reads 0 and is ignored.
+The reaction registers reset to the values below.
+
+==============  =================  ================================================
+Register        Reset              Reactions of sources 8k to 8k+7
+==============  =================  ================================================
+REACT_INT0      ``0x1151_1553``    3, 5, 5, 1, 1, 5, 1, 1
+REACT_INT1      ``0x1114_1551``    1, 5, 5, 1, 4, 1, 1, 1
+REACT_INT2      ``0x0000_0053``    3, 5, 0, 0, 0, 0, 0, 0
+REACT_INT3      ``0x0000_0000``    0
+==============  =================  ================================================
+
+INJ_CMP flips the lowest bit of the chosen field of core 1's copy for one
+compare cycle. The difference is real and takes the real reaction. INJ_ECC
+flips bit a, or bits a and b when bit 30 is set, of the stored codeword of
+one shadow word. INJ_CFG flips one bit of the inverted copy of a P2 register
+and so raises the configuration integrity source. The P2 index counts the
+P2 registers in offset order: CTRL 0, RB_WINDOW 1, DRAIN_TMO 2, HALT_TMO 3,
+SCRUB_RATE 4, SELFTEST_CFG 5, WDG_OPEN 6, WDG_CLOSE 7, WIN0_BASE 8 to
+WIN3_MASK 15, REACT_INT0 to REACT_INT3 16 to 19, REACT_EXT0 to REACT_EXT15
+20 to 35, ALARM_EN0 to ALARM_EN3 36 to 39.
+
+Concurrent Requests
+===================
+
+The outcome wherever two requests meet on one address or resource is given
+in the table below.
+
+========================================  =====================================================
+Case                                      Outcome
+========================================  =====================================================
+Load against an older held or released    The load returns the store's bytes, merged byte by
+store to the same bytes                   byte with memory data, until the store's system write
+                                          response. A younger store is never seen.
+Load and store presented together         Cannot happen under the contract. When one waits,
+                                          the other waits behind it in presentation order.
+Same-ID reads with held, forwarded and    Answers reach the core in the order the reads were
+replayed answers                          accepted for that ID.
+Reads with different IDs                  Order is free.
+Writes to one address with different IDs  Reach memory in program order (one AWID). Posted
+                                          responses return in acceptance order.
+APB write against a hardware update of    A source pulse wins over a W1C of its sticky bit in
+the same register                         the same cycle. A new fault in the cycle of
+                                          FAULT_CLEAR is captured as the new first fault. A
+                                          counter update in the cycle of a read is seen by the
+                                          next read.
+Mismatch in the cycle of a release        Requests already compared equal complete. No
+                                          uncommitted request is released from the event cycle
+                                          on.
+Mismatch in the cycle of a commit         Commit stops one cycle before the event (at the first
+                                          compared difference), so nothing committed depends
+                                          on the differing record.
+Mismatch in the cycle of an interrupt     The entry commits only if it was checked before the
+entry                                     difference. Otherwise it runs again after the replay,
+                                          because the line is still high.
+Mismatch in the cycle of a halt           Absorbed if both cores are not yet held, otherwise
+                                          the rollback restarts from reset and counts.
+Device read answered after the mismatch   The response is logged and replayed to the re-executed
+                                          read.
+Alarm and loopback at one leaf            Both are delivered, the alarm first.
+Scrub against a commit write to one word  The scrub write-back is cancelled, and the commit's
+                                          value stays.
+Rollback request during a rollback        A collector or software request is ignored. A
+                                          mismatch before both cores are held belongs to the
+                                          running rollback, and one after that restarts it.
+========================================  =====================================================
+
+Reset
+=====
+
+``rst_n`` resets every unit and is sampled at the rising edge of ``clk``.
+From the first edge at which it is sampled low until it is sampled high
+again, every valid and ready toward the cores and the system is low,
+``cN_rst_n_o`` is low, PREADY is low and no transfer is accepted. Payload
+fields and the interrupt lines toward a core are undefined while its
+``cN_rst_n_o`` is low, and a core in reset must ignore them. The
+configuration returns to its reset values and the lock closes. The fail-safe
+pair restarts toggling. In the first cycle in which ``rst_n`` is high every
+port may start a transfer. Core 0 leaves reset in that cycle and core 1 two
+cycles later. Neither is halted. After reset the shadow state holds pc ``RESET_VECTOR`` and writes a zero
+codeword into every SRAM word, and instruction read data toward the cores is
+withheld until it has finished, so that the first instructions never run
+ahead of a shadow state that could not take their commits.
+
+A rollback's core reset affects only the cores and the core-side state of
+Kaslo-DCLS. While a core is held in its reset, the core-side ports accept no
+transfer, and no response reaches the core. Configuration, collector state,
+the shadow state and the system-side transactions are kept. In the first
+cycle after resume the core may present a request, and it is accepted under
+the usual rules.
+
+Timing Targets
+==============
+
+The specification's targets are listed in the table below.
+
+======================  ====================================================
+Target                  Limit
+======================  ====================================================
+Detection latency       Within four cycles of the trailing core presenting
+                        the difference
+Rollback time           Under 200 cycles from detection to resume with
+                        memory answering within 32 cycles
+Recovery rate           At least 99% of output-changing single-bit upsets in
+                        one core recover by one rollback
+All alarms at once      The last of 128 arrives within 160 cycles
+Clock                   96 MHz in IHP SG13G2
+Area                    Dual under 30,000 cells plus one SRAM macro, triple
+                        under 38,000
+======================  ====================================================
