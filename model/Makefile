@@ -1,0 +1,112 @@
+# ===========================================================================
+# Makefile
+# Model-check the rollback and I/O-log protocol
+# ===========================================================================
+
+BUILD   ?= build
+RUMUR   ?= rumur
+CC      ?= cc
+MCFLAGS := -O2 -mcx16 -pthread
+LIMIT   := 300
+
+MODELS  := ksl_messages ksl_pipeline
+
+# ---------------------------------------------------------------------------
+# Rule variants that must fail, as name, model, edit, expected message
+# ---------------------------------------------------------------------------
+
+VARIANTS := answer_order answer_order_cycle write_commit commit_replay \
+            normal_read_hold committed_store committed_store_cycle \
+            log_depth log_progress
+
+answer_order_MODEL          := ksl_messages
+answer_order_EDIT           := s/^  FIX_ANS_ORDER  : true;/  FIX_ANS_ORDER  : false;/
+answer_order_EXPECT         := same-ID response order broken
+
+answer_order_cycle_MODEL    := ksl_pipeline
+answer_order_cycle_EDIT     := s/^  FIX_ANS_ORDER  : true;/  FIX_ANS_ORDER  : false;/
+answer_order_cycle_EXPECT   := same-ID response order broken
+
+write_commit_MODEL          := ksl_messages
+write_commit_EDIT           := s/^  FIX_WRITE_CMC  : true;/  FIX_WRITE_CMC  : false;/
+write_commit_EXPECT         := normal read returned wrong data
+
+commit_replay_MODEL         := ksl_messages
+commit_replay_EDIT          := s/^  FIX_COMMIT_RP  : true;/  FIX_COMMIT_RP  : false;/
+commit_replay_EXPECT        := committed entry not yet replayed
+
+normal_read_hold_MODEL      := ksl_messages
+normal_read_hold_EDIT       := s/^  FIX_NRD_HOLD   : true;/  FIX_NRD_HOLD   : false;/
+normal_read_hold_EXPECT     := failsafe only for departure or escalation
+
+committed_store_MODEL       := ksl_messages
+committed_store_EDIT        := s/^  KEEP_COMMITTED : true;/  KEEP_COMMITTED : false;/
+committed_store_EXPECT      := normal read returned wrong data
+
+committed_store_cycle_MODEL := ksl_pipeline
+committed_store_cycle_EDIT  := s/^  KEEP_COMMITTED : true;/  KEEP_COMMITTED : false;/
+committed_store_cycle_EXPECT := device access passed an older write
+
+log_depth_MODEL             := ksl_pipeline
+log_depth_EDIT              := s/^  LOGN     : 3;/  LOGN     : 2;/;s/^  LOG_BP   : true;/  LOG_BP   : false;/
+log_depth_EXPECT            := I/O log overflow
+
+log_progress_MODEL          := ksl_pipeline
+log_progress_EDIT           := s/^  LOGN     : 3;/  LOGN     : 1;/
+log_progress_EXPECT         := liveness property "program completes" violated
+
+# ---------------------------------------------------------------------------
+# Targets
+# ---------------------------------------------------------------------------
+
+.PHONY: all check counterexamples clean
+.SECONDARY:
+
+all: check counterexamples
+
+check: $(MODELS:%=$(BUILD)/%.pass)
+
+counterexamples: $(VARIANTS:%=$(BUILD)/fail_%.pass)
+
+$(BUILD):
+	mkdir -p $@
+
+$(BUILD)/%.c: %.m | $(BUILD)
+	$(RUMUR) --deadlock-detection stuck --output $@ $<
+
+$(BUILD)/%.bin: $(BUILD)/%.c
+	$(CC) $(MCFLAGS) -o $@ $<
+
+# A time-out or any error fails the run.
+$(BUILD)/%.pass: $(BUILD)/%.bin
+	@rm -f $@
+	timeout $(LIMIT) $< > $(BUILD)/$*.log 2>&1; \
+	  status=$$?; \
+	  grep 'states, ' $(BUILD)/$*.log; \
+	  if [ $$status -ne 0 ] || ! grep -q 'No error found' $(BUILD)/$*.log; then \
+	    echo "$*: FAILED (exit $$status), see $(BUILD)/$*.log"; exit 1; fi
+	@echo "$*: passed" > $@
+	@cat $@
+
+# Each variant must stop on its own counterexample within the limit.
+.SECONDEXPANSION:
+$(BUILD)/fail_%.m: $$($$*_MODEL).m | $(BUILD)
+	sed '$($*_EDIT)' $< > $@
+	@if cmp -s $< $@; then echo "fail_$*: edit did not apply"; rm -f $@; exit 1; fi
+
+# One thread, so the first counterexample is always the same one.
+$(BUILD)/fail_%.c: $(BUILD)/fail_%.m
+	$(RUMUR) --threads 1 --deadlock-detection stuck --output $@ $<
+
+$(BUILD)/fail_%.pass: $(BUILD)/fail_%.bin
+	@rm -f $@
+	timeout $(LIMIT) $< > $(BUILD)/fail_$*.log 2>&1; \
+	  status=$$?; \
+	  if [ $$status -eq 0 ] || [ $$status -eq 124 ] || \
+	     ! grep -qF '$($*_EXPECT)' $(BUILD)/fail_$*.log; then \
+	    echo "fail_$*: expected counterexample not found (exit $$status)"; exit 1; fi
+	@echo "fail_$*: counterexample found as expected" > $@
+	@cat $@
+
+clean:
+	rm -rf $(BUILD)
