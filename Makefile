@@ -1,0 +1,59 @@
+# =============================================================================
+# Makefile : lint, test, elab, model and synth
+# =============================================================================
+BUILD      ?= build
+BUILD_ABS  := $(abspath $(BUILD))
+DUAL_F     := rtl/ksl_dual.f
+SVA_F      := rtl/ksl_sva.f
+SIM_F      := rtl/ksl_sim.f
+WAIVERS    := rtl/lint/ksl_waivers.vlt
+
+.PHONY: all lint elab test test-unit test-top model synth clean
+
+all: lint elab test
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint:
+	verilator --lint-only -Wall --top-module ksl_dual_top \
+	  $(WAIVERS) -f $(DUAL_F) -f $(SIM_F)
+	# Checkers bind to whole port lists, so they may leave inputs unread.
+	verilator --lint-only -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL --assert --top-module ksl_dual_top \
+	  $(WAIVERS) -f $(DUAL_F) -f $(SIM_F) -f $(SVA_F)
+	slang --quiet --top ksl_dual_top -f $(DUAL_F) -f $(SIM_F)
+
+# -----------------------------------------------------------------------------
+# Structural elaboration
+# -----------------------------------------------------------------------------
+elab:
+	yosys -q -l $(BUILD_ABS)/elab.log -s syn/elab.ys
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test:
+	scripts/run_tests.sh $(BUILD_ABS)
+
+test-unit:
+	$(MAKE) -C dv unit BUILD=$(BUILD_ABS)/dv
+
+test-top:
+	$(MAKE) -C dv test-top BUILD=$(BUILD_ABS)/dv
+
+# -----------------------------------------------------------------------------
+# Protocol models, outside CI
+# -----------------------------------------------------------------------------
+model:
+	$(MAKE) -C model BUILD=$(BUILD_ABS)/model
+
+# -----------------------------------------------------------------------------
+# Synthesis of the dual build
+# -----------------------------------------------------------------------------
+synth:
+	mkdir -p $(BUILD_ABS)/syn
+	BUILD=$(BUILD_ABS)/syn yosys -l $(BUILD_ABS)/syn/synth.log -c syn/synth.tcl
+	BUILD=$(BUILD_ABS)/syn sta -exit syn/sta.tcl | tee $(BUILD_ABS)/syn/sta.log
+
+clean:
+	rm -rf $(BUILD)
