@@ -1,0 +1,128 @@
+// =============================================================================
+// ksl_fanout.v : core input fan-out with skewed copies
+// =============================================================================
+
+`include "ksl_defs.vh"
+
+module ksl_fanout #(
+    parameter integer COPIES = 2,
+    parameter integer STEP   = `KSL_SKEW
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire [       `KSL_CI_W-1:0] lead_i,
+    input  wire [      `KSL_IRQ_N-1:0] irq_i,
+    input  wire                        nmi_i,
+    input  wire                        nmi_react_i,
+    input  wire                        nmi_taken_i,
+    input  wire                        irq_mask_i,
+    output wire [COPIES*`KSL_CI_W-1:0] copy_o,
+    output wire                        nmi_pending_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam integer WIDTH = `KSL_CI_W;
+  localparam integer DEPTH = (COPIES - 1) * STEP;
+
+  // Bits that are reset in every delay stage. Their idle value is zero in
+  // true polarity: core reset asserted, valids, readies and write enables low.
+  localparam [WIDTH-1:0] CONTROL_MASK =
+      ({{(WIDTH-1){1'b0}}, 1'b1} << `KSL_CI_I_ARREADY)
+    | ({{(WIDTH-1){1'b0}}, 1'b1} << `KSL_CI_I_RVALID)
+    | ({{(WIDTH-1){1'b0}}, 1'b1} << `KSL_CI_D_AWREADY)
+    | ({{(WIDTH-1){1'b0}}, 1'b1} << `KSL_CI_D_WREADY)
+    | ({{(WIDTH-1){1'b0}}, 1'b1} << `KSL_CI_D_BVALID)
+    | ({{(WIDTH-1){1'b0}}, 1'b1} << `KSL_CI_D_ARREADY)
+    | ({{(WIDTH-1){1'b0}}, 1'b1} << `KSL_CI_D_RVALID)
+    | ({{(WIDTH-1){1'b0}}, 1'b1} << `KSL_CI_HALT_REQ)
+    | ({{(WIDTH-1){1'b0}}, 1'b1} << `KSL_CI_REG_WE)
+    | ({{(WIDTH-1){1'b0}}, 1'b1} << `KSL_CI_CSR_WE)
+    | ({{(WIDTH-1){1'b0}}, 1'b1} << `KSL_CI_PC_WE)
+    | ({{(WIDTH-1){1'b0}}, 1'b1} << `KSL_CI_RESUME)
+    | ({{(WIDTH-1){1'b0}}, 1'b1} << `KSL_CI_NMI)
+    | ({{(WIDTH-1){1'b0}}, 1'b1} << `KSL_CI_RST_N);
+
+  // ---------------------------------------------------------------------------
+  // NMI latch
+  // ---------------------------------------------------------------------------
+  reg  nmi_pin_reg;
+  reg  nmi_pending_reg;
+  wire nmi_set;
+
+  // A new request in the cycle of a trap entry wins, so no NMI is lost.
+  assign nmi_set = (nmi_i & ~nmi_pin_reg) | nmi_react_i;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nmi_pin_reg     <= 1'b0;
+      nmi_pending_reg <= 1'b0;
+    end else begin
+      nmi_pin_reg <= nmi_i;
+      if (nmi_set) begin
+        nmi_pending_reg <= 1'b1;
+      end else if (nmi_taken_i) begin
+        nmi_pending_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign nmi_pending_o = nmi_pending_reg;
+
+  // ---------------------------------------------------------------------------
+  // Copy 0
+  // ---------------------------------------------------------------------------
+  reg [WIDTH-1:0] lead_masked;
+
+  always @(*) begin
+    lead_masked                          = lead_i;
+    lead_masked[`KSL_CI_IRQ+:`KSL_IRQ_N] = irq_i & {`KSL_IRQ_N{~irq_mask_i}};
+    lead_masked[`KSL_CI_NMI]             = nmi_pending_reg & ~irq_mask_i;
+  end
+
+  assign copy_o[WIDTH-1:0] = lead_masked;
+
+  // ---------------------------------------------------------------------------
+  // Delay line
+  // ---------------------------------------------------------------------------
+  // Stage s (1 to DEPTH) holds copy 0 from s cycles ago, inverted in odd
+  // stages, so a stuck net or a common upset hits the copies differently.
+  // Payload bits carry no reset. Only CONTROL_MASK bits take an idle value.
+  reg [DEPTH*WIDTH-1:0] line_reg;
+
+  genvar stage;
+  genvar copy;
+  generate
+    for (stage = 1; stage <= DEPTH; stage = stage + 1) begin : g_stage
+      localparam [WIDTH-1:0] IDLE_STORED = (stage % 2 == 1) ? CONTROL_MASK : {WIDTH{1'b0}};
+
+      wire [WIDTH-1:0] stage_in;
+      wire [WIDTH-1:0] stage_next;
+
+      if (stage == 1) begin : g_first
+        assign stage_in = ~lead_masked;
+      end else begin : g_later
+        assign stage_in = ~line_reg[(stage-2)*WIDTH+:WIDTH];
+      end
+
+      assign stage_next = rst_n ? stage_in : ((stage_in & ~CONTROL_MASK) | IDLE_STORED);
+
+      always @(posedge clk) begin
+        line_reg[(stage-1)*WIDTH+:WIDTH] <= stage_next;
+      end
+    end
+
+    // Copy taps
+    for (copy = 1; copy < COPIES; copy = copy + 1) begin : g_copy
+      localparam integer TAP = copy * STEP;
+
+      if (TAP % 2 == 1) begin : g_inverted
+        assign copy_o[copy*WIDTH+:WIDTH] = ~line_reg[(TAP-1)*WIDTH+:WIDTH];
+      end else begin : g_true
+        assign copy_o[copy*WIDTH+:WIDTH] = line_reg[(TAP-1)*WIDTH+:WIDTH];
+      end
+    end
+  endgenerate
+
+endmodule
