@@ -1,0 +1,381 @@
+// =============================================================================
+// ksl_compare.v : realign and compare the two core copies
+// =============================================================================
+
+`include "ksl_defs.vh"
+
+module ksl_compare (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire [       `KSL_CO_W-1:0] lead_i,
+    input  wire [       `KSL_CO_W-1:0] trail_i,
+    input  wire                        flush_i,
+    input  wire                        sw_inj_valid_i,
+    input  wire [`KSL_FIELD_IDX_W-1:0] sw_inj_field_i,
+    input  wire                        st_inj_valid_i,
+    input  wire [`KSL_FIELD_IDX_W-1:0] st_inj_field_i,
+    output reg                         st_hit_o,
+    output wire                        eq_instr_ar_o,
+    output wire                        eq_data_aw_o,
+    output wire                        eq_data_w_o,
+    output wire                        eq_data_ar_o,
+    output wire                        diff_any_o,
+    output reg  [      `KSL_REC_W-1:0] rec_o,
+    output wire                        rec_valid_o,
+    output wire                        rec_checked_o,
+    output wire                        rec_pc_eq_o,
+    output reg                         mm_valid_o,
+    output reg  [  `KSL_MM_CODE_W-1:0] mm_code_o,
+    output reg                         mm_multi_o,
+    input  wire                        clear_i,
+    output reg  [  `KSL_MM_CODE_W-1:0] first_code_o,
+    output reg  [                15:0] event_count_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam integer WIDTH = `KSL_CO_W;
+  localparam integer FIELD_N = `KSL_FIELD_N;
+  localparam integer CODE_W = `KSL_MM_CODE_W;
+  localparam integer TREE_N = 64;
+  localparam integer TREE_LEVELS = 6;
+
+  // ---------------------------------------------------------------------------
+  // Field table
+  // ---------------------------------------------------------------------------
+  // Field f occupies bundle bits [field_lsb(f+1)-1 : field_lsb(f)], because
+  // the field index follows the bundle order exactly.
+  function integer field_lsb;
+    input integer index;
+    begin
+      case (index)
+        0:       field_lsb = `KSL_CO_I_ARVALID;
+        1:       field_lsb = `KSL_CO_I_ARID;
+        2:       field_lsb = `KSL_CO_I_ARADDR;
+        3:       field_lsb = `KSL_CO_I_ARLEN;
+        4:       field_lsb = `KSL_CO_I_ARSIZE;
+        5:       field_lsb = `KSL_CO_I_ARBURST;
+        6:       field_lsb = `KSL_CO_I_ARLOCK;
+        7:       field_lsb = `KSL_CO_I_ARCACHE;
+        8:       field_lsb = `KSL_CO_I_ARPROT;
+        9:       field_lsb = `KSL_CO_I_RREADY;
+        10:      field_lsb = `KSL_CO_D_AWVALID;
+        11:      field_lsb = `KSL_CO_D_AWID;
+        12:      field_lsb = `KSL_CO_D_AWADDR;
+        13:      field_lsb = `KSL_CO_D_AWLEN;
+        14:      field_lsb = `KSL_CO_D_AWSIZE;
+        15:      field_lsb = `KSL_CO_D_AWBURST;
+        16:      field_lsb = `KSL_CO_D_AWLOCK;
+        17:      field_lsb = `KSL_CO_D_AWCACHE;
+        18:      field_lsb = `KSL_CO_D_AWPROT;
+        19:      field_lsb = `KSL_CO_D_WVALID;
+        20:      field_lsb = `KSL_CO_D_WDATA;
+        21:      field_lsb = `KSL_CO_D_WSTRB;
+        22:      field_lsb = `KSL_CO_D_WLAST;
+        23:      field_lsb = `KSL_CO_D_BREADY;
+        24:      field_lsb = `KSL_CO_D_ARVALID;
+        25:      field_lsb = `KSL_CO_D_ARID;
+        26:      field_lsb = `KSL_CO_D_ARADDR;
+        27:      field_lsb = `KSL_CO_D_ARLEN;
+        28:      field_lsb = `KSL_CO_D_ARSIZE;
+        29:      field_lsb = `KSL_CO_D_ARBURST;
+        30:      field_lsb = `KSL_CO_D_ARLOCK;
+        31:      field_lsb = `KSL_CO_D_ARCACHE;
+        32:      field_lsb = `KSL_CO_D_ARPROT;
+        33:      field_lsb = `KSL_CO_D_RREADY;
+        34:      field_lsb = `KSL_CO_R_VALID;
+        35:      field_lsb = `KSL_CO_R_PC;
+        36:      field_lsb = `KSL_CO_R_INSN;
+        37:      field_lsb = `KSL_CO_R_RD_ADDR;
+        38:      field_lsb = `KSL_CO_R_RD_DATA;
+        39:      field_lsb = `KSL_CO_R_CSR_WE;
+        40:      field_lsb = `KSL_CO_R_CSR_ADDR;
+        41:      field_lsb = `KSL_CO_R_CSR_DATA;
+        42:      field_lsb = `KSL_CO_R_TRAP;
+        43:      field_lsb = `KSL_CO_R_CAUSE;
+        44:      field_lsb = `KSL_CO_HALT_ACK;
+        default: field_lsb = `KSL_CO_W;
+      endcase
+    end
+  endfunction
+
+  // Mismatch code {port, field within port}, rising with the field index
+  function [CODE_W-1:0] field_code;
+    input integer index;
+    begin
+      case (index)
+        0:       field_code = {`KSL_PORT_INSTR, 4'd0};
+        1:       field_code = {`KSL_PORT_INSTR, 4'd1};
+        2:       field_code = {`KSL_PORT_INSTR, 4'd2};
+        3:       field_code = {`KSL_PORT_INSTR, 4'd3};
+        4:       field_code = {`KSL_PORT_INSTR, 4'd4};
+        5:       field_code = {`KSL_PORT_INSTR, 4'd5};
+        6:       field_code = {`KSL_PORT_INSTR, 4'd6};
+        7:       field_code = {`KSL_PORT_INSTR, 4'd7};
+        8:       field_code = {`KSL_PORT_INSTR, 4'd8};
+        9:       field_code = {`KSL_PORT_INSTR, 4'd9};
+        10:      field_code = {`KSL_PORT_DATA_AW, 4'd0};
+        11:      field_code = {`KSL_PORT_DATA_AW, 4'd1};
+        12:      field_code = {`KSL_PORT_DATA_AW, 4'd2};
+        13:      field_code = {`KSL_PORT_DATA_AW, 4'd3};
+        14:      field_code = {`KSL_PORT_DATA_AW, 4'd4};
+        15:      field_code = {`KSL_PORT_DATA_AW, 4'd5};
+        16:      field_code = {`KSL_PORT_DATA_AW, 4'd6};
+        17:      field_code = {`KSL_PORT_DATA_AW, 4'd7};
+        18:      field_code = {`KSL_PORT_DATA_AW, 4'd8};
+        19:      field_code = {`KSL_PORT_DATA_W, 4'd0};
+        20:      field_code = {`KSL_PORT_DATA_W, 4'd1};
+        21:      field_code = {`KSL_PORT_DATA_W, 4'd2};
+        22:      field_code = {`KSL_PORT_DATA_W, 4'd3};
+        23:      field_code = {`KSL_PORT_DATA_W, 4'd4};
+        24:      field_code = {`KSL_PORT_DATA_AR, 4'd0};
+        25:      field_code = {`KSL_PORT_DATA_AR, 4'd1};
+        26:      field_code = {`KSL_PORT_DATA_AR, 4'd2};
+        27:      field_code = {`KSL_PORT_DATA_AR, 4'd3};
+        28:      field_code = {`KSL_PORT_DATA_AR, 4'd4};
+        29:      field_code = {`KSL_PORT_DATA_AR, 4'd5};
+        30:      field_code = {`KSL_PORT_DATA_AR, 4'd6};
+        31:      field_code = {`KSL_PORT_DATA_AR, 4'd7};
+        32:      field_code = {`KSL_PORT_DATA_AR, 4'd8};
+        33:      field_code = {`KSL_PORT_DATA_AR, 4'd9};
+        34:      field_code = {`KSL_PORT_RETIRE, 4'd0};
+        35:      field_code = {`KSL_PORT_RETIRE, 4'd1};
+        36:      field_code = {`KSL_PORT_RETIRE, 4'd2};
+        37:      field_code = {`KSL_PORT_RETIRE, 4'd3};
+        38:      field_code = {`KSL_PORT_RETIRE, 4'd4};
+        39:      field_code = {`KSL_PORT_RETIRE, 4'd5};
+        40:      field_code = {`KSL_PORT_RETIRE, 4'd6};
+        41:      field_code = {`KSL_PORT_RETIRE, 4'd7};
+        42:      field_code = {`KSL_PORT_RETIRE, 4'd8};
+        43:      field_code = {`KSL_PORT_RETIRE, 4'd9};
+        44:      field_code = {`KSL_PORT_RESTORE, 4'd0};
+        default: field_code = {CODE_W{1'b0}};
+      endcase
+    end
+  endfunction
+
+  // Lowest differing field as {any, multi, code}. A balanced tree of
+  // (any, multi, code) nodes, lower index winning, keeps the depth at six
+  // levels of two-input merges.
+  function [CODE_W+1:0] encode_lowest;
+    input [FIELD_N-1:0] diff;
+    reg     [       TREE_N-1:0] any_level;
+    reg     [       TREE_N-1:0] multi_level;
+    reg     [TREE_N*CODE_W-1:0] code_level;
+    reg     [       TREE_N-1:0] any_next;
+    reg     [       TREE_N-1:0] multi_next;
+    reg     [TREE_N*CODE_W-1:0] code_next;
+    integer                     level;
+    integer                     node;
+    begin
+      any_level   = {TREE_N{1'b0}};
+      multi_level = {TREE_N{1'b0}};
+      code_level  = {TREE_N * CODE_W{1'b0}};
+      for (node = 0; node < FIELD_N; node = node + 1) begin
+        any_level[node]                 = diff[node];
+        code_level[node*CODE_W+:CODE_W] = diff[node] ? field_code(node) : {CODE_W{1'b0}};
+      end
+
+      for (level = 0; level < TREE_LEVELS; level = level + 1) begin
+        any_next   = {TREE_N{1'b0}};
+        multi_next = {TREE_N{1'b0}};
+        code_next  = {TREE_N * CODE_W{1'b0}};
+        for (node = 0; node < TREE_N / 2; node = node + 1) begin
+          any_next[node] = any_level[2*node] | any_level[2*node+1];
+          multi_next[node] = multi_level[2*node] | multi_level[2*node+1]
+                           | (any_level[2*node] & any_level[2*node+1]);
+          code_next[node*CODE_W+:CODE_W] = any_level[2*node]
+                                         ? code_level[(2*node)*CODE_W+:CODE_W]
+                                         : code_level[(2*node+1)*CODE_W+:CODE_W];
+        end
+        any_level   = any_next;
+        multi_level = multi_next;
+        code_level  = code_next;
+      end
+
+      encode_lowest = {any_level[0], multi_level[0], code_level[CODE_W-1:0]};
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Realignment of core 0
+  // ---------------------------------------------------------------------------
+  // Stage 1 holds core 0 in true polarity and stage 2 holds its inverse, so
+  // the compare below is an XNOR and only one inverter per bit is needed.
+  // The stages are payload and are not cleared on flush, because the
+  // suppression window below covers every compare that reads a stale stage.
+  reg [WIDTH-1:0] align1_reg;
+  reg [WIDTH-1:0] align2_reg;
+
+  always @(posedge clk) begin
+    align1_reg <= lead_i;
+    align2_reg <= ~align1_reg;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Suppression window
+  // ---------------------------------------------------------------------------
+  // A compare is suppressed while flush_i is high and for two cycles after,
+  // and for two cycles after reset, until both stages hold fresh data.
+  reg  [1:0] flush_hist_reg;
+  wire       suppress;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_hist_reg <= 2'b11;
+    end else begin
+      flush_hist_reg <= {flush_hist_reg[0], flush_i};
+    end
+  end
+
+  assign suppress = flush_i | (|flush_hist_reg);
+
+  // ---------------------------------------------------------------------------
+  // Per-field compare, cycle t+2
+  // ---------------------------------------------------------------------------
+  wire [FIELD_N-1:0] sw_select;
+  wire [FIELD_N-1:0] st_select;
+  wire [FIELD_N-1:0] raw_diff;
+  wire [FIELD_N-1:0] real_diff;
+
+  genvar field;
+  generate
+    for (field = 0; field < FIELD_N; field = field + 1) begin : g_field
+      localparam integer LSB = field_lsb(field);
+      localparam integer FIELD_W = field_lsb(field + 1) - field_lsb(field);
+      localparam [`KSL_FIELD_IDX_W-1:0] INDEX = field;
+      localparam [FIELD_W:0] LOW_BIT = {{FIELD_W{1'b0}}, 1'b1};
+
+      wire [FIELD_W-1:0] flip;
+
+      // A software injection is a real difference and wins over a self-test
+      // injection of the same field in the same cycle.
+      assign sw_select[field] = sw_inj_valid_i & (sw_inj_field_i == INDEX);
+      assign st_select[field] = st_inj_valid_i & (st_inj_field_i == INDEX) & ~sw_select[field];
+
+      assign flip = LOW_BIT[FIELD_W-1:0] & {FIELD_W{sw_select[field] | st_select[field]}};
+      assign raw_diff[field] = |(~(align2_reg[LSB+:FIELD_W] ^ trail_i[LSB+:FIELD_W]) ^ flip);
+    end
+  endgenerate
+
+  // The self-test field leaves the event path only. The status outputs keep
+  // it as a difference, so no request or record passes on an injected
+  // compare.
+  assign real_diff = raw_diff & ~st_select;
+
+  // Channel groups
+  wire instr_ar_diff;
+  wire data_aw_diff;
+  wire data_w_diff;
+  wire data_ar_diff;
+  wire retire_diff;
+  wire both_retire_valid;
+
+  assign instr_ar_diff     = |raw_diff[`KSL_FLD_I_FIRST+8:`KSL_FLD_I_FIRST];
+  assign data_aw_diff      = |raw_diff[`KSL_FLD_AW_FIRST+8:`KSL_FLD_AW_FIRST];
+  assign data_w_diff       = |raw_diff[`KSL_FLD_W_FIRST+3:`KSL_FLD_W_FIRST];
+  assign data_ar_diff      = |raw_diff[`KSL_FLD_AR_FIRST+8:`KSL_FLD_AR_FIRST];
+  assign retire_diff       = |raw_diff[`KSL_FLD_R_FIRST+9:`KSL_FLD_R_FIRST];
+  assign both_retire_valid = ~align2_reg[`KSL_CO_R_VALID] & trail_i[`KSL_CO_R_VALID];
+
+  // ---------------------------------------------------------------------------
+  // Status registers, seen in t+3
+  // ---------------------------------------------------------------------------
+  reg [FIELD_N-1:0] real_diff_reg;
+  reg               eq_instr_ar_reg;
+  reg               eq_data_aw_reg;
+  reg               eq_data_w_reg;
+  reg               eq_data_ar_reg;
+  reg               diff_any_reg;
+  reg               rec_valid_reg;
+  reg               rec_checked_reg;
+  reg               rec_pc_eq_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      real_diff_reg   <= {FIELD_N{1'b0}};
+      eq_instr_ar_reg <= 1'b0;
+      eq_data_aw_reg  <= 1'b0;
+      eq_data_w_reg   <= 1'b0;
+      eq_data_ar_reg  <= 1'b0;
+      diff_any_reg    <= 1'b0;
+      rec_valid_reg   <= 1'b0;
+      rec_checked_reg <= 1'b0;
+      rec_pc_eq_reg   <= 1'b0;
+      st_hit_o        <= 1'b0;
+    end else begin
+      real_diff_reg   <= real_diff & {FIELD_N{~suppress}};
+      eq_instr_ar_reg <= ~instr_ar_diff & ~suppress;
+      eq_data_aw_reg  <= ~data_aw_diff & ~suppress;
+      eq_data_w_reg   <= ~data_w_diff & ~suppress;
+      eq_data_ar_reg  <= ~data_ar_diff & ~suppress;
+      diff_any_reg    <= (|real_diff) & ~suppress;
+      rec_valid_reg   <= trail_i[`KSL_CO_R_VALID] & ~suppress;
+      rec_checked_reg <= both_retire_valid & ~retire_diff & ~suppress;
+      rec_pc_eq_reg   <= both_retire_valid & ~raw_diff[`KSL_FLD_R_FIRST+1] & ~suppress;
+      st_hit_o        <= (|(raw_diff & st_select)) & ~suppress;
+    end
+  end
+
+  always @(posedge clk) begin
+    rec_o <= trail_i[`KSL_CO_HALT_ACK-1:`KSL_CO_R_VALID];
+  end
+
+  assign eq_instr_ar_o = eq_instr_ar_reg;
+  assign eq_data_aw_o  = eq_data_aw_reg;
+  assign eq_data_w_o   = eq_data_w_reg;
+  assign eq_data_ar_o  = eq_data_ar_reg;
+  assign diff_any_o    = diff_any_reg;
+  assign rec_valid_o   = rec_valid_reg;
+  assign rec_checked_o = rec_checked_reg;
+  assign rec_pc_eq_o   = rec_pc_eq_reg;
+
+  // ---------------------------------------------------------------------------
+  // Priority encode, seen in t+4
+  // ---------------------------------------------------------------------------
+  wire [CODE_W+1:0] encoded;
+
+  assign encoded = encode_lowest(real_diff_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mm_valid_o <= 1'b0;
+      mm_multi_o <= 1'b0;
+      mm_code_o  <= {CODE_W{1'b0}};
+    end else begin
+      mm_valid_o <= encoded[CODE_W+1] & ~flush_i;
+      mm_multi_o <= encoded[CODE_W] & ~flush_i;
+      mm_code_o  <= encoded[CODE_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // First code and event count
+  // ---------------------------------------------------------------------------
+  // An event in the cycle of clear_i is kept as the new first code.
+  reg first_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_valid_reg <= 1'b0;
+      first_code_o    <= {CODE_W{1'b0}};
+      event_count_o   <= 16'd0;
+    end else begin
+      if (mm_valid_o && (clear_i || !first_valid_reg)) begin
+        first_valid_reg <= 1'b1;
+        first_code_o    <= mm_code_o;
+      end else if (clear_i) begin
+        first_valid_reg <= 1'b0;
+        first_code_o    <= {CODE_W{1'b0}};
+      end
+
+      if (clear_i) begin
+        event_count_o <= {15'd0, mm_valid_o};
+      end else if (mm_valid_o && (event_count_o != 16'hFFFF)) begin
+        event_count_o <= event_count_o + 16'd1;
+      end
+    end
+  end
+
+endmodule
