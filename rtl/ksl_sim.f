@@ -1,0 +1,1 @@
+rtl/sim/RM_IHPSG13_1P_64x64_c2_bm_bist.v
