@@ -1,0 +1,331 @@
+// =============================================================================
+// ksl_io_log.v : I/O log of released device accesses
+// =============================================================================
+
+`include "ksl_defs.vh"
+
+module ksl_io_log (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    // record, from the gate
+    input  wire                      push_i,
+    output wire                      ready_o,
+    output wire [`KSL_LOG_IDX_W-1:0] push_idx_o,
+    input  wire [    `KSL_SEQ_W-1:0] seq_i,
+    input  wire [   `KSL_KIND_W-1:0] kind_i,
+    input  wire [   `KSL_ADDR_W-1:0] addr_i,
+    input  wire [   `KSL_SIZE_W-1:0] size_i,
+    input  wire [   `KSL_STRB_W-1:0] strb_i,
+    input  wire [   `KSL_DATA_W-1:0] data_i,
+    input  wire [     `KSL_ID_W-1:0] id_i,
+    input  wire                      resp_valid_i,
+    input  wire [`KSL_LOG_IDX_W-1:0] resp_idx_i,
+    input  wire [   `KSL_DATA_W-1:0] resp_data_i,
+    input  wire [   `KSL_RESP_W-1:0] resp_resp_i,
+    // release by commit
+    input  wire [    `KSL_SEQ_W-1:0] commit_mem_count_i,
+    // replay
+    input  wire                      replay_arm_i,
+    output wire                      replay_active_o,
+    output wire [    `KSL_SEQ_W-1:0] replay_seq_o,
+    input  wire                      rq_valid_i,
+    input  wire [    `KSL_SEQ_W-1:0] rq_seq_i,
+    input  wire [   `KSL_KIND_W-1:0] rq_kind_i,
+    input  wire [   `KSL_ADDR_W-1:0] rq_addr_i,
+    input  wire [   `KSL_SIZE_W-1:0] rq_size_i,
+    input  wire [   `KSL_STRB_W-1:0] rq_strb_i,
+    input  wire [   `KSL_DATA_W-1:0] rq_data_i,
+    output wire                      rq_hit_o,
+    output wire                      rq_match_o,
+    output wire                      rq_done_o,
+    output wire [   `KSL_DATA_W-1:0] rq_rdata_o,
+    output wire [   `KSL_RESP_W-1:0] rq_rresp_o,
+    input  wire                      rq_take_i,
+    input  wire                      nr_valid_i,
+    input  wire [    `KSL_SEQ_W-1:0] nr_seq_i,
+    // departure source
+    output wire                      departure_o,
+    output wire [   `KSL_INFO_W-1:0] departure_info_o,
+    // status
+    output wire [  `KSL_LOG_IDX_W:0] occupancy_o
+);
+
+  localparam integer DEPTH = `KSL_LOG_DEPTH;
+  localparam integer IDX_W = `KSL_LOG_IDX_W;
+  localparam integer CNT_W = `KSL_LOG_IDX_W + 1;
+  localparam integer SEQ_W = `KSL_SEQ_W;
+
+  // Departure reasons in departure_info_o[19:16]
+  localparam [3:0] REASON_FIELD = 4'd1;
+  localparam [3:0] REASON_NEWER = 4'd2;
+  localparam [3:0] REASON_NORMAL = 4'd3;
+
+  // ---------------------------------------------------------------------------
+  // Entry storage
+  // ---------------------------------------------------------------------------
+  // Payloads are written before they are read and carry no reset. A write
+  // keeps its write data and a read its response data in the same field.
+  wire [SEQ_W-1:0] entry_seq[0:DEPTH-1];
+  wire [`KSL_KIND_W-1:0] entry_kind[0:DEPTH-1];
+  wire [`KSL_ADDR_W-1:0] entry_addr[0:DEPTH-1];
+  wire [`KSL_SIZE_W-1:0] entry_size[0:DEPTH-1];
+  wire [`KSL_STRB_W-1:0] entry_strb[0:DEPTH-1];
+  wire [`KSL_DATA_W-1:0] entry_data[0:DEPTH-1];
+  wire [`KSL_RESP_W-1:0] entry_rresp[0:DEPTH-1];
+
+  reg [DEPTH-1:0] arrived_reg;
+  reg [DEPTH-1:0] arrived_next;
+
+  // ---------------------------------------------------------------------------
+  // Pointers
+  // ---------------------------------------------------------------------------
+  reg [IDX_W-1:0] head_reg;
+  reg [IDX_W-1:0] tail_reg;
+  reg [CNT_W-1:0] count_reg;
+
+  // Replay position and end, both counted from the head
+  reg replay_reg;
+  reg [CNT_W-1:0] replay_at_reg;
+  reg [CNT_W-1:0] replay_end_reg;
+  reg departed_reg;
+
+  reg departure_reg;
+  reg [`KSL_INFO_W-1:0] departure_info_reg;
+
+  // A replayed read is answered with the ID of its re-executed request, so
+  // the logged ID is not stored.
+  wire unused_id = |id_i;
+
+  wire full = (count_reg == DEPTH[CNT_W-1:0]);
+  wire empty = (count_reg == {CNT_W{1'b0}});
+
+  wire push = push_i & rst_n & ~full;
+
+  // Head is committed when its number is older than the committed count
+  wire [SEQ_W-1:0] head_seq = entry_seq[head_reg];
+  wire [SEQ_W-1:0] head_age = commit_mem_count_i - head_seq;
+  wire pop = ~empty & (head_age != {SEQ_W{1'b0}}) & ~head_age[SEQ_W-1];
+
+  // ---------------------------------------------------------------------------
+  // Replay entry
+  // ---------------------------------------------------------------------------
+  wire [IDX_W-1:0] replay_idx = head_reg + replay_at_reg[IDX_W-1:0];
+  wire [SEQ_W-1:0] replay_seq = entry_seq[replay_idx];
+  wire replay_kind = entry_kind[replay_idx] == `KSL_KIND_WRITE;
+
+  // Request number compared with the replay entry, modulo the window
+  wire [SEQ_W-1:0] rq_delta = rq_seq_i - replay_seq;
+  wire rq_same = (rq_delta == {SEQ_W{1'b0}});
+  wire rq_newer = ~rq_same & ~rq_delta[SEQ_W-1];
+  wire [SEQ_W-1:0] nr_delta = nr_seq_i - replay_seq;
+  wire nr_not_old = ~nr_delta[SEQ_W-1];
+
+  wire field_match = (rq_kind_i == entry_kind[replay_idx]) &
+                     (rq_addr_i == entry_addr[replay_idx]) &
+                     (rq_size_i == entry_size[replay_idx]) &
+                     (rq_strb_i == entry_strb[replay_idx]) &
+                     (~replay_kind | (rq_data_i == entry_data[replay_idx]));
+
+  assign rq_hit_o   = replay_reg & rq_valid_i & rq_same;
+  assign rq_match_o = field_match;
+  assign rq_done_o  = replay_kind | arrived_reg[replay_idx];
+  assign rq_rdata_o = entry_data[replay_idx];
+  assign rq_rresp_o = entry_rresp[replay_idx];
+
+  // ---------------------------------------------------------------------------
+  // Departure
+  // ---------------------------------------------------------------------------
+  wire             rq_field_departs = replay_reg & rq_valid_i & rq_same & ~field_match;
+  wire             rq_newer_departs = replay_reg & rq_valid_i & rq_newer;
+  wire             nr_departs = replay_reg & nr_valid_i & nr_not_old;
+  wire             departs = ~departed_reg & (rq_field_departs | rq_newer_departs | nr_departs);
+
+  reg  [      3:0] depart_reason;
+  reg  [SEQ_W-1:0] depart_seq;
+
+  always @(*) begin
+    if (rq_field_departs) begin
+      depart_reason = REASON_FIELD;
+      depart_seq    = rq_seq_i;
+    end else if (rq_newer_departs) begin
+      depart_reason = REASON_NEWER;
+      depart_seq    = rq_seq_i;
+    end else begin
+      depart_reason = REASON_NORMAL;
+      depart_seq    = nr_seq_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Replay pointer
+  // ---------------------------------------------------------------------------
+  wire             take = replay_reg & rq_take_i;
+
+  reg  [CNT_W-1:0] replay_at_next;
+  reg  [CNT_W-1:0] replay_end_next;
+  reg              replay_next;
+
+  always @(*) begin
+    replay_at_next  = replay_at_reg;
+    replay_end_next = replay_end_reg;
+    replay_next     = replay_reg;
+
+    if (replay_arm_i) begin
+      replay_at_next  = {CNT_W{1'b0}};
+      replay_end_next = count_reg - {{(CNT_W - 1) {1'b0}}, pop};
+      replay_next     = (replay_end_next != {CNT_W{1'b0}});
+    end else if (replay_reg) begin
+      if (take) begin
+        replay_at_next = replay_at_next + 1'b1;
+      end
+
+      // A popped entry leaves the window, so both offsets move down with it.
+      if (pop) begin
+        if (replay_at_next != {CNT_W{1'b0}}) begin
+          replay_at_next = replay_at_next - 1'b1;
+        end
+        if (replay_end_next != {CNT_W{1'b0}}) begin
+          replay_end_next = replay_end_next - 1'b1;
+        end
+      end
+
+      replay_next = (replay_at_next != replay_end_next);
+      if (!replay_next) begin
+        replay_at_next  = {CNT_W{1'b0}};
+        replay_end_next = {CNT_W{1'b0}};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Arrival flags
+  // ---------------------------------------------------------------------------
+  always @(*) begin
+    arrived_next = arrived_reg;
+    if (push) begin
+      arrived_next[tail_reg] = 1'b0;
+    end
+    if (resp_valid_i) begin
+      arrived_next[resp_idx_i] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control registers
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_reg           <= {IDX_W{1'b0}};
+      tail_reg           <= {IDX_W{1'b0}};
+      count_reg          <= {CNT_W{1'b0}};
+      arrived_reg        <= {DEPTH{1'b0}};
+      replay_reg         <= 1'b0;
+      replay_at_reg      <= {CNT_W{1'b0}};
+      replay_end_reg     <= {CNT_W{1'b0}};
+      departed_reg       <= 1'b0;
+      departure_reg      <= 1'b0;
+      departure_info_reg <= {`KSL_INFO_W{1'b0}};
+    end else begin
+      if (push) begin
+        tail_reg <= tail_reg + 1'b1;
+      end
+      if (pop) begin
+        head_reg <= head_reg + 1'b1;
+      end
+      count_reg      <= count_reg + {{(CNT_W - 1) {1'b0}}, push} - {{(CNT_W - 1) {1'b0}}, pop};
+      arrived_reg    <= arrived_next;
+
+      replay_reg     <= replay_next;
+      replay_at_reg  <= replay_at_next;
+      replay_end_reg <= replay_end_next;
+
+      if (replay_arm_i) begin
+        departed_reg <= 1'b0;
+      end else if (departs) begin
+        departed_reg <= 1'b1;
+      end
+
+      departure_reg <= departs & ~replay_arm_i;
+      if (departs) begin
+        departure_info_reg <= {12'd0, depart_reason, replay_seq, depart_seq};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Payload registers, clock gates per entry
+  // ---------------------------------------------------------------------------
+  genvar g;
+  generate
+    for (g = 0; g < DEPTH; g = g + 1) begin : g_entry
+      wire request = push && (tail_reg == g[IDX_W-1:0]);
+      wire response = resp_valid_i && (resp_idx_i == g[IDX_W-1:0]);
+      wire request_clk;
+      wire data_clk;
+      wire response_clk;
+
+      ksl_clock_gate u_request_gate (
+          .clk_i(clk),
+          .en_i (request),
+          .clk_o(request_clk)
+      );
+
+      ksl_clock_gate u_data_gate (
+          .clk_i(clk),
+          .en_i (request || response),
+          .clk_o(data_clk)
+      );
+
+      ksl_clock_gate u_response_gate (
+          .clk_i(clk),
+          .en_i (response),
+          .clk_o(response_clk)
+      );
+
+      reg [SEQ_W-1:0] seq_reg;
+      reg [`KSL_KIND_W-1:0] kind_reg;
+      reg [`KSL_ADDR_W-1:0] addr_reg;
+      reg [`KSL_SIZE_W-1:0] size_reg;
+      reg [`KSL_STRB_W-1:0] strb_reg;
+      reg [`KSL_DATA_W-1:0] data_reg;
+      reg [`KSL_RESP_W-1:0] rresp_reg;
+
+      always @(posedge request_clk) begin
+        seq_reg  <= seq_i;
+        kind_reg <= kind_i;
+        addr_reg <= addr_i;
+        size_reg <= size_i;
+        strb_reg <= strb_i;
+      end
+
+      // An entry's response always arrives after its push.
+      always @(posedge data_clk) begin
+        data_reg <= request ? data_i : resp_data_i;
+      end
+
+      always @(posedge response_clk) begin
+        rresp_reg <= resp_resp_i;
+      end
+
+      assign entry_seq[g]   = seq_reg;
+      assign entry_kind[g]  = kind_reg;
+      assign entry_addr[g]  = addr_reg;
+      assign entry_size[g]  = size_reg;
+      assign entry_strb[g]  = strb_reg;
+      assign entry_data[g]  = data_reg;
+      assign entry_rresp[g] = rresp_reg;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign ready_o          = rst_n & ~full;
+  assign push_idx_o       = tail_reg;
+  assign replay_active_o  = replay_reg;
+  assign replay_seq_o     = replay_seq;
+  assign departure_o      = departure_reg;
+  assign departure_info_o = departure_info_reg;
+  assign occupancy_o      = count_reg;
+
+endmodule

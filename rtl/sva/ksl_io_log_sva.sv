@@ -1,0 +1,124 @@
+// =============================================================================
+// ksl_io_log_sva.sv : bound checker of the I/O log
+// =============================================================================
+
+`include "ksl_defs.vh"
+
+module ksl_io_log_sva (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      push_i,
+    input logic                      ready_o,
+    input logic [    `KSL_SEQ_W-1:0] seq_i,
+    input logic                      resp_valid_i,
+    input logic [`KSL_LOG_IDX_W-1:0] resp_idx_i,
+    input logic [    `KSL_SEQ_W-1:0] commit_mem_count_i,
+    input logic                      replay_arm_i,
+    input logic                      replay_active_o,
+    input logic                      rq_take_i,
+    input logic                      rq_hit_o,
+    input logic                      rq_match_o,
+    input logic                      rq_done_o,
+    input logic                      departure_o,
+    input logic [  `KSL_LOG_IDX_W:0] occupancy_o,
+    // internal
+    input logic                      pop,
+    input logic [    `KSL_SEQ_W-1:0] head_seq,
+    input logic [`KSL_LOG_IDX_W-1:0] head_reg,
+    input logic [  `KSL_LOG_IDX_W:0] count_reg,
+    input logic [  `KSL_LOG_IDX_W:0] replay_at_reg,
+    input logic [  `KSL_LOG_IDX_W:0] replay_end_reg
+);
+
+  localparam int DEPTH = `KSL_LOG_DEPTH;
+  localparam int SEQ_W = `KSL_SEQ_W;
+
+  function automatic logic older(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
+    logic [SEQ_W-1:0] delta;
+    delta = b - a;
+    return (delta != '0) && !delta[SEQ_W-1];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checker state
+  // ---------------------------------------------------------------------------
+  logic [SEQ_W-1:0] last_seq;
+  logic             departed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_seq <= '0;
+      departed <= 1'b0;
+    end else begin
+      if (push_i && ready_o) last_seq <= seq_i;
+      if (replay_arm_i) departed <= 1'b0;
+      else if (departure_o) departed <= 1'b1;
+    end
+  end
+
+  wire [`KSL_LOG_IDX_W-1:0] resp_offset = resp_idx_i - head_reg;
+
+  // ---------------------------------------------------------------------------
+  // FIFO
+  // ---------------------------------------------------------------------------
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) push_i |-> ready_o);
+
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg <= DEPTH[`KSL_LOG_IDX_W:0]);
+
+  a_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy_o == count_reg);
+
+  a_sequence_order :
+  assert property (@(posedge clk) disable iff (!rst_n) push_i && count_reg != 0 |-> older(
+      last_seq, seq_i
+  ));
+
+  a_pop_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> older(head_seq, commit_mem_count_i));
+
+  a_pop_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg != 0 && older(
+      head_seq, commit_mem_count_i
+  ) |-> pop);
+
+  a_response_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   resp_valid_i |-> {1'b0, resp_offset} < count_reg);
+
+  // ---------------------------------------------------------------------------
+  // Replay
+  // ---------------------------------------------------------------------------
+  a_replay_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   replay_at_reg <= replay_end_reg && replay_end_reg <= count_reg);
+
+  a_replay_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   replay_active_o |-> replay_at_reg != replay_end_reg);
+
+  a_take_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rq_take_i |-> replay_active_o && rq_hit_o && rq_match_o && rq_done_o);
+
+  // The shadow state holds a store at or after the replay entry until it is
+  // taken, so the replay entry itself never leaves the log.
+  a_pop_only_replayed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   replay_active_o && !replay_arm_i && pop |-> replay_at_reg != '0);
+
+  a_ready_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg != DEPTH[`KSL_LOG_IDX_W:0] |-> ready_o);
+
+  a_departure_once :
+  assert property (@(posedge clk) disable iff (!rst_n) departure_o |-> !departed);
+
+  // Replay can end only when an entry is taken or leaves the log.
+  a_replay_ends_on_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   replay_active_o && !replay_arm_i && !rq_take_i && !pop |=> replay_active_o);
+
+endmodule
+
+bind ksl_io_log ksl_io_log_sva u_ksl_io_log_sva (.*);
