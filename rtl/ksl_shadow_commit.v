@@ -1,0 +1,640 @@
+// =============================================================================
+// ksl_shadow_commit.v : commit of the checked retire stream
+// =============================================================================
+
+`include "ksl_defs.vh"
+
+module ksl_shadow_commit #(
+    parameter [31:0] NMI_VECTOR   = 32'h0000_0100,
+    parameter [31:0] RESET_VECTOR = 32'h0000_0000
+) (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    // checked retire stream
+    input  wire [        `KSL_REC_W-1:0] rec_i,
+    input  wire                          rec_valid_i,
+    input  wire                          rec_checked_i,
+    input  wire                          rec_pc_eq_i,
+    input  wire                          diff_any_i,
+    input  wire                          mm_valid_i,
+    // sequencer
+    input  wire                          freeze_i,
+    input  wire                          commit_enable_i,
+    // gate
+    input  wire [        `KSL_SEQ_W-1:0] next_seq_i,
+    input  wire [    `KSL_ERR_VEC_W-1:0] load_err_vec_i,
+    input  wire                          replay_active_i,
+    input  wire [        `KSL_SEQ_W-1:0] replay_seq_i,
+    output wire                          store_checked_o,
+    output wire [        `KSL_SEQ_W-1:0] commit_mem_count_o,
+    // fan-out
+    output wire                          nmi_taken_o,
+    // write queue
+    input  wire [                   3:0] wq_free_i,
+    input  wire                          wq_pop_i,
+    output wire [                   1:0] wq_push_count_o,
+    output wire [3*`KSL_SRAM_ADDR_W-1:0] wq_push_addr_o,
+    output wire [     3*`KSL_DATA_W-1:0] wq_push_data_o,
+    output wire                          rq_high_o,
+    // restore values
+    output wire [   `KSL_ECC_CODE_W-1:0] pc_code_o,
+    output wire [                   3:0] mstatus_o,
+    // protected register errors: pc, count, mtvec, mstatus
+    output wire [                   3:0] flop_ce_o,
+    output wire [                   3:0] flop_ue_o,
+    // collector sources
+    output wire                          src_wq_ovf_o,
+    output wire                          src_csr_unsh_o,
+    output wire [       `KSL_INFO_W-1:0] src_csr_unsh_info_o,
+    // status
+    output wire [       `KSL_ADDR_W-1:0] commit_pc_o,
+    output wire [                  31:0] commit_count_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Parameters
+  // ---------------------------------------------------------------------------
+  localparam integer RQ_DEPTH = 6;
+  localparam integer RQ_IDX_W = 3;
+  localparam integer RQ_CNT_W = 3;
+  localparam integer RQ_MARK = 2;
+  localparam integer RQ_LAST = RQ_DEPTH - 1;
+
+  localparam integer SEQ_W = `KSL_SEQ_W;
+  localparam integer CODE_W = `KSL_ECC_CODE_W;
+  localparam integer DATA_W = `KSL_DATA_W;
+  localparam integer WORD_W = `KSL_SRAM_ADDR_W;
+
+  // Record fields, relative to the valid bit
+  localparam integer R_PC = `KSL_CO_R_PC - `KSL_CO_R_VALID;
+  localparam integer R_INSN = `KSL_CO_R_INSN - `KSL_CO_R_VALID;
+  localparam integer R_RD_ADDR = `KSL_CO_R_RD_ADDR - `KSL_CO_R_VALID;
+  localparam integer R_RD_DATA = `KSL_CO_R_RD_DATA - `KSL_CO_R_VALID;
+  localparam integer R_CSR_WE = `KSL_CO_R_CSR_WE - `KSL_CO_R_VALID;
+  localparam integer R_CSR_ADDR = `KSL_CO_R_CSR_ADDR - `KSL_CO_R_VALID;
+  localparam integer R_CSR_DATA = `KSL_CO_R_CSR_DATA - `KSL_CO_R_VALID;
+  localparam integer R_TRAP = `KSL_CO_R_TRAP - `KSL_CO_R_VALID;
+  localparam integer R_CAUSE = `KSL_CO_R_CAUSE - `KSL_CO_R_VALID;
+
+  // Queue entry flags
+  localparam integer F_RD_WE = 0;
+  localparam integer F_CSR_WE = 1;
+  localparam integer F_CSR_UNSH = 2;
+  localparam integer F_TRAP = 3;
+  localparam integer F_HALT = 4;
+  localparam integer F_WFI = 5;
+  localparam integer F_MRET = 6;
+  localparam integer F_STORE = 7;
+  localparam integer F_LOAD = 8;
+  localparam integer F_PC_EQ = 9;
+  localparam integer FLAG_N = 10;
+
+  // Table indices with side effects in the protected registers
+  localparam [3:0] CSR_IDX_MSTATUS = 4'd0;
+  localparam [3:0] CSR_IDX_MTVEC = 4'd2;
+
+  // Trap-entry words
+  localparam [WORD_W-1:0] WORD_MEPC = `KSL_SRAM_CSR_BASE + 6'd4;
+  localparam [WORD_W-1:0] WORD_MCAUSE = `KSL_SRAM_CSR_BASE + 6'd5;
+  localparam [WORD_W-1:0] WORD_MTVAL = `KSL_SRAM_CSR_BASE + 6'd6;
+
+  // mstatus reset: MPP = 3, MPIE = 0, MIE = 0, with its check bits
+  localparam [3:0] MSTATUS_RESET = 4'b1100;
+  localparam [6:0] MSTATUS_RESET_CHECK = 7'h60;
+
+  // ---------------------------------------------------------------------------
+  // Record fields
+  // ---------------------------------------------------------------------------
+  wire [`KSL_ADDR_W-1:0] rec_pc = rec_i[R_PC+:`KSL_ADDR_W];
+  wire [31:0] rec_insn = rec_i[R_INSN+:32];
+  wire [`KSL_REG_ADDR_W-1:0] rec_rd = rec_i[R_RD_ADDR+:`KSL_REG_ADDR_W];
+  wire [DATA_W-1:0] rec_rd_data = rec_i[R_RD_DATA+:DATA_W];
+  wire rec_csr_we = rec_i[R_CSR_WE];
+  wire [`KSL_CSR_ADDR_W-1:0] rec_csr_addr = rec_i[R_CSR_ADDR+:`KSL_CSR_ADDR_W];
+  wire [DATA_W-1:0] rec_csr_data = rec_i[R_CSR_DATA+:DATA_W];
+  wire rec_trap = rec_i[R_TRAP];
+  wire [`KSL_CAUSE_W-1:0] rec_cause = rec_i[R_CAUSE+:`KSL_CAUSE_W];
+
+  // ---------------------------------------------------------------------------
+  // Record decode
+  // ---------------------------------------------------------------------------
+  wire rec_halt = rec_trap & (rec_cause == `KSL_CAUSE_HALT);
+  wire rec_entry = rec_trap & ~rec_halt;
+
+  // RV32I loads and stores, and c.lw, c.sw, c.lwsp, c.swsp
+  wire insn_full = (rec_insn[1:0] == 2'b11);
+  wire insn_c_q0 = (rec_insn[1:0] == 2'b00);
+  wire insn_c_q2 = (rec_insn[1:0] == 2'b10);
+  wire insn_c_word = (rec_insn[15:13] == 3'b010);
+  wire insn_c_store = (rec_insn[15:13] == 3'b110);
+  wire insn_c_mem = insn_c_q0 | insn_c_q2;
+  wire insn_load = insn_full ? (rec_insn[6:0] == 7'b0000011) : (insn_c_mem & insn_c_word);
+  wire insn_store = insn_full ? (rec_insn[6:0] == 7'b0100011) : (insn_c_mem & insn_c_store);
+
+  wire rec_load = ~rec_trap & insn_load;
+  wire rec_store = ~rec_trap & insn_store;
+  wire rec_wfi = ~rec_trap & (rec_insn == `KSL_INSN_WFI);
+  wire rec_mret = ~rec_trap & (rec_insn == `KSL_INSN_MRET);
+  wire rec_rd_we = ~rec_trap & (rec_rd != {`KSL_REG_ADDR_W{1'b0}});
+
+  // Shadowed CSR table
+  reg [3:0] rec_csr_idx;
+  reg rec_csr_hit;
+
+  always @(*) begin
+    rec_csr_hit = 1'b1;
+    case (rec_csr_addr)
+      `KSL_CSR_MSTATUS:  rec_csr_idx = 4'd0;
+      `KSL_CSR_MIE:      rec_csr_idx = 4'd1;
+      `KSL_CSR_MTVEC:    rec_csr_idx = 4'd2;
+      `KSL_CSR_MSCRATCH: rec_csr_idx = 4'd3;
+      `KSL_CSR_MEPC:     rec_csr_idx = 4'd4;
+      `KSL_CSR_MCAUSE:   rec_csr_idx = 4'd5;
+      `KSL_CSR_MTVAL:    rec_csr_idx = 4'd6;
+      `KSL_CSR_MIRQEN0:  rec_csr_idx = 4'd7;
+      `KSL_CSR_MIRQEN1:  rec_csr_idx = 4'd8;
+      default: begin
+        rec_csr_idx = 4'd0;
+        rec_csr_hit = 1'b0;
+      end
+    endcase
+  end
+
+  wire rec_csr_write = ~rec_trap & rec_csr_we & rec_csr_hit;
+  wire rec_csr_unsh = ~rec_trap & rec_csr_we & ~rec_csr_hit;
+
+  wire [FLAG_N-1:0] rec_flags;
+
+  assign rec_flags[F_RD_WE]    = rec_rd_we;
+  assign rec_flags[F_CSR_WE]   = rec_csr_write;
+  assign rec_flags[F_CSR_UNSH] = rec_csr_unsh;
+  assign rec_flags[F_TRAP]     = rec_entry;
+  assign rec_flags[F_HALT]     = rec_halt;
+  assign rec_flags[F_WFI]      = rec_wfi;
+  assign rec_flags[F_MRET]     = rec_mret;
+  assign rec_flags[F_STORE]    = rec_store;
+  assign rec_flags[F_LOAD]     = rec_load;
+  assign rec_flags[F_PC_EQ]    = rec_pc_eq_i;
+
+  // The gate counts these against its write entries, commit or not.
+  assign store_checked_o       = rec_valid_i & rec_checked_i & rec_store;
+
+  // ---------------------------------------------------------------------------
+  // Commit stop
+  // ---------------------------------------------------------------------------
+  reg stop_reg;
+
+  wire hold = stop_reg | diff_any_i | mm_valid_i | freeze_i | ~commit_enable_i;
+  wire accept = ~hold & rec_valid_i & rec_checked_i;
+  wire unchecked = commit_enable_i & rec_valid_i & ~rec_checked_i;
+
+  // ---------------------------------------------------------------------------
+  // Record queue
+  // ---------------------------------------------------------------------------
+  // Checked records wait here for their next pc and, for a store, for the
+  // gate to accept its write. Payloads carry no reset.
+  // A trap entry keeps its cause in the register-data field and an
+  // unshadowed CSR write keeps the CSR address in the CSR-data field.
+  wire [`KSL_ADDR_W-1:0] q_pc[0:RQ_DEPTH-1];
+  wire [`KSL_REG_ADDR_W-1:0] q_rd[0:RQ_DEPTH-1];
+  wire [DATA_W-1:0] q_rd_data[0:RQ_DEPTH-1];
+  wire [3:0] q_csr_idx[0:RQ_DEPTH-1];
+  wire [DATA_W-1:0] q_csr_data[0:RQ_DEPTH-1];
+  wire [FLAG_N-1:0] q_flags[0:RQ_DEPTH-1];
+
+  reg [RQ_IDX_W-1:0] rq_head_reg;
+  reg [RQ_IDX_W-1:0] rq_tail_reg;
+  reg [RQ_CNT_W-1:0] rq_count_reg;
+
+  wire rq_full = (rq_count_reg == RQ_DEPTH[RQ_CNT_W-1:0]);
+  wire rq_head_last = (rq_head_reg == RQ_LAST[RQ_IDX_W-1:0]);
+  wire rq_tail_last = (rq_tail_reg == RQ_LAST[RQ_IDX_W-1:0]);
+  wire push = accept & ~rq_full;
+  wire overflow = accept & rq_full;
+
+  wire [RQ_IDX_W-1:0] next_idx = rq_head_last ? {RQ_IDX_W{1'b0}} : rq_head_reg + 1'b1;
+
+  wire head_valid = (rq_count_reg != {RQ_CNT_W{1'b0}});
+  wire next_in_queue = (rq_count_reg > {{(RQ_CNT_W - 1) {1'b0}}, 1'b1});
+  wire [FLAG_N-1:0] head_flags = q_flags[rq_head_reg];
+  wire [`KSL_ADDR_W-1:0] head_pc = q_pc[rq_head_reg];
+  wire [`KSL_REG_ADDR_W-1:0] head_rd = q_rd[rq_head_reg];
+  wire [DATA_W-1:0] head_rd_data = q_rd_data[rq_head_reg];
+  wire [3:0] head_csr_idx = q_csr_idx[rq_head_reg];
+  wire [DATA_W-1:0] head_csr_data = q_csr_data[rq_head_reg];
+  wire [`KSL_CAUSE_W-1:0] head_cause = head_rd_data[`KSL_CAUSE_W-1:0];
+  wire [`KSL_CSR_ADDR_W-1:0] head_csr_addr = head_csr_data[`KSL_CSR_ADDR_W-1:0];
+
+  wire head_trap = head_flags[F_TRAP];
+  wire head_halt = head_flags[F_HALT];
+  wire head_wfi = head_flags[F_WFI];
+  wire head_mret = head_flags[F_MRET];
+  wire head_store = head_flags[F_STORE];
+  wire head_load = head_flags[F_LOAD];
+  wire head_nmi = head_trap & (head_cause == `KSL_CAUSE_NMI);
+
+  // The arriving record confirms a lone head in the same cycle.
+  wire next_confirms = next_in_queue ? q_flags[next_idx][F_PC_EQ] : (push & rec_pc_eq_i);
+  wire [`KSL_ADDR_W-1:0] next_pc = next_in_queue ? q_pc[next_idx] : rec_pc;
+
+  // ---------------------------------------------------------------------------
+  // Protected registers
+  // ---------------------------------------------------------------------------
+  reg [CODE_W-1:0] pc_code_reg;
+  reg [CODE_W-1:0] count_code_reg;
+  reg [CODE_W-1:0] mtvec_code_reg;
+  reg [3:0] mstatus_data_reg;
+  reg [6:0] mstatus_check_reg;
+  reg check_mtvec_reg;
+  reg [3:0] ue_seen_reg;
+  reg vector_valid_reg;
+
+  wire [CODE_W-1:0] pc_reset_code;
+
+  ksl_secded_enc u_reset_enc (
+      .data_i(RESET_VECTOR),
+      .code_o(pc_reset_code)
+  );
+
+  // The count and the mtvec copy share one decoder. mtvec takes it in the
+  // cycle its trap vector is computed, which is never a commit cycle, and on
+  // alternate cycles without a commit for its background check.
+  wire vector_turn = head_valid & head_trap & ~vector_valid_reg;
+  wire check_mtvec;
+  wire [DATA_W-1:0] shared_value;
+  wire [CODE_W-1:0] shared_fixed;
+  wire shared_ce;
+  wire shared_ue;
+
+  ksl_secded_dec u_shared_dec (
+      .code_i(check_mtvec ? mtvec_code_reg : count_code_reg),
+      .data_o(shared_value),
+      .code_o(shared_fixed),
+      .ce_o  (shared_ce),
+      .ue_o  (shared_ue)
+  );
+
+  wire [DATA_W-1:0] count_value = shared_value;
+  wire [DATA_W-1:0] mtvec_value = shared_value;
+  wire count_ce = shared_ce & ~check_mtvec;
+  wire count_ue = shared_ue & ~check_mtvec;
+  wire mtvec_ce = shared_ce & check_mtvec;
+  wire mtvec_ue = shared_ue & check_mtvec;
+
+  // Only the four low data bits of the mstatus code are stored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DATA_W-1:0] mstatus_value;
+  wire [CODE_W-1:0] mstatus_fixed;
+  wire [CODE_W-1:0] mstatus_code_new;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire mstatus_ce;
+  wire mstatus_ue;
+
+  // mstatus keeps four data bits; the upper data bits are constant zero.
+  ksl_secded_dec u_mstatus_dec (
+      .code_i({mstatus_check_reg, 28'd0, mstatus_data_reg}),
+      .data_o(mstatus_value),
+      .code_o(mstatus_fixed),
+      .ce_o  (mstatus_ce),
+      .ue_o  (mstatus_ue)
+  );
+
+  wire mstatus_mie = mstatus_value[0];
+  wire mstatus_mpie = mstatus_value[1];
+  wire [3:0] mstatus_bits = mstatus_value[3:0];
+
+  // ---------------------------------------------------------------------------
+  // Trap vector
+  // ---------------------------------------------------------------------------
+  // The vector is computed one cycle before the trap entry commits, which
+  // keeps the mtvec correction and the add off the pc encode path.
+  reg [`KSL_ADDR_W-1:0] vector_reg;
+
+  wire [`KSL_ADDR_W-1:0] trap_base = {mtvec_value[31:2], 2'b00};
+  wire trap_vectored = (mtvec_value[1:0] == 2'b01) & head_cause[7];
+  wire [`KSL_ADDR_W-1:0] trap_offset = {23'd0, head_cause[6:0], 2'b00};
+  wire [`KSL_ADDR_W-1:0] trap_vector  = head_nmi      ? NMI_VECTOR :
+                                        trap_vectored ? trap_base + trap_offset : trap_base;
+
+  // ---------------------------------------------------------------------------
+  // Commit decision
+  // ---------------------------------------------------------------------------
+  reg [SEQ_W-1:0] mem_count_reg;
+
+  // A store's own number is the committed count; it must be older than the
+  // gate's next number, so its write sits in the hold buffer.
+  wire [SEQ_W-1:0] store_age = next_seq_i - mem_count_reg;
+  wire store_taken = (store_age != {SEQ_W{1'b0}}) & ~store_age[SEQ_W-1];
+
+  // During replay a store at or after the replay entry waits until the log
+  // has taken its re-executed write, so that the entry never leaves the log
+  // while the gate can still release the write.
+  wire [SEQ_W-1:0] replay_age = replay_seq_i - mem_count_reg;
+  wire store_logged = replay_active_i & ((replay_age == {SEQ_W{1'b0}}) | replay_age[SEQ_W-1]);
+  wire store_ready = store_taken & ~store_logged;
+
+  wire head_rd_we = head_flags[F_RD_WE];
+  wire head_csr_we = head_flags[F_CSR_WE];
+  wire head_csr_unsh = head_flags[F_CSR_UNSH];
+
+  wire [1:0] head_need = head_trap ? 2'd3 : ({1'b0, head_rd_we} + {1'b0, head_csr_we});
+  // A queue write leaving this cycle makes room for this commit.
+  wire [4:0] wq_space = {1'b0, wq_free_i} + {4'd0, wq_pop_i};
+  wire room = (wq_space >= {3'b000, head_need});
+
+  wire self_confirms = head_trap | head_wfi;
+  wire confirmed = self_confirms | next_confirms;
+
+  wire fire = head_valid & ~hold & ~head_halt & confirmed &
+              (~head_store | store_ready) & (~head_trap | vector_valid_reg) & room;
+
+  // A halt record at the head has confirmed its predecessor already.
+  wire drop = head_valid & ~hold & head_halt;
+
+  assign check_mtvec = vector_turn | (~fire & check_mtvec_reg);
+  wire pop = fire | drop;
+
+  wire load_fault    = head_trap & (head_cause == `KSL_CAUSE_LOAD_ACC) &
+                       load_err_vec_i[mem_count_reg[3:0]];
+  wire mem_commit = (head_store | head_load | load_fault);
+
+  wire [`KSL_ADDR_W-1:0] pc_new = head_trap ? vector_reg : head_wfi ? head_pc + 32'd4 : next_pc;
+
+  // ---------------------------------------------------------------------------
+  // New protected values
+  // ---------------------------------------------------------------------------
+  wire mstatus_csr_write = head_csr_we & (head_csr_idx == CSR_IDX_MSTATUS);
+  wire mtvec_csr_write = head_csr_we & (head_csr_idx == CSR_IDX_MTVEC);
+
+  reg [3:0] mstatus_new;
+  wire mstatus_change = head_trap | mstatus_csr_write | head_mret;
+
+  always @(*) begin
+    if (head_trap) begin
+      mstatus_new = {2'b11, mstatus_mie, 1'b0};
+    end else if (mstatus_csr_write) begin
+      mstatus_new = {
+        head_csr_data[`KSL_MSTATUS_MPP_HI:`KSL_MSTATUS_MPP_LO],
+        head_csr_data[`KSL_MSTATUS_MPIE],
+        head_csr_data[`KSL_MSTATUS_MIE]
+      };
+    end else begin
+      mstatus_new = {2'b11, 1'b1, mstatus_mpie};
+    end
+  end
+
+  wire [CODE_W-1:0] pc_code_new;
+  wire [CODE_W-1:0] count_code_new;
+  wire [CODE_W-1:0] mtvec_code_new;
+
+  ksl_secded_enc u_pc_enc (
+      .data_i(pc_new),
+      .code_o(pc_code_new)
+  );
+
+  ksl_secded_enc u_count_enc (
+      .data_i(count_value + 32'd1),
+      .code_o(count_code_new)
+  );
+
+  ksl_secded_enc u_mtvec_enc (
+      .data_i(head_csr_data),
+      .code_o(mtvec_code_new)
+  );
+
+  ksl_secded_enc u_mstatus_enc (
+      .data_i({28'd0, mstatus_new}),
+      .code_o(mstatus_code_new)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write-queue requests
+  // ---------------------------------------------------------------------------
+  reg  [       1:0] push_count;
+  reg  [WORD_W-1:0] push_addr0;
+  reg  [WORD_W-1:0] push_addr1;
+  reg  [DATA_W-1:0] push_data0;
+  reg  [DATA_W-1:0] push_data1;
+
+  wire [WORD_W-1:0] csr_word = `KSL_SRAM_CSR_BASE + {2'b00, head_csr_idx};
+  wire [WORD_W-1:0] gpr_word = {1'b0, head_rd};
+  wire [DATA_W-1:0] mcause_new = {head_cause[7], 24'd0, head_cause[6:0]};
+
+  always @(*) begin
+    push_count = 2'd0;
+    push_addr0 = gpr_word;
+    push_data0 = head_rd_data;
+    push_addr1 = csr_word;
+    push_data1 = head_csr_data;
+
+    if (fire) begin
+      if (head_trap) begin
+        push_count = 2'd3;
+        push_addr0 = WORD_MEPC;
+        push_data0 = head_pc;
+        push_addr1 = WORD_MCAUSE;
+        push_data1 = mcause_new;
+      end else if (head_rd_we) begin
+        push_count = head_csr_we ? 2'd2 : 2'd1;
+      end else if (head_csr_we) begin
+        push_count = 2'd1;
+        push_addr0 = csr_word;
+        push_data0 = head_csr_data;
+      end
+    end
+  end
+
+  assign wq_push_count_o = push_count;
+  assign wq_push_addr_o  = {WORD_MTVAL, push_addr1, push_addr0};
+  assign wq_push_data_o  = {head_csr_data, push_data1, push_data0};
+
+  // ---------------------------------------------------------------------------
+  // Queue and stop registers
+  // ---------------------------------------------------------------------------
+  reg src_wq_ovf_reg;
+  reg src_csr_unsh_reg;
+  reg [`KSL_CSR_ADDR_W-1:0] src_csr_unsh_addr_reg;
+  reg nmi_taken_reg;
+
+  // The throttle sees the next count, which keeps the records that arrive
+  // before the cores stop within the queue.
+  wire [RQ_CNT_W-1:0] rq_count_next = rq_count_reg + {{(RQ_CNT_W - 1) {1'b0}}, push} -
+                                      {{(RQ_CNT_W - 1) {1'b0}}, pop};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stop_reg         <= 1'b0;
+      rq_head_reg      <= {RQ_IDX_W{1'b0}};
+      rq_tail_reg      <= {RQ_IDX_W{1'b0}};
+      rq_count_reg     <= {RQ_CNT_W{1'b0}};
+      vector_valid_reg <= 1'b0;
+    end else if (!commit_enable_i) begin
+      stop_reg         <= 1'b0;
+      rq_head_reg      <= {RQ_IDX_W{1'b0}};
+      rq_tail_reg      <= {RQ_IDX_W{1'b0}};
+      rq_count_reg     <= {RQ_CNT_W{1'b0}};
+      vector_valid_reg <= 1'b0;
+    end else begin
+      if (diff_any_i | mm_valid_i | freeze_i | unchecked | overflow) begin
+        stop_reg <= 1'b1;
+      end
+
+      if (push) begin
+        rq_tail_reg <= rq_tail_last ? {RQ_IDX_W{1'b0}} : rq_tail_reg + 1'b1;
+      end
+      if (pop) begin
+        rq_head_reg <= next_idx;
+      end
+      rq_count_reg <= rq_count_next;
+
+      if (fire) begin
+        vector_valid_reg <= 1'b0;
+      end else if (head_valid & head_trap & ~hold) begin
+        vector_valid_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_valid & head_trap & ~vector_valid_reg) begin
+      vector_reg <= trap_vector;
+    end
+  end
+
+  // Record payload, one clock gate per entry
+  wire [DATA_W-1:0] rec_rd_store = rec_entry ? {{(DATA_W - `KSL_CAUSE_W) {1'b0}}, rec_cause} :
+                                   rec_rd_data;
+  wire [DATA_W-1:0] rec_csr_store = rec_csr_unsh ?
+                                    {{(DATA_W - `KSL_CSR_ADDR_W) {1'b0}}, rec_csr_addr} :
+                                    rec_csr_data;
+
+  genvar g;
+  generate
+    for (g = 0; g < RQ_DEPTH; g = g + 1) begin : g_record
+      wire entry_clk;
+
+      ksl_clock_gate u_gate (
+          .clk_i(clk),
+          .en_i (push && (rq_tail_reg == g[RQ_IDX_W-1:0])),
+          .clk_o(entry_clk)
+      );
+
+      reg [`KSL_ADDR_W-1:0] pc_reg;
+      reg [`KSL_REG_ADDR_W-1:0] rd_reg;
+      reg [DATA_W-1:0] rd_data_reg;
+      reg [3:0] csr_idx_reg;
+      reg [DATA_W-1:0] csr_data_reg;
+      reg [FLAG_N-1:0] flags_reg;
+
+      always @(posedge entry_clk) begin
+        pc_reg       <= rec_pc;
+        rd_reg       <= rec_rd;
+        rd_data_reg  <= rec_rd_store;
+        csr_idx_reg  <= rec_csr_idx;
+        csr_data_reg <= rec_csr_store;
+        flags_reg    <= rec_flags;
+      end
+
+      assign q_pc[g]       = pc_reg;
+      assign q_rd[g]       = rd_reg;
+      assign q_rd_data[g]  = rd_data_reg;
+      assign q_csr_idx[g]  = csr_idx_reg;
+      assign q_csr_data[g] = csr_data_reg;
+      assign q_flags[g]    = flags_reg;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Committed state
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pc_code_reg       <= pc_reset_code;
+      count_code_reg    <= {CODE_W{1'b0}};
+      mtvec_code_reg    <= {CODE_W{1'b0}};
+      mstatus_data_reg  <= MSTATUS_RESET;
+      mstatus_check_reg <= MSTATUS_RESET_CHECK;
+      check_mtvec_reg   <= 1'b0;
+      mem_count_reg     <= {SEQ_W{1'b0}};
+      ue_seen_reg       <= 4'd0;
+    end else begin
+      // The pc is rewritten by every commit and checked by the restore.
+      if (fire) begin
+        pc_code_reg <= pc_code_new;
+      end
+
+      if (fire) begin
+        count_code_reg <= count_code_new;
+      end else if (count_ce) begin
+        count_code_reg <= shared_fixed;
+      end
+
+      if (fire & mtvec_csr_write) begin
+        mtvec_code_reg <= mtvec_code_new;
+      end else if (mtvec_ce) begin
+        mtvec_code_reg <= shared_fixed;
+      end
+
+      if (fire & mstatus_change) begin
+        mstatus_data_reg  <= mstatus_code_new[3:0];
+        mstatus_check_reg <= mstatus_code_new[CODE_W-1:DATA_W];
+      end else if (mstatus_ce) begin
+        mstatus_data_reg  <= mstatus_fixed[3:0];
+        mstatus_check_reg <= mstatus_fixed[CODE_W-1:DATA_W];
+      end
+
+      if (fire & mem_commit) begin
+        mem_count_reg <= mem_count_reg + 1'b1;
+      end
+
+      check_mtvec_reg <= ~check_mtvec_reg;
+
+      // An uncorrectable word is reported once, until it is checked clean.
+      ue_seen_reg[3]  <= mstatus_ue;
+      if (check_mtvec) begin
+        ue_seen_reg[2] <= mtvec_ue;
+      end else begin
+        ue_seen_reg[1] <= count_ue;
+      end
+      ue_seen_reg[0] <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sources
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      src_wq_ovf_reg        <= 1'b0;
+      src_csr_unsh_reg      <= 1'b0;
+      src_csr_unsh_addr_reg <= {`KSL_CSR_ADDR_W{1'b0}};
+      nmi_taken_reg         <= 1'b0;
+    end else begin
+      src_wq_ovf_reg   <= overflow;
+      src_csr_unsh_reg <= fire & head_csr_unsh;
+      if (fire & head_csr_unsh) begin
+        src_csr_unsh_addr_reg <= head_csr_addr;
+      end
+      nmi_taken_reg <= fire & head_nmi;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  wire [3:0] flop_ue = {mstatus_ue, mtvec_ue, count_ue, 1'b0};
+
+  assign commit_mem_count_o  = mem_count_reg;
+  assign nmi_taken_o         = nmi_taken_reg;
+  assign rq_high_o           = commit_enable_i & (rq_count_next >= RQ_MARK[RQ_CNT_W-1:0]);
+  assign pc_code_o           = pc_code_reg;
+  assign mstatus_o           = mstatus_bits;
+  assign flop_ce_o           = {mstatus_ce, mtvec_ce, count_ce, 1'b0};
+  assign flop_ue_o           = flop_ue & ~ue_seen_reg;
+  assign src_wq_ovf_o        = src_wq_ovf_reg;
+  assign src_csr_unsh_o      = src_csr_unsh_reg;
+  assign src_csr_unsh_info_o = {{(`KSL_INFO_W - `KSL_CSR_ADDR_W) {1'b0}}, src_csr_unsh_addr_reg};
+  assign commit_pc_o         = pc_code_reg[DATA_W-1:0];
+  assign commit_count_o      = count_code_reg[DATA_W-1:0];
+
+endmodule

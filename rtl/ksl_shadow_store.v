@@ -1,0 +1,666 @@
+// =============================================================================
+// ksl_shadow_store.v : shadow SRAM port, write queue, scrub and restore
+// =============================================================================
+
+`include "ksl_defs.vh"
+
+module ksl_shadow_store (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    // write requests from the commit stage
+    input  wire [                   1:0] wq_push_count_i,
+    input  wire [3*`KSL_SRAM_ADDR_W-1:0] wq_push_addr_i,
+    input  wire [     3*`KSL_DATA_W-1:0] wq_push_data_i,
+    output wire [                   3:0] wq_free_o,
+    output wire                          wq_pop_o,
+    input  wire                          rq_high_i,
+    output wire                          wq_high_o,
+    // protected register values and errors
+    input  wire [   `KSL_ECC_CODE_W-1:0] pc_code_i,
+    input  wire [                   3:0] mstatus_i,
+    input  wire [                   3:0] flop_ce_i,
+    input  wire [                   3:0] flop_ue_i,
+    // restore stream
+    input  wire                          rs_start_i,
+    output wire                          rs_valid_o,
+    output wire [                   1:0] rs_kind_o,
+    output wire [   `KSL_CSR_ADDR_W-1:0] rs_addr_o,
+    output wire [       `KSL_DATA_W-1:0] rs_data_o,
+    output wire                          rs_last_o,
+    output wire                          rs_ue_o,
+    // configuration
+    input  wire                          scrub_en_i,
+    input  wire [                  15:0] scrub_rate_i,
+    input  wire                          inj_valid_i,
+    input  wire [  `KSL_SRAM_ADDR_W-1:0] inj_word_i,
+    input  wire [   `KSL_ECC_CODE_W-1:0] inj_flip_i,
+    // collector sources
+    output wire                          src_ce_o,
+    output wire                          src_ue_o,
+    output wire [       `KSL_INFO_W-1:0] src_ecc_info_o,
+    // status
+    output wire [                  15:0] ce_count_o,
+    output wire [                  15:0] ue_count_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Parameters
+  // ---------------------------------------------------------------------------
+  localparam integer WQ_DEPTH = 4;
+  localparam integer WQ_IDX_W = 2;
+  localparam integer WQ_CNT_W = 3;
+  localparam integer WQ_MARK = 2;
+
+  localparam integer WORD_W = `KSL_SRAM_ADDR_W;
+  localparam integer RAM_W = `KSL_SRAM_DATA_W;
+  localparam integer CODE_W = `KSL_ECC_CODE_W;
+  localparam integer DATA_W = `KSL_DATA_W;
+
+  localparam [WORD_W-1:0] WORD_FIRST_GPR = 6'd1;
+  localparam [WORD_W-1:0] WORD_MSTATUS = `KSL_SRAM_CSR_BASE;
+  localparam [WORD_W-1:0] WORD_LAST_CSR = `KSL_SRAM_CSR_BASE + `KSL_CSR_N - 1;
+  localparam [WORD_W-1:0] WORD_LAST_INIT = 6'd63;
+  localparam [WORD_W-1:0] WORD_LAST_SCRUB = `KSL_SRAM_TEST_WORD0 - 6'd1;
+
+  // Read sources
+  localparam [2:0] RD_NONE = 3'd0;
+  localparam [2:0] RD_SCRUB = 3'd1;
+  localparam [2:0] RD_RESTORE = 3'd2;
+  localparam [2:0] RD_CHECK = 3'd3;
+  localparam [2:0] RD_PC = 3'd4;
+  localparam [2:0] RD_INJ = 3'd5;
+
+  // Scrub states
+  localparam [2:0] SC_IDLE = 3'd0;
+  localparam [2:0] SC_REQ = 3'd1;
+  localparam [2:0] SC_READ = 3'd2;
+  localparam [2:0] SC_EVAL = 3'd3;
+  localparam [2:0] SC_WB = 3'd4;
+
+  // Injection states
+  localparam [1:0] INJ_IDLE = 2'd0;
+  localparam [1:0] INJ_PEND = 2'd1;
+  localparam [1:0] INJ_WRITE = 2'd2;
+  localparam [1:0] INJ_CHECK = 2'd3;
+
+  // Restore states
+  localparam [1:0] RS_IDLE = 2'd0;
+  localparam [1:0] RS_DRAIN = 2'd1;
+  localparam [1:0] RS_READ = 2'd2;
+  localparam [1:0] RS_PC = 2'd3;
+
+  // Error origin in src_ecc_info_o[7:6]
+  localparam [1:0] ORIGIN_SCRUB = 2'd0;
+  localparam [1:0] ORIGIN_RESTORE = 2'd1;
+  localparam [1:0] ORIGIN_CHECK = 2'd2;
+  localparam [1:0] ORIGIN_FLOP = 2'd3;
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  reg                        init_reg;
+  reg  [         WORD_W-1:0] init_ptr_reg;
+
+  wire [         WORD_W-1:0] wq_addr          [0:WQ_DEPTH-1];
+  wire [         DATA_W-1:0] wq_data          [0:WQ_DEPTH-1];
+  reg  [       WQ_IDX_W-1:0] wq_head_reg;
+  reg  [       WQ_IDX_W-1:0] wq_tail_reg;
+  reg  [       WQ_CNT_W-1:0] wq_count_reg;
+  reg                        wq_high_reg;
+
+  reg  [                2:0] scrub_state_reg;
+  reg  [               15:0] scrub_timer_reg;
+  reg  [         WORD_W-1:0] scrub_ptr_reg;
+  reg  [         WORD_W-1:0] scrub_word_reg;
+  reg                        scrub_cancel_reg;
+
+  reg  [                1:0] inj_state_reg;
+  reg  [         WORD_W-1:0] inj_word_reg;
+  reg  [         CODE_W-1:0] inj_flip_reg;
+
+  reg  [                1:0] rs_state_reg;
+  reg  [         WORD_W-1:0] rs_ptr_reg;
+
+  reg  [                2:0] rd_src_reg;
+  reg  [         WORD_W-1:0] rd_word_reg;
+
+  reg                        dec_valid_reg;
+  reg  [                2:0] dec_src_reg;
+  reg  [         WORD_W-1:0] dec_word_reg;
+  reg  [         DATA_W-1:0] dec_data_reg;
+  reg  [         CODE_W-1:0] dec_code_reg;
+  reg                        dec_ce_reg;
+  reg                        dec_ue_reg;
+  reg  [                1:0] dec_kind_reg;
+  reg  [`KSL_CSR_ADDR_W-1:0] dec_addr_reg;
+
+  reg  [                3:0] flop_ce_pend_reg;
+  reg  [                3:0] flop_ue_pend_reg;
+  reg                        src_ce_reg;
+  reg                        src_ue_reg;
+  reg  [    `KSL_INFO_W-1:0] src_info_reg;
+  reg  [               15:0] ce_count_reg;
+  reg  [               15:0] ue_count_reg;
+
+  // ---------------------------------------------------------------------------
+  // SRAM
+  // ---------------------------------------------------------------------------
+  reg                        ram_en;
+  reg                        ram_we;
+  reg  [         WORD_W-1:0] ram_addr;
+  reg  [          RAM_W-1:0] ram_wdata;
+  wire [          RAM_W-1:0] ram_rdata;
+
+  ksl_ram_sp u_ram (
+      .clk    (clk),
+      .en_i   (ram_en),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .wmask_i({RAM_W{1'b1}}),
+      .rdata_o(ram_rdata)
+  );
+
+  // Bits above the codeword are written as zero and never read.
+  wire [RAM_W-CODE_W-1:0] unused_rdata = ram_rdata[RAM_W-1:CODE_W];
+
+  // ---------------------------------------------------------------------------
+  // Port arbitration
+  // ---------------------------------------------------------------------------
+  // Order: reset fill, injection write and check read, restore read, write
+  // queue, scrub write-back, injection read, scrub read. The injection write
+  // follows its read at once, so nothing can reach the word in between.
+  wire wq_empty = (wq_count_reg == {WQ_CNT_W{1'b0}});
+  wire rs_busy = (rs_state_reg != RS_IDLE);
+
+  wire use_init = init_reg;
+  wire use_inj_wr = ~use_init & (inj_state_reg == INJ_WRITE);
+  wire use_check = ~use_init & (inj_state_reg == INJ_CHECK);
+  wire use_rs = ~use_init & ~use_inj_wr & ~use_check & (rs_state_reg == RS_READ);
+  wire top_busy = use_init | use_inj_wr | use_check | use_rs;
+  wire use_wq = ~top_busy & ~wq_empty;
+  wire use_scrub_wb = ~top_busy & wq_empty & (scrub_state_reg == SC_WB) & ~scrub_cancel_reg;
+  wire use_inj_rd = ~top_busy & wq_empty & ~use_scrub_wb & ~rs_busy & (inj_state_reg == INJ_PEND);
+  wire use_scrub_rd = ~top_busy & wq_empty & ~use_scrub_wb & ~rs_busy &
+                      (inj_state_reg != INJ_PEND) & (scrub_state_reg == SC_REQ) & scrub_en_i;
+  wire use_rs_pc = (rs_state_reg == RS_PC);
+
+  // Write-queue head codeword
+  wire [CODE_W-1:0] wq_code;
+
+  ksl_secded_enc u_wq_enc (
+      .data_i(wq_data[wq_head_reg]),
+      .code_o(wq_code)
+  );
+
+  always @(*) begin
+    ram_en    = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = scrub_ptr_reg;
+    ram_wdata = {RAM_W{1'b0}};
+
+    if (use_init) begin
+      ram_en   = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = init_ptr_reg;
+    end else if (use_inj_wr) begin
+      ram_en    = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = inj_word_reg;
+      ram_wdata = ram_rdata ^ {{(RAM_W - CODE_W) {1'b0}}, inj_flip_reg};
+    end else if (use_check) begin
+      ram_en   = 1'b1;
+      ram_addr = inj_word_reg;
+    end else if (use_rs) begin
+      ram_en   = 1'b1;
+      ram_addr = rs_ptr_reg;
+    end else if (use_wq) begin
+      ram_en    = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = wq_addr[wq_head_reg];
+      ram_wdata = {{(RAM_W - CODE_W) {1'b0}}, wq_code};
+    end else if (use_scrub_wb) begin
+      ram_en    = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = scrub_word_reg;
+      ram_wdata = {{(RAM_W - CODE_W) {1'b0}}, dec_code_reg};
+    end else if (use_inj_rd) begin
+      ram_en   = 1'b1;
+      ram_addr = inj_word_reg;
+    end else if (use_scrub_rd) begin
+      ram_en   = 1'b1;
+      ram_addr = scrub_ptr_reg;
+    end
+  end
+
+  wire ram_write = ram_en & ram_we;
+  wire ram_read = ram_en & ~ram_we;
+
+  reg [2:0] rd_src_next;
+
+  always @(*) begin
+    if (use_check) begin
+      rd_src_next = RD_CHECK;
+    end else if (use_rs) begin
+      rd_src_next = RD_RESTORE;
+    end else if (use_inj_rd) begin
+      rd_src_next = RD_INJ;
+    end else if (use_scrub_rd) begin
+      rd_src_next = RD_SCRUB;
+    end else if (use_rs_pc) begin
+      rd_src_next = RD_PC;
+    end else begin
+      rd_src_next = RD_NONE;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write queue
+  // ---------------------------------------------------------------------------
+  wire                pop = use_wq;
+  wire [WQ_CNT_W-1:0] push_n = {{(WQ_CNT_W - 2) {1'b0}}, wq_push_count_i};
+  wire [WQ_CNT_W-1:0] wq_count_next = wq_count_reg + push_n - {{(WQ_CNT_W - 1) {1'b0}}, pop};
+
+  wire [WQ_IDX_W-1:0] tail1 = wq_tail_reg + 2'd1;
+  wire [WQ_IDX_W-1:0] tail2 = wq_tail_reg + 2'd2;
+
+  // Entry payload, one clock gate per entry
+  genvar g;
+  generate
+    for (g = 0; g < WQ_DEPTH; g = g + 1) begin : g_write
+      wire slot0 = (wq_push_count_i != 2'd0) && (wq_tail_reg == g[WQ_IDX_W-1:0]);
+      wire slot1 = (wq_push_count_i > 2'd1) && (tail1 == g[WQ_IDX_W-1:0]);
+      wire slot2 = (wq_push_count_i > 2'd2) && (tail2 == g[WQ_IDX_W-1:0]);
+      wire entry_clk;
+
+      ksl_clock_gate u_gate (
+          .clk_i(clk),
+          .en_i (slot0 || slot1 || slot2),
+          .clk_o(entry_clk)
+      );
+
+      reg [WORD_W-1:0] addr_reg;
+      reg [DATA_W-1:0] data_reg;
+
+      always @(posedge entry_clk) begin
+        if (slot0) begin
+          addr_reg <= wq_push_addr_i[0*WORD_W+:WORD_W];
+          data_reg <= wq_push_data_i[0*DATA_W+:DATA_W];
+        end else if (slot1) begin
+          addr_reg <= wq_push_addr_i[1*WORD_W+:WORD_W];
+          data_reg <= wq_push_data_i[1*DATA_W+:DATA_W];
+        end else begin
+          addr_reg <= wq_push_addr_i[2*WORD_W+:WORD_W];
+          data_reg <= wq_push_data_i[2*DATA_W+:DATA_W];
+        end
+      end
+
+      assign wq_addr[g] = addr_reg;
+      assign wq_data[g] = data_reg;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Read decode
+  // ---------------------------------------------------------------------------
+  wire [DATA_W-1:0] ram_value;
+  wire [CODE_W-1:0] ram_fixed;
+  wire              ram_ce;
+  wire              ram_ue;
+
+  // The pc flop is decoded here, in its restore slot, because nothing else
+  // reads it.
+  wire              rd_is_pc = (rd_src_reg == RD_PC);
+
+  ksl_secded_dec u_ram_dec (
+      .code_i(rd_is_pc ? pc_code_i : ram_rdata[CODE_W-1:0]),
+      .data_o(ram_value),
+      .code_o(ram_fixed),
+      .ce_o  (ram_ce),
+      .ue_o  (ram_ue)
+  );
+
+  // The machine-mode mstatus bits live in flops, so they replace the stored
+  // ones on the way out.
+  wire              rd_is_mstatus = (rd_src_reg == RD_RESTORE) & (rd_word_reg == WORD_MSTATUS);
+  reg  [DATA_W-1:0] rd_value;
+
+  always @(*) begin
+    rd_value = ram_value;
+    if (rd_is_mstatus) begin
+      rd_value[`KSL_MSTATUS_MIE]                        = mstatus_i[0];
+      rd_value[`KSL_MSTATUS_MPIE]                       = mstatus_i[1];
+      rd_value[`KSL_MSTATUS_MPP_HI:`KSL_MSTATUS_MPP_LO] = mstatus_i[3:2];
+    end
+  end
+
+  // Restore item kind and address
+  reg [                1:0] rd_kind;
+  reg [`KSL_CSR_ADDR_W-1:0] rd_addr;
+
+  always @(*) begin
+    rd_kind = `KSL_RS_CSR;
+    case (rd_word_reg - `KSL_SRAM_CSR_BASE)
+      6'd0:    rd_addr = `KSL_CSR_MSTATUS;
+      6'd1:    rd_addr = `KSL_CSR_MIE;
+      6'd2:    rd_addr = `KSL_CSR_MTVEC;
+      6'd3:    rd_addr = `KSL_CSR_MSCRATCH;
+      6'd4:    rd_addr = `KSL_CSR_MEPC;
+      6'd5:    rd_addr = `KSL_CSR_MCAUSE;
+      6'd6:    rd_addr = `KSL_CSR_MTVAL;
+      6'd7:    rd_addr = `KSL_CSR_MIRQEN0;
+      6'd8:    rd_addr = `KSL_CSR_MIRQEN1;
+      default: rd_addr = {{(`KSL_CSR_ADDR_W - WORD_W) {1'b0}}, rd_word_reg};
+    endcase
+    if (rd_is_pc) begin
+      rd_kind = `KSL_RS_PC;
+      rd_addr = {`KSL_CSR_ADDR_W{1'b0}};
+    end else if (rd_word_reg < `KSL_SRAM_CSR_BASE) begin
+      rd_kind = `KSL_RS_GPR;
+    end
+  end
+
+  wire rd_decoded = (rd_src_reg == RD_SCRUB) | (rd_src_reg == RD_RESTORE) |
+                    (rd_src_reg == RD_CHECK) | rd_is_pc;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_src_reg    <= RD_NONE;
+      rd_word_reg   <= {WORD_W{1'b0}};
+      dec_valid_reg <= 1'b0;
+      dec_src_reg   <= RD_NONE;
+      dec_ce_reg    <= 1'b0;
+      dec_ue_reg    <= 1'b0;
+    end else begin
+      rd_src_reg    <= rd_src_next;
+      rd_word_reg   <= ram_addr;
+      dec_valid_reg <= rd_decoded;
+      dec_src_reg   <= rd_src_reg;
+      dec_ce_reg    <= rd_decoded & ram_ce;
+      dec_ue_reg    <= rd_decoded & ram_ue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_decoded) begin
+      dec_word_reg <= rd_word_reg;
+      dec_data_reg <= rd_value;
+      dec_code_reg <= ram_fixed;
+      dec_kind_reg <= rd_kind;
+      dec_addr_reg <= rd_addr;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reset fill
+  // ---------------------------------------------------------------------------
+  // Every word is written with the zero codeword after reset, so that scrub
+  // and restore never meet the power-up contents of the macro.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_reg     <= 1'b1;
+      init_ptr_reg <= {WORD_W{1'b0}};
+    end else if (init_reg) begin
+      init_ptr_reg <= init_ptr_reg + 1'b1;
+      if (init_ptr_reg == WORD_LAST_INIT) begin
+        init_reg <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write-queue pointers
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wq_head_reg  <= {WQ_IDX_W{1'b0}};
+      wq_tail_reg  <= {WQ_IDX_W{1'b0}};
+      wq_count_reg <= {WQ_CNT_W{1'b0}};
+      wq_high_reg  <= 1'b1;
+    end else begin
+      wq_tail_reg <= wq_tail_reg + wq_push_count_i;
+      if (pop) begin
+        wq_head_reg <= wq_head_reg + 1'b1;
+      end
+      wq_count_reg <= wq_count_next;
+      wq_high_reg  <= (wq_count_next >= WQ_MARK[WQ_CNT_W-1:0]) | rq_high_i | init_reg;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scrub
+  // ---------------------------------------------------------------------------
+  wire scrub_due = (scrub_timer_reg + 16'd1 >= scrub_rate_i);
+  wire scrub_hit_write = ram_write & (ram_addr == scrub_word_reg) & ~use_scrub_wb;
+  wire scrub_in_flight = (scrub_state_reg == SC_READ) | (scrub_state_reg == SC_EVAL) |
+                         (scrub_state_reg == SC_WB);
+  // Any later read reuses the decode registers that hold the corrected word.
+  wire scrub_lose_data = scrub_in_flight & (ram_read | use_rs_pc);
+  wire scrub_cancel = scrub_cancel_reg | scrub_hit_write;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_state_reg  <= SC_IDLE;
+      scrub_timer_reg  <= 16'd0;
+      scrub_ptr_reg    <= {WORD_W{1'b0}};
+      scrub_word_reg   <= {WORD_W{1'b0}};
+      scrub_cancel_reg <= 1'b0;
+    end else begin
+      if (scrub_in_flight & (scrub_hit_write | scrub_lose_data)) begin
+        scrub_cancel_reg <= 1'b1;
+      end
+
+      // The timer runs through a scrub, so reads are spaced by the rate
+      // whenever a scrub takes fewer cycles than that.
+      if (!scrub_en_i) begin
+        scrub_timer_reg <= 16'd0;
+      end else if (!scrub_due) begin
+        scrub_timer_reg <= scrub_timer_reg + 16'd1;
+      end else if (scrub_state_reg == SC_IDLE) begin
+        scrub_timer_reg <= 16'd0;
+      end
+
+      case (scrub_state_reg)
+        SC_IDLE: begin
+          if (scrub_en_i && scrub_due) begin
+            scrub_state_reg <= SC_REQ;
+          end
+        end
+        SC_REQ: begin
+          if (!scrub_en_i) begin
+            scrub_state_reg <= SC_IDLE;
+          end else if (use_scrub_rd) begin
+            scrub_state_reg  <= SC_READ;
+            scrub_word_reg   <= scrub_ptr_reg;
+            scrub_cancel_reg <= 1'b0;
+          end
+        end
+        SC_READ: begin
+          scrub_state_reg <= SC_EVAL;
+        end
+        SC_EVAL: begin
+          scrub_ptr_reg <= (scrub_ptr_reg == WORD_LAST_SCRUB) ? {WORD_W{1'b0}} :
+                           scrub_ptr_reg + 1'b1;
+          if (dec_ce_reg & ~dec_ue_reg & ~scrub_cancel & ~scrub_lose_data) begin
+            scrub_state_reg <= SC_WB;
+          end else begin
+            scrub_state_reg <= SC_IDLE;
+          end
+        end
+        SC_WB: begin
+          if (use_scrub_wb | scrub_cancel | scrub_lose_data) begin
+            scrub_state_reg <= SC_IDLE;
+          end
+        end
+        default: begin
+          scrub_state_reg <= SC_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error injection
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inj_state_reg <= INJ_IDLE;
+      inj_word_reg  <= {WORD_W{1'b0}};
+      inj_flip_reg  <= {CODE_W{1'b0}};
+    end else begin
+      case (inj_state_reg)
+        INJ_IDLE: begin
+          if (inj_valid_i) begin
+            inj_state_reg <= INJ_PEND;
+            inj_word_reg  <= inj_word_i;
+            inj_flip_reg  <= inj_flip_i;
+          end
+        end
+        INJ_PEND: begin
+          if (use_inj_rd) begin
+            inj_state_reg <= INJ_WRITE;
+          end
+        end
+        INJ_WRITE: begin
+          if (use_inj_wr) begin
+            inj_state_reg <= INJ_CHECK;
+          end
+        end
+        default: begin
+          if (use_check) begin
+            inj_state_reg <= INJ_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Restore read-out
+  // ---------------------------------------------------------------------------
+  wire rs_can_start = wq_empty & ~init_reg &
+                      ((inj_state_reg == INJ_IDLE) | (inj_state_reg == INJ_PEND));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rs_state_reg <= RS_IDLE;
+      rs_ptr_reg   <= WORD_FIRST_GPR;
+    end else if (rs_start_i) begin
+      rs_state_reg <= RS_DRAIN;
+      rs_ptr_reg   <= WORD_FIRST_GPR;
+    end else begin
+      case (rs_state_reg)
+        RS_DRAIN: begin
+          if (rs_can_start) begin
+            rs_state_reg <= RS_READ;
+          end
+        end
+        RS_READ: begin
+          if (use_rs) begin
+            rs_ptr_reg <= rs_ptr_reg + 1'b1;
+            if (rs_ptr_reg == WORD_LAST_CSR) begin
+              rs_state_reg <= RS_PC;
+            end
+          end
+        end
+        RS_PC: begin
+          rs_state_reg <= RS_IDLE;
+        end
+        default: begin
+          rs_state_reg <= RS_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error reports
+  // ---------------------------------------------------------------------------
+  // One report per cycle. A word read from the macro goes first; errors in
+  // the protected registers wait in pending bits.
+  wire dec_event = dec_valid_reg & (dec_ce_reg | dec_ue_reg);
+
+  reg [1:0] dec_origin;
+
+  always @(*) begin
+    case (dec_src_reg)
+      RD_RESTORE: dec_origin = ORIGIN_RESTORE;
+      RD_CHECK:   dec_origin = ORIGIN_CHECK;
+      RD_PC:      dec_origin = ORIGIN_FLOP;
+      default:    dec_origin = ORIGIN_SCRUB;
+    endcase
+  end
+
+  // The pc is flop word 0.
+  wire [WORD_W-1:0] dec_word = (dec_src_reg == RD_PC) ? {WORD_W{1'b0}} : dec_word_reg;
+
+  reg [3:0] flop_ue_pick;
+  reg [3:0] flop_ce_pick;
+  reg [1:0] flop_index;
+
+  always @(*) begin
+    flop_ue_pick = flop_ue_pend_reg & ~(flop_ue_pend_reg - 4'd1);
+    flop_ce_pick = flop_ce_pend_reg & ~(flop_ce_pend_reg - 4'd1);
+    if (flop_ue_pend_reg != 4'd0) begin
+      flop_index = {flop_ue_pick[3] | flop_ue_pick[2], flop_ue_pick[3] | flop_ue_pick[1]};
+    end else begin
+      flop_index = {flop_ce_pick[3] | flop_ce_pick[2], flop_ce_pick[3] | flop_ce_pick[1]};
+    end
+  end
+
+  wire report_ue_flop = ~dec_event & (flop_ue_pend_reg != 4'd0);
+  wire report_ce_flop = ~dec_event & ~report_ue_flop & (flop_ce_pend_reg != 4'd0);
+  wire report_ce = (dec_event & dec_ce_reg) | report_ce_flop;
+  wire report_ue = (dec_event & dec_ue_reg) | report_ue_flop;
+
+  wire [`KSL_INFO_W-1:0] report_info = dec_event ?
+      {{(`KSL_INFO_W - 8) {1'b0}}, dec_origin, dec_word} :
+      {{(`KSL_INFO_W - 8) {1'b0}}, ORIGIN_FLOP, 4'd0, flop_index};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flop_ce_pend_reg <= 4'd0;
+      flop_ue_pend_reg <= 4'd0;
+      src_ce_reg       <= 1'b0;
+      src_ue_reg       <= 1'b0;
+      src_info_reg     <= {`KSL_INFO_W{1'b0}};
+      ce_count_reg     <= 16'd0;
+      ue_count_reg     <= 16'd0;
+    end else begin
+      flop_ue_pend_reg <= (flop_ue_pend_reg & ~({4{report_ue_flop}} & flop_ue_pick)) | flop_ue_i;
+      flop_ce_pend_reg <= (flop_ce_pend_reg & ~({4{report_ce_flop}} & flop_ce_pick)) | flop_ce_i;
+      src_ce_reg       <= report_ce;
+      src_ue_reg       <= report_ue;
+      if (report_ce | report_ue) begin
+        src_info_reg <= report_info;
+      end
+      if (report_ce && ce_count_reg != 16'hFFFF) begin
+        ce_count_reg <= ce_count_reg + 16'd1;
+      end
+      if (report_ue && ue_count_reg != 16'hFFFF) begin
+        ue_count_reg <= ue_count_reg + 16'd1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  wire rs_item = dec_valid_reg & ((dec_src_reg == RD_RESTORE) | (dec_src_reg == RD_PC));
+
+  assign wq_free_o      = {1'b0, WQ_DEPTH[WQ_CNT_W-1:0] - wq_count_reg};
+  assign wq_pop_o       = pop;
+  assign wq_high_o      = wq_high_reg;
+  assign rs_valid_o     = rs_item;
+  assign rs_kind_o      = dec_kind_reg;
+  assign rs_addr_o      = dec_addr_reg;
+  assign rs_data_o      = dec_data_reg;
+  assign rs_last_o      = rs_item & (dec_src_reg == RD_PC);
+  assign rs_ue_o        = rs_item & dec_ue_reg;
+  assign src_ce_o       = src_ce_reg;
+  assign src_ue_o       = src_ue_reg;
+  assign src_ecc_info_o = src_info_reg;
+  assign ce_count_o     = ce_count_reg;
+  assign ue_count_o     = ue_count_reg;
+
+endmodule

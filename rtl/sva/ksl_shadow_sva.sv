@@ -1,0 +1,250 @@
+// =============================================================================
+// ksl_shadow_sva.sv : bound checkers of the shadow state
+// =============================================================================
+
+`include "ksl_defs.vh"
+
+module ksl_shadow_sva (
+    input logic                        clk,
+    input logic                        rst_n,
+    // commit
+    input logic                        rec_valid_i,
+    input logic                        rec_checked_i,
+    input logic                        diff_any_i,
+    input logic                        mm_valid_i,
+    input logic                        freeze_i,
+    input logic                        commit_enable_i,
+    input logic [      `KSL_SEQ_W-1:0] next_seq_i,
+    input logic                        replay_active_i,
+    input logic [      `KSL_SEQ_W-1:0] replay_seq_i,
+    input logic [      `KSL_SEQ_W-1:0] commit_mem_count_o,
+    input logic [                 3:0] wq_free,
+    input logic                        wq_pop,
+    input logic [                 1:0] wq_push_count,
+    input logic                        stop,
+    input logic                        fire,
+    input logic                        head_valid,
+    input logic                        head_store,
+    input logic                        head_trap,
+    input logic                        vector_valid,
+    input logic [                 2:0] rq_count,
+    input logic                        rq_high,
+    // store
+    input logic                        wq_high_o,
+    input logic                        rs_valid_o,
+    input logic                        rs_last_o,
+    input logic [                 1:0] rs_kind_o,
+    input logic                        init,
+    input logic [                 2:0] wq_count,
+    input logic [                 2:0] wq_count_next,
+    input logic                        use_init,
+    input logic                        use_inj_wr,
+    input logic                        use_check,
+    input logic                        use_rs,
+    input logic                        use_wq,
+    input logic                        use_scrub_wb,
+    input logic                        use_inj_rd,
+    input logic                        use_scrub_rd,
+    input logic                        ram_write,
+    input logic [`KSL_SRAM_ADDR_W-1:0] ram_addr,
+    input logic [ `KSL_ECC_CODE_W-1:0] ram_wcode,
+    input logic [                 2:0] scrub_state,
+    input logic [`KSL_SRAM_ADDR_W-1:0] scrub_ptr,
+    input logic                        dec_valid,
+    input logic [                 2:0] dec_src,
+    input logic                        dec_ce,
+    input logic                        dec_ue,
+    input logic [ `KSL_ECC_CODE_W-1:0] dec_code
+);
+
+  localparam int SEQ_W = `KSL_SEQ_W;
+  localparam logic [2:0] RD_SCRUB = 3'd1;
+  localparam logic [2:0] SC_EVAL = 3'd3;
+
+  function automatic logic older(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
+    logic [SEQ_W-1:0] delta;
+    delta = b - a;
+    return (delta != '0) && !delta[SEQ_W-1];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Commit order
+  // ---------------------------------------------------------------------------
+  a_no_commit_when_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   diff_any_i || mm_valid_i || freeze_i || !commit_enable_i || stop |-> !fire);
+
+  a_count_stable_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) freeze_i && $past(
+      freeze_i
+  ) |-> $stable(
+      commit_mem_count_o
+  ));
+
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_mem_count_o == $past(
+      commit_mem_count_o
+  ) || commit_mem_count_o == $past(
+      commit_mem_count_o
+  ) + 8'd1);
+
+  a_store_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) fire && head_store |-> older(
+      commit_mem_count_o, next_seq_i
+  ));
+
+  a_trap_vector_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) fire && head_trap |-> vector_valid);
+
+  a_store_after_replay_take :
+  assert property (@(posedge clk) disable iff (!rst_n) fire && head_store && replay_active_i |-> older(
+      commit_mem_count_o, replay_seq_i
+  ));
+
+  a_fire_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> head_valid);
+
+  a_unchecked_stops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   commit_enable_i && rec_valid_i && !rec_checked_i |=> stop || !commit_enable_i);
+
+  a_record_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_count <= 3'd6);
+
+  a_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   {3'b000, wq_push_count} <= {1'b0, wq_free} + {4'd0, wq_pop});
+
+  // ---------------------------------------------------------------------------
+  // Scrub reference
+  // ---------------------------------------------------------------------------
+  // Tracks, from the port alone, the word under scrub, whether its read found
+  // a correctable error, what the corrected word was and whether anything
+  // else wrote the word since the read.
+  logic [`KSL_SRAM_ADDR_W-1:0] scrub_word;
+  logic                        scrub_corrected;
+  logic                        scrub_overwritten;
+  logic [ `KSL_ECC_CODE_W-1:0] scrub_code;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_word        <= '0;
+      scrub_corrected   <= 1'b0;
+      scrub_overwritten <= 1'b0;
+      scrub_code        <= '0;
+    end else begin
+      if (use_scrub_rd) begin
+        scrub_word        <= scrub_ptr;
+        scrub_corrected   <= 1'b0;
+        scrub_overwritten <= 1'b0;
+      end else begin
+        if (ram_write && !use_scrub_wb && ram_addr == scrub_word) scrub_overwritten <= 1'b1;
+        if (scrub_state == SC_EVAL && dec_valid && dec_src == RD_SCRUB) begin
+          scrub_corrected <= dec_ce && !dec_ue;
+          scrub_code      <= dec_code;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Port and queue
+  // ---------------------------------------------------------------------------
+  a_one_port_user :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {use_init, use_inj_wr, use_check, use_rs, use_wq, use_scrub_wb, use_inj_rd, use_scrub_rd}
+  ));
+
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   {1'b0, wq_count} + {2'b00, wq_push_count} - {3'd0, use_wq} <= 4'd4);
+
+  a_watermark :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_high_o == $past(
+      wq_count_next >= 3'd2 || rq_high || init
+  ));
+
+  a_fill_first :
+  assert property (@(posedge clk) disable iff (!rst_n) init |-> !use_wq && !use_rs);
+
+  a_injection_atomic :
+  assert property (@(posedge clk) disable iff (!rst_n) use_inj_rd |=> use_inj_wr ##1 use_check);
+
+  // ---------------------------------------------------------------------------
+  // Scrub
+  // ---------------------------------------------------------------------------
+  a_scrub_skips_test_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   use_scrub_rd |-> scrub_ptr < `KSL_SRAM_TEST_WORD0);
+
+  a_scrub_writes_corrected :
+  assert property (@(posedge clk) disable iff (!rst_n) use_scrub_wb |-> scrub_corrected);
+
+  a_scrub_cancelled :
+  assert property (@(posedge clk) disable iff (!rst_n) use_scrub_wb |-> !scrub_overwritten);
+
+  a_scrub_word_and_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   use_scrub_wb |-> ram_addr == scrub_word && ram_wcode == scrub_code);
+
+  // ---------------------------------------------------------------------------
+  // Restore stream
+  // ---------------------------------------------------------------------------
+  a_restore_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_valid_o && !rs_last_o |=> rs_valid_o);
+
+  a_restore_ends_with_pc :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_last_o |-> rs_kind_o == `KSL_RS_PC);
+
+endmodule
+
+bind ksl_shadow ksl_shadow_sva u_ksl_shadow_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .rec_valid_i       (rec_valid_i),
+    .rec_checked_i     (rec_checked_i),
+    .diff_any_i        (diff_any_i),
+    .mm_valid_i        (mm_valid_i),
+    .freeze_i          (freeze_i),
+    .commit_enable_i   (commit_enable_i),
+    .next_seq_i        (next_seq_i),
+    .replay_active_i   (replay_active_i),
+    .replay_seq_i      (replay_seq_i),
+    .commit_mem_count_o(commit_mem_count_o),
+    .wq_free           (wq_free),
+    .wq_pop            (wq_pop),
+    .wq_push_count     (wq_push_count),
+    .stop              (u_commit.stop_reg),
+    .fire              (u_commit.fire),
+    .head_valid        (u_commit.head_valid),
+    .head_store        (u_commit.head_store),
+    .head_trap         (u_commit.head_trap),
+    .vector_valid      (u_commit.vector_valid_reg),
+    .rq_count          (u_commit.rq_count_reg),
+    .rq_high           (rq_high),
+    .wq_high_o         (wq_high_o),
+    .rs_valid_o        (rs_valid_o),
+    .rs_last_o         (rs_last_o),
+    .rs_kind_o         (rs_kind_o),
+    .init              (u_store.init_reg),
+    .wq_count          (u_store.wq_count_reg),
+    .wq_count_next     (u_store.wq_count_next),
+    .use_init          (u_store.use_init),
+    .use_inj_wr        (u_store.use_inj_wr),
+    .use_check         (u_store.use_check),
+    .use_rs            (u_store.use_rs),
+    .use_wq            (u_store.use_wq),
+    .use_scrub_wb      (u_store.use_scrub_wb),
+    .use_inj_rd        (u_store.use_inj_rd),
+    .use_scrub_rd      (u_store.use_scrub_rd),
+    .ram_write         (u_store.ram_write),
+    .ram_addr          (u_store.ram_addr),
+    .ram_wcode         (u_store.ram_wdata[`KSL_ECC_CODE_W-1:0]),
+    .scrub_state       (u_store.scrub_state_reg),
+    .scrub_ptr         (u_store.scrub_ptr_reg),
+    .dec_valid         (u_store.dec_valid_reg),
+    .dec_src           (u_store.dec_src_reg),
+    .dec_ce            (u_store.dec_ce_reg),
+    .dec_ue            (u_store.dec_ue_reg),
+    .dec_code          (u_store.dec_code_reg)
+);
