@@ -1,0 +1,397 @@
+// =============================================================================
+// ksl_gate_reads.v : data read tracker, merge and response order
+// =============================================================================
+`include "ksl_defs.vh"
+
+module ksl_gate_reads (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       enable_i,
+    input  wire                       frozen_i,
+    input  wire                       discard_i,
+    // allocation at acceptance
+    input  wire                       alloc_i,
+    input  wire                       alloc_issue_i,
+    input  wire [      `KSL_ID_W-1:0] alloc_id_i,
+    input  wire [                3:0] alloc_seq_i,
+    input  wire [     `KSL_LEN_W-1:0] alloc_len_i,
+    input  wire [    `KSL_ADDR_W-1:0] alloc_addr_i,
+    input  wire [    `KSL_SIZE_W-1:0] alloc_size_i,
+    input  wire [   `KSL_BURST_W-1:0] alloc_burst_i,
+    input  wire                       alloc_lock_i,
+    input  wire [   `KSL_CACHE_W-1:0] alloc_cache_i,
+    input  wire [    `KSL_PROT_W-1:0] alloc_prot_i,
+    input  wire [    `KSL_STRB_W-1:0] alloc_mask_i,
+    input  wire [    `KSL_DATA_W-1:0] alloc_data_i,
+    output wire [`KSL_HOLD_IDX_W-1:0] alloc_slot_o,
+    output wire                       full_o,
+    output wire                       empty_o,
+    output wire                       issue_space_o,
+    // device read release from the hold buffer
+    input  wire                       rel_ar_i,
+    input  wire [    `KSL_ADDR_W-1:0] rel_ar_addr_i,
+    input  wire [    `KSL_SIZE_W-1:0] rel_ar_size_i,
+    input  wire [   `KSL_BURST_W-1:0] rel_ar_burst_i,
+    input  wire                       rel_ar_lock_i,
+    input  wire [   `KSL_CACHE_W-1:0] rel_ar_cache_i,
+    input  wire [    `KSL_PROT_W-1:0] rel_ar_prot_i,
+    input  wire [      `KSL_ID_W-1:0] rel_ar_id_i,
+    input  wire [`KSL_HOLD_IDX_W-1:0] rel_ar_slot_i,
+    input  wire                       rel_ar_logged_i,
+    output wire                       rel_ar_space_o,
+    output wire                       ar_log_handshake_o,
+    input  wire [ `KSL_LOG_IDX_W-1:0] log_push_idx_i,
+    // answers made inside the gate
+    input  wire                       answer_valid_i,
+    input  wire [`KSL_HOLD_IDX_W-1:0] answer_slot_i,
+    input  wire [    `KSL_DATA_W-1:0] answer_data_i,
+    input  wire [    `KSL_RESP_W-1:0] answer_resp_i,
+    // system read channels
+    output wire                       m_data_arvalid,
+    input  wire                       m_data_arready,
+    output wire [      `KSL_ID_W-1:0] m_data_arid,
+    output wire [    `KSL_ADDR_W-1:0] m_data_araddr,
+    output wire [     `KSL_LEN_W-1:0] m_data_arlen,
+    output wire [    `KSL_SIZE_W-1:0] m_data_arsize,
+    output wire [   `KSL_BURST_W-1:0] m_data_arburst,
+    output wire                       m_data_arlock,
+    output wire [   `KSL_CACHE_W-1:0] m_data_arcache,
+    output wire [    `KSL_PROT_W-1:0] m_data_arprot,
+    input  wire                       m_data_rvalid,
+    output wire                       m_data_rready,
+    input  wire [      `KSL_ID_W-1:0] m_data_rid,
+    input  wire [    `KSL_DATA_W-1:0] m_data_rdata,
+    input  wire [    `KSL_RESP_W-1:0] m_data_rresp,
+    // every system read is a single beat
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                       m_data_rlast,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // core read response
+    output wire                       s_data_rvalid,
+    input  wire                       s_data_rready,
+    output wire [      `KSL_ID_W-1:0] s_data_rid,
+    output wire [    `KSL_DATA_W-1:0] s_data_rdata,
+    output wire [    `KSL_RESP_W-1:0] s_data_rresp,
+    output wire                       s_data_rlast,
+    // log response
+    output reg                        log_resp_valid_o,
+    output reg  [ `KSL_LOG_IDX_W-1:0] log_resp_idx_o,
+    output reg  [    `KSL_DATA_W-1:0] log_resp_data_o,
+    output reg  [    `KSL_RESP_W-1:0] log_resp_resp_o,
+    // load error vector update
+    output wire                       err_set_o,
+    output wire [                3:0] err_idx_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Parameters
+  // ---------------------------------------------------------------------------
+  localparam integer SLOTS = `KSL_OUTSTANDING;
+  localparam integer IDX_W = `KSL_HOLD_IDX_W;
+  localparam integer AR_W = `KSL_ADDR_W + `KSL_SIZE_W + `KSL_BURST_W + 1 + `KSL_CACHE_W +
+      `KSL_PROT_W + `KSL_ID_W + IDX_W + 1;
+
+  // ---------------------------------------------------------------------------
+  // Slot state
+  // ---------------------------------------------------------------------------
+  reg     [         SLOTS-1:0] valid_reg;
+  reg     [         SLOTS-1:0] issued_reg;
+  reg     [         SLOTS-1:0] arrived_reg;
+  reg     [         SLOTS-1:0] logged_reg;
+
+  // slot payload, no reset
+  wire    [     `KSL_ID_W-1:0] slot_id     [0:SLOTS-1];
+  wire    [               3:0] slot_seq    [0:SLOTS-1];
+  wire    [    `KSL_LEN_W-1:0] slot_len    [0:SLOTS-1];
+  wire    [   `KSL_STRB_W-1:0] slot_mask   [0:SLOTS-1];
+  reg     [   `KSL_DATA_W-1:0] data_reg    [0:SLOTS-1];
+  reg     [   `KSL_RESP_W-1:0] resp_reg    [0:SLOTS-1];
+  reg     [`KSL_LOG_IDX_W-1:0] log_idx_reg [0:SLOTS-1];
+
+  reg     [         IDX_W-1:0] head_reg;
+  reg     [         IDX_W-1:0] tail_reg;
+  reg     [           IDX_W:0] count_reg;
+  reg     [    `KSL_LEN_W-1:0] beat_reg;
+
+  integer                      k;
+  integer                      j;
+  integer                      b;
+
+  assign alloc_slot_o = tail_reg;
+  assign full_o       = (count_reg == SLOTS[IDX_W:0]);
+  assign empty_o      = (count_reg == {(IDX_W + 1) {1'b0}});
+
+  // ---------------------------------------------------------------------------
+  // Request queue toward the system
+  // ---------------------------------------------------------------------------
+  // Port a takes the held read, which is older than a read accepted in the
+  // same cycle.
+  wire             ar_valid;
+  wire [ AR_W-1:0] ar_head;
+  wire [      1:0] ar_count;
+  wire             ar_handshake;
+  wire             ar_head_logged;
+  wire [IDX_W-1:0] ar_head_slot;
+
+  ksl_gate_fifo #(
+      .WIDTH(AR_W),
+      .DEPTH(2),
+      .PTR_W(1)
+  ) u_ar_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush_i(1'b0),
+      .push_a_i(rel_ar_i),
+      .data_a_i({
+        rel_ar_logged_i,
+        rel_ar_slot_i,
+        rel_ar_id_i,
+        rel_ar_prot_i,
+        rel_ar_cache_i,
+        rel_ar_lock_i,
+        rel_ar_burst_i,
+        rel_ar_size_i,
+        rel_ar_addr_i
+      }),
+      .push_b_i(alloc_i && alloc_issue_i),
+      .data_b_i({
+        1'b0,
+        tail_reg,
+        alloc_id_i,
+        alloc_prot_i,
+        alloc_cache_i,
+        alloc_lock_i,
+        alloc_burst_i,
+        alloc_size_i,
+        alloc_addr_i
+      }),
+      .pop_i(ar_handshake),
+      .valid_o(ar_valid),
+      .data_o(ar_head),
+      .count_o(ar_count)
+  );
+
+  // A held read needs the queue empty, because a read accepted in the same
+  // cycle takes the second entry.
+  assign issue_space_o = (ar_count != 2'd2);
+  assign rel_ar_space_o = (ar_count == 2'd0);
+
+  assign ar_handshake = m_data_arvalid && m_data_arready;
+  assign {ar_head_logged, ar_head_slot, m_data_arid, m_data_arprot, m_data_arcache,
+          m_data_arlock, m_data_arburst, m_data_arsize, m_data_araddr} = ar_head;
+  assign m_data_arvalid = ar_valid;
+  assign m_data_arlen = {`KSL_LEN_W{1'b0}};
+  assign ar_log_handshake_o = ar_handshake && ar_head_logged;
+
+  // ---------------------------------------------------------------------------
+  // System read data match
+  // ---------------------------------------------------------------------------
+  // The system keeps same-ID order, so the beat belongs to the oldest issued
+  // slot with that ID.
+  reg [IDX_W-1:0] rank        [0:SLOTS-1];
+  reg [SLOTS-1:0] r_candidate;
+  reg [SLOTS-1:0] r_match;
+  reg             r_found;
+  always @(*) begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      rank[k] = k[IDX_W-1:0] - head_reg;
+      r_candidate[k] = valid_reg[k] && issued_reg[k] && !arrived_reg[k] &&
+          (slot_id[k] == m_data_rid);
+    end
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      r_match[k] = r_candidate[k];
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        if (r_candidate[j] && (rank[j] < rank[k])) begin
+          r_match[k] = 1'b0;
+        end
+      end
+    end
+    r_found = |r_candidate;
+  end
+
+  wire r_handshake;
+  assign m_data_rready = enable_i;
+  assign r_handshake   = m_data_rvalid && m_data_rready;
+
+  reg [`KSL_LOG_IDX_W-1:0] r_log_idx;
+  reg                      r_logged;
+  always @(*) begin
+    r_log_idx = {`KSL_LOG_IDX_W{1'b0}};
+    r_logged  = 1'b0;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      if (r_match[k]) begin
+        r_log_idx = r_log_idx | log_idx_reg[k];
+        r_logged  = r_logged | logged_reg[k];
+      end
+    end
+  end
+
+  // Device read data goes to the log even while frozen.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      log_resp_valid_o <= 1'b0;
+    end else begin
+      log_resp_valid_o <= r_handshake && r_found && r_logged;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_handshake) begin
+      log_resp_idx_o  <= r_log_idx;
+      log_resp_data_o <= m_data_rdata;
+      log_resp_resp_o <= m_data_rresp;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Response toward the core
+  // ---------------------------------------------------------------------------
+  // The head slot drives the core port directly. Its fields are registers that
+  // do not change while it waits, so no response queue is needed.
+  wire head_ready;
+  wire head_last;
+  wire resp_handshake;
+  wire resp_drop;
+  wire head_pop;
+
+  assign head_ready = valid_reg[head_reg] && arrived_reg[head_reg];
+  assign head_last = (beat_reg == slot_len[head_reg]);
+  assign resp_handshake = s_data_rvalid && s_data_rready;
+  assign resp_drop = head_ready && frozen_i;
+  assign head_pop = resp_drop || (resp_handshake && head_last);
+
+  assign s_data_rvalid = head_ready && !frozen_i;
+  assign s_data_rid = slot_id[head_reg];
+  assign s_data_rdata = data_reg[head_reg];
+  assign s_data_rresp = resp_reg[head_reg];
+  assign s_data_rlast = head_last;
+
+  assign err_set_o = resp_handshake && (resp_reg[head_reg] != `KSL_RESP_OKAY);
+  assign err_idx_o = slot_seq[head_reg];
+
+  // ---------------------------------------------------------------------------
+  // Slot control
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg   <= {SLOTS{1'b0}};
+      issued_reg  <= {SLOTS{1'b0}};
+      arrived_reg <= {SLOTS{1'b0}};
+      logged_reg  <= {SLOTS{1'b0}};
+      head_reg    <= {IDX_W{1'b0}};
+      tail_reg    <= {IDX_W{1'b0}};
+      count_reg   <= {(IDX_W + 1) {1'b0}};
+      beat_reg    <= {`KSL_LEN_W{1'b0}};
+    end else begin
+      // slots that will never see a response are dropped once settled
+      if (discard_i) begin
+        for (k = 0; k < SLOTS; k = k + 1) begin
+          if (valid_reg[k] && !issued_reg[k]) begin
+            arrived_reg[k] <= 1'b1;
+          end
+        end
+      end
+
+      if (rel_ar_i) begin
+        issued_reg[rel_ar_slot_i] <= 1'b1;
+      end
+
+      if (ar_log_handshake_o) begin
+        logged_reg[ar_head_slot] <= 1'b1;
+      end
+
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        if (r_handshake && r_match[k]) begin
+          arrived_reg[k] <= 1'b1;
+        end
+      end
+
+      if (answer_valid_i) begin
+        arrived_reg[answer_slot_i] <= 1'b1;
+      end
+
+      if (resp_handshake) begin
+        beat_reg <= head_last ? {`KSL_LEN_W{1'b0}} : beat_reg + 1'b1;
+      end else if (resp_drop) begin
+        beat_reg <= {`KSL_LEN_W{1'b0}};
+      end
+
+      if (head_pop) begin
+        valid_reg[head_reg] <= 1'b0;
+        head_reg            <= head_reg + 1'b1;
+      end
+
+      if (alloc_i) begin
+        valid_reg[tail_reg]   <= 1'b1;
+        issued_reg[tail_reg]  <= alloc_issue_i;
+        arrived_reg[tail_reg] <= 1'b0;
+        logged_reg[tail_reg]  <= 1'b0;
+        tail_reg              <= tail_reg + 1'b1;
+      end
+
+      count_reg <= count_reg + {{IDX_W{1'b0}}, alloc_i} - {{IDX_W{1'b0}}, head_pop};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot payload and byte merge
+  // ---------------------------------------------------------------------------
+  // Forwarded bytes are kept in the data word and win over the system data.
+  always @(posedge clk) begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      if (r_handshake && r_match[k]) begin
+        for (b = 0; b < `KSL_STRB_W; b = b + 1) begin
+          if (!slot_mask[k][b]) begin
+            data_reg[k][b*8+:8] <= m_data_rdata[b*8+:8];
+          end
+        end
+        resp_reg[k] <= m_data_rresp;
+      end
+    end
+
+    if (answer_valid_i) begin
+      data_reg[answer_slot_i] <= answer_data_i;
+      resp_reg[answer_slot_i] <= answer_resp_i;
+    end
+
+    if (ar_log_handshake_o) begin
+      log_idx_reg[ar_head_slot] <= log_push_idx_i;
+    end
+
+    if (alloc_i) begin
+      data_reg[tail_reg] <= alloc_data_i;
+    end
+  end
+
+  // request fields, one clock gate per slot
+  genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
+      wire slot_clk;
+
+      ksl_clock_gate u_gate (
+          .clk_i(clk),
+          .en_i (alloc_i && (tail_reg == g[IDX_W-1:0])),
+          .clk_o(slot_clk)
+      );
+
+      reg [  `KSL_ID_W-1:0] id_reg;
+      reg [            3:0] seq_reg;
+      reg [ `KSL_LEN_W-1:0] len_reg;
+      reg [`KSL_STRB_W-1:0] mask_reg;
+
+      always @(posedge slot_clk) begin
+        id_reg   <= alloc_id_i;
+        seq_reg  <= alloc_seq_i;
+        len_reg  <= alloc_len_i;
+        mask_reg <= alloc_mask_i;
+      end
+
+      assign slot_id[g]   = id_reg;
+      assign slot_seq[g]  = seq_reg;
+      assign slot_len[g]  = len_reg;
+      assign slot_mask[g] = mask_reg;
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,417 @@
+// =============================================================================
+// ksl_commit_gate_sva.sv : bound checker of the commit gate
+// =============================================================================
+`include "ksl_defs.vh"
+
+module ksl_commit_gate_sva (
+    input wire                        clk,
+    input wire                        rst_n,
+    // core 0 ports
+    input wire                        s_instr_arready,
+    input wire                        s_instr_rvalid,
+    input wire                        s_instr_rready,
+    input wire [       `KSL_ID_W-1:0] s_instr_rid,
+    input wire [     `KSL_DATA_W-1:0] s_instr_rdata,
+    input wire [     `KSL_RESP_W-1:0] s_instr_rresp,
+    input wire                        s_instr_rlast,
+    input wire                        s_data_awvalid,
+    input wire                        s_data_awready,
+    input wire                        s_data_wvalid,
+    input wire                        s_data_wready,
+    input wire                        s_data_bvalid,
+    input wire                        s_data_bready,
+    input wire [       `KSL_ID_W-1:0] s_data_bid,
+    input wire [     `KSL_RESP_W-1:0] s_data_bresp,
+    input wire                        s_data_arvalid,
+    input wire                        s_data_arready,
+    input wire [       `KSL_ID_W-1:0] s_data_arid,
+    input wire                        s_data_rvalid,
+    input wire                        s_data_rready,
+    input wire [       `KSL_ID_W-1:0] s_data_rid,
+    input wire [     `KSL_DATA_W-1:0] s_data_rdata,
+    input wire [     `KSL_RESP_W-1:0] s_data_rresp,
+    input wire                        s_data_rlast,
+    // system ports
+    input wire                        m_instr_arvalid,
+    input wire                        m_instr_arready,
+    input wire [       `KSL_ID_W-1:0] m_instr_arid,
+    input wire [     `KSL_ADDR_W-1:0] m_instr_araddr,
+    input wire [      `KSL_LEN_W-1:0] m_instr_arlen,
+    input wire [     `KSL_SIZE_W-1:0] m_instr_arsize,
+    input wire [    `KSL_BURST_W-1:0] m_instr_arburst,
+    input wire                        m_instr_rvalid,
+    input wire                        m_instr_rready,
+    input wire                        m_instr_rlast,
+    input wire                        m_data_awvalid,
+    input wire                        m_data_awready,
+    input wire [       `KSL_ID_W-1:0] m_data_awid,
+    input wire [     `KSL_ADDR_W-1:0] m_data_awaddr,
+    input wire [      `KSL_LEN_W-1:0] m_data_awlen,
+    input wire [     `KSL_SIZE_W-1:0] m_data_awsize,
+    input wire                        m_data_wvalid,
+    input wire                        m_data_wready,
+    input wire [     `KSL_DATA_W-1:0] m_data_wdata,
+    input wire [     `KSL_STRB_W-1:0] m_data_wstrb,
+    input wire                        m_data_wlast,
+    input wire                        m_data_bvalid,
+    input wire                        m_data_bready,
+    input wire                        m_data_arvalid,
+    input wire                        m_data_arready,
+    input wire [       `KSL_ID_W-1:0] m_data_arid,
+    input wire [     `KSL_ADDR_W-1:0] m_data_araddr,
+    input wire [      `KSL_LEN_W-1:0] m_data_arlen,
+    input wire [     `KSL_SIZE_W-1:0] m_data_arsize,
+    input wire                        m_data_rvalid,
+    input wire                        m_data_rready,
+    input wire                        m_data_rlast,
+    input wire                        core_flush_i,
+    input wire                        log_push_o,
+    input wire                        log_ready_i,
+    input wire                        replay_active_i,
+    input wire [      `KSL_SEQ_W-1:0] replay_seq_i,
+    input wire [      `KSL_SEQ_W-1:0] commit_mem_count_i,
+    input wire                        rq_valid_o,
+    input wire [     `KSL_KIND_W-1:0] rq_kind_o,
+    input wire [     `KSL_STRB_W-1:0] rq_strb_o,
+    // gate internals
+    input wire                        frozen,
+    input wire [ `KSL_HOLD_DEPTH-1:0] hold_valid,
+    input wire [ `KSL_HOLD_DEPTH-1:0] hold_released,
+    input wire [ `KSL_HOLD_DEPTH-1:0] hold_done,
+    input wire [   `KSL_HOLD_IDX_W:0] hold_count,
+    input wire [ `KSL_HOLD_IDX_W-1:0] hold_head,
+    input wire [ `KSL_HOLD_IDX_W-1:0] hold_tail,
+    input wire                        hold_alloc,
+    input wire                        hold_pop,
+    input wire                        cand_valid,
+    input wire                        cand_cmp_ok,
+    input wire                        cand_cmp_bad,
+    input wire                        cand_checked,
+    input wire                        cand_write,
+    input wire                        cand_device,
+    input wire                        cand_illegal,
+    input wire                        cand_committed,
+    input wire [      `KSL_SEQ_W-1:0] cand_seq,
+    input wire                        older_write_open,
+    input wire                        release_system,
+    input wire                        release_local,
+    input wire                        replay_take,
+    input wire [`KSL_OUTSTANDING-1:0] reads_valid,
+    input wire [   `KSL_HOLD_IDX_W:0] reads_count
+);
+
+  // a is older than b within the sequence window
+  function automatic seq_older(input logic [`KSL_SEQ_W-1:0] a, input logic [`KSL_SEQ_W-1:0] b);
+    reg [`KSL_SEQ_W-1:0] diff;
+    begin
+      diff      = b - a - 1'b1;
+      seq_older = (diff < 8'd128);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Local state
+  // ---------------------------------------------------------------------------
+  // Ports must be idle from the first edge that samples rst_n low. The flag
+  // starts clear so that nothing is checked before that edge.
+  reg reset_seen_reg;
+  initial reset_seen_reg = 1'b0;
+  always @(posedge clk) reset_seen_reg <= !rst_n;
+
+  reg  [          3:0] data_reads_open_reg;
+  reg  [          3:0] data_writes_open_reg;
+  reg  [          3:0] instr_reads_open_reg;
+  reg                  ar_older_reg;
+  reg                  write_older_reg;
+  reg  [`KSL_ID_W-1:0] order_id_reg         [0:7];
+  reg  [          2:0] order_head_reg;
+  reg  [          2:0] order_tail_reg;
+  reg  [          3:0] order_count_reg;
+
+  wire                 s_ar_hs;
+  wire                 s_aw_hs;
+  wire                 s_w_hs;
+  wire                 s_r_last_hs;
+  wire                 write_present;
+
+  assign s_ar_hs       = s_data_arvalid && s_data_arready;
+  assign s_aw_hs       = s_data_awvalid && s_data_awready;
+  assign s_w_hs        = s_data_wvalid && s_data_wready;
+  assign s_r_last_hs   = s_data_rvalid && s_data_rready && s_data_rlast;
+  assign write_present = s_data_awvalid || s_data_wvalid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      data_reads_open_reg  <= 4'd0;
+      data_writes_open_reg <= 4'd0;
+      instr_reads_open_reg <= 4'd0;
+    end else begin
+      data_reads_open_reg <= data_reads_open_reg + {3'd0, m_data_arvalid && m_data_arready} -
+          {3'd0, m_data_rvalid && m_data_rready && m_data_rlast};
+      data_writes_open_reg <= data_writes_open_reg + {3'd0, m_data_awvalid && m_data_awready} -
+          {3'd0, m_data_bvalid && m_data_bready};
+      instr_reads_open_reg <= instr_reads_open_reg + {3'd0, m_instr_arvalid && m_instr_arready} -
+          {3'd0, m_instr_rvalid && m_instr_rready && m_instr_rlast};
+    end
+  end
+
+  // first-presentation order on the data port
+  always @(posedge clk) begin
+    if (!rst_n || frozen || core_flush_i) begin
+      ar_older_reg    <= 1'b0;
+      write_older_reg <= 1'b0;
+    end else begin
+      if (s_ar_hs || !s_data_arvalid) begin
+        ar_older_reg <= 1'b0;
+      end else if (!write_present && !write_older_reg) begin
+        ar_older_reg <= 1'b1;
+      end
+      if (s_w_hs || !write_present) begin
+        write_older_reg <= 1'b0;
+      end else if (!s_data_arvalid && !ar_older_reg) begin
+        write_older_reg <= 1'b1;
+      end
+    end
+  end
+
+  // accepted read IDs in order, for the response order check
+  always @(posedge clk) begin
+    if (!rst_n || frozen || core_flush_i) begin
+      order_head_reg  <= 3'd0;
+      order_tail_reg  <= 3'd0;
+      order_count_reg <= 4'd0;
+    end else begin
+      if (s_ar_hs) begin
+        order_id_reg[order_tail_reg] <= s_data_arid;
+        order_tail_reg               <= order_tail_reg + 1'b1;
+      end
+      if (s_r_last_hs) begin
+        order_head_reg <= order_head_reg + 1'b1;
+      end
+      order_count_reg <= order_count_reg + {3'd0, s_ar_hs} - {3'd0, s_r_last_hs};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Core side handshakes
+  // ---------------------------------------------------------------------------
+  a_s_instr_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_instr_rvalid && !s_instr_rready |=> s_instr_rvalid || frozen || core_flush_i);
+  a_s_instr_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_instr_rvalid && !s_instr_rready |=> !s_instr_rvalid ||
+      $stable(
+      {s_instr_rid, s_instr_rdata, s_instr_rresp, s_instr_rlast}
+  ));
+  a_s_data_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_data_rvalid && !s_data_rready |=> s_data_rvalid || frozen || core_flush_i);
+  a_s_data_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_data_rvalid && !s_data_rready |=> !s_data_rvalid ||
+      $stable(
+      {s_data_rid, s_data_rdata, s_data_rresp, s_data_rlast}
+  ));
+  a_s_data_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_data_bvalid && !s_data_bready |=> s_data_bvalid || frozen || core_flush_i);
+  a_s_data_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_data_bvalid && !s_data_bready |=> !s_data_bvalid || $stable(
+      {s_data_bid, s_data_bresp}
+  ));
+  a_s_data_b_okay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_data_bvalid |-> s_data_bresp == `KSL_RESP_OKAY);
+
+  // no acceptance or response in reset or while frozen
+  a_s_ready_reset :
+  assert property (@(posedge clk)
+      reset_seen_reg |-> !s_instr_arready && !s_data_arready && !s_data_awready && !s_data_wready);
+  a_s_valid_reset :
+  assert property (@(posedge clk)
+      reset_seen_reg |-> !s_instr_rvalid && !s_data_rvalid && !s_data_bvalid);
+  a_s_ready_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frozen |-> !s_instr_arready && !s_data_arready && !s_data_awready && !s_data_wready);
+
+  // AW and W together, AR never with them
+  a_s_aw_with_w :
+  assert property (@(posedge clk) disable iff (!rst_n) s_aw_hs |-> s_w_hs);
+  a_s_ar_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) s_ar_hs |-> !s_aw_hs && !s_w_hs);
+  a_s_ar_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_older_reg |-> !s_aw_hs);
+  a_s_write_order :
+  assert property (@(posedge clk) disable iff (!rst_n) write_older_reg |-> !s_ar_hs);
+
+  // responses in acceptance order, which keeps same-ID order
+  a_s_r_order :
+  assert property (@(posedge clk) disable iff (!rst_n || frozen || core_flush_i)
+      s_r_last_hs |-> (order_count_reg != 4'd0) && (s_data_rid == order_id_reg[order_head_reg]));
+  a_s_reads_open :
+  assert property (@(posedge clk) disable iff (!rst_n) order_count_reg <= 4'd4);
+
+  // ---------------------------------------------------------------------------
+  // System side handshakes
+  // ---------------------------------------------------------------------------
+  a_m_instr_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_instr_arvalid && !m_instr_arready |=> m_instr_arvalid &&
+      $stable(
+      {m_instr_arid, m_instr_araddr, m_instr_arlen, m_instr_arsize, m_instr_arburst}
+  ));
+  a_m_data_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_data_arvalid && !m_data_arready |=> m_data_arvalid &&
+      $stable(
+      {m_data_arid, m_data_araddr, m_data_arlen, m_data_arsize}
+  ));
+  a_m_data_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_data_awvalid && !m_data_awready |=> m_data_awvalid &&
+      $stable(
+      {m_data_awid, m_data_awaddr, m_data_awlen, m_data_awsize}
+  ));
+  a_m_data_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_data_wvalid && !m_data_wready |=> m_data_wvalid &&
+      $stable(
+      {m_data_wdata, m_data_wstrb, m_data_wlast}
+  ));
+  a_m_data_one_awid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_data_awvalid |-> m_data_awid == {`KSL_ID_W{1'b0}} && m_data_awlen == 8'd0 &&
+      m_data_awsize <= 3'd2);
+  a_m_data_single_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_data_wvalid |-> m_data_wlast) and (m_data_arvalid |-> m_data_arlen == 8'd0 &&
+      m_data_arsize <= 3'd2));
+  a_m_instr_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_instr_arvalid |-> m_instr_arsize == 3'd2 && m_instr_arlen <= 8'd15 &&
+      m_instr_arburst != `KSL_BURST_FIXED);
+  a_m_ready_reset :
+  assert property (@(posedge clk)
+      reset_seen_reg |-> !m_data_rready && !m_data_bready && !m_instr_rready);
+  a_m_valid_reset :
+  assert property (@(posedge clk)
+      reset_seen_reg |-> !m_instr_arvalid && !m_data_arvalid && !m_data_awvalid && !m_data_wvalid);
+  a_m_data_reads_open :
+  assert property (@(posedge clk) disable iff (!rst_n) data_reads_open_reg <= 4'd4);
+  a_m_data_writes_open :
+  assert property (@(posedge clk) disable iff (!rst_n) data_writes_open_reg <= 4'd4);
+  a_m_instr_reads_open :
+  assert property (@(posedge clk) disable iff (!rst_n) instr_reads_open_reg <= 4'd4);
+
+  // ---------------------------------------------------------------------------
+  // Hold buffer
+  // ---------------------------------------------------------------------------
+  a_hold_count :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_count == $countones(
+      hold_valid
+  ) && hold_count <= 3'd4);
+  a_hold_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_alloc |-> hold_count != 3'd4 || hold_pop);
+  a_hold_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_alloc |-> !hold_valid[hold_tail]);
+  a_hold_head_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_count != 3'd0 |-> hold_valid[hold_head]);
+  a_hold_done_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (hold_valid & hold_done & ~hold_released) == {`KSL_HOLD_DEPTH{1'b0}});
+
+  // nothing leaves before both copies agree on it
+  a_release_compared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_system || release_local || replay_take |-> cand_valid && !cand_cmp_bad &&
+      (cand_committed || (cand_cmp_ok && (!cand_write || cand_checked))));
+  a_release_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (release_system || release_local || replay_take) && frozen |-> cand_committed);
+  a_release_device_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_system && cand_device |-> !older_write_open);
+  a_release_system_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) release_system |-> !cand_illegal);
+  a_log_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) log_push_o |-> log_ready_i);
+
+  // an uncommitted write leaves only as the next one to commit
+  a_release_write_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_system && cand_write |-> cand_committed || cand_seq == commit_mem_count_i);
+
+  // during replay only a request older than the replay entry is sent
+  a_release_replay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_system && replay_active_i |-> seq_older(
+      cand_seq, replay_seq_i
+  ));
+  a_replay_take_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_take |-> replay_active_i && cand_seq == replay_seq_i);
+
+  // every read is held during replay
+  a_replay_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_data_arvalid && s_data_arready && replay_active_i |-> hold_alloc);
+
+  // a read carries no strobes into the log compare
+  a_rq_read_strb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_valid_o && rq_kind_o == `KSL_KIND_READ |-> rq_strb_o == {`KSL_STRB_W{1'b0}});
+
+  // ---------------------------------------------------------------------------
+  // Read tracker
+  // ---------------------------------------------------------------------------
+  a_reads_count :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_count == $countones(
+      reads_valid
+  ) && reads_count <= 3'd4);
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_hold_full :
+  cover property (@(posedge clk) disable iff (!rst_n) hold_count == 3'd4);
+  c_device_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cand_valid && cand_device && cand_cmp_ok && older_write_open);
+  c_local_answer :
+  cover property (@(posedge clk) disable iff (!rst_n) release_local);
+  c_replay_take :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_take);
+
+endmodule
+
+bind ksl_commit_gate ksl_commit_gate_sva u_sva (
+    .*,
+    .frozen          (frozen),
+    .hold_valid      (u_hold.valid_reg),
+    .hold_released   (u_hold.released_reg),
+    .hold_done       (u_hold.done_reg),
+    .hold_count      (u_hold.count_reg),
+    .hold_head       (u_hold.head_reg),
+    .hold_tail       (u_hold.tail_reg),
+    .hold_alloc      (u_hold.alloc_i),
+    .hold_pop        (u_hold.pop),
+    .cand_valid      (u_hold.cand_valid),
+    .cand_cmp_ok     (u_hold.cmp_ok_reg[u_hold.release_reg]),
+    .cand_cmp_bad    (u_hold.cmp_bad_reg[u_hold.release_reg]),
+    .cand_checked    (u_hold.checked_reg[u_hold.release_reg]),
+    .cand_write      (u_hold.cand_write),
+    .cand_device     (u_hold.cand_device),
+    .cand_illegal    (u_hold.cand_illegal),
+    .cand_committed  (u_hold.cand_committed),
+    .cand_seq        (u_hold.cand_seq),
+    .older_write_open(u_hold.older_write_open),
+    .release_system  (u_hold.release_system),
+    .release_local   (u_hold.release_local),
+    .replay_take     (u_hold.replay_take),
+    .reads_valid     (u_reads.valid_reg),
+    .reads_count     (u_reads.count_reg)
+);
