@@ -1,0 +1,309 @@
+// =============================================================================
+// ksl_fault_collector.v : fault reactions, capture, watchdog, fail-safe pair
+// =============================================================================
+
+`include "ksl_defs.vh"
+
+module ksl_fault_collector (
+    input  wire                                  clk,
+    input  wire                                  rst_n,
+    // internal sources, one-cycle pulses, with information words
+    input  wire [            `KSL_SRC_INT_N-1:0] src_int_i,
+    input  wire [`KSL_SRC_INT_N*`KSL_INFO_W-1:0] src_info_i,
+    // alarm network root
+    input  wire                                  alarm_valid_i,
+    output wire                                  alarm_ack_o,
+    input  wire [                           6:0] alarm_src_i,
+    input  wire [                           1:0] alarm_kind_i,
+    output wire                                  loopback_valid_o,
+    output wire [                           6:0] loopback_src_o,
+    // configuration
+    input  wire [   `KSL_SRC_N*`KSL_REACT_W-1:0] react_i,
+    input  wire [              `KSL_ALARM_N-1:0] alarm_en_i,
+    input  wire                                  wdg_en_i,
+    input  wire [                          31:0] wdg_open_i,
+    input  wire [                          31:0] wdg_close_i,
+    input  wire                                  wdg_service_i,
+    input  wire                                  wdg_bad_i,
+    input  wire                                  ff_clear_i,
+    input  wire                                  reset_req_clear_i,
+    input  wire [            `KSL_SRC_INT_N-1:0] w1c_int_i,
+    input  wire [              `KSL_ALARM_N-1:0] w1c_ext_i,
+    // reactions
+    output wire                                  irq_fault_o,
+    output wire                                  nmi_req_o,
+    output wire                                  rollback_req_o,
+    output wire                                  reset_req_o,
+    output wire [                           1:0] fail_safe_o,
+    // status
+    output wire                                  fail_safe_active_o,
+    output wire                                  ff_valid_o,
+    output wire [                `KSL_SRC_W-1:0] ff_src_o,
+    output wire [               `KSL_INFO_W-1:0] ff_info_o,
+    output wire                                  multi_o,
+    output wire [            `KSL_SRC_INT_N-1:0] sticky_int_o,
+    output wire [              `KSL_ALARM_N-1:0] sticky_ext_o
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam integer INT_N = `KSL_SRC_INT_N;
+  localparam integer ALARM_N = `KSL_ALARM_N;
+  localparam integer REACT_W = `KSL_REACT_W;
+  localparam integer INFO_W = `KSL_INFO_W;
+  localparam integer SRC_W = `KSL_SRC_W;
+
+  localparam [1:0] KIND_ALARM = 2'd0;
+  localparam [1:0] KIND_LOOPBACK = 2'd1;
+
+  localparam [1:0] RAIL_RESET = 2'b01;
+  localparam [1:0] RAIL_FROZEN = 2'b00;
+
+  // ===========================================================================
+  // Reaction classes
+  // ===========================================================================
+  // Codes 6 and 7 act as fail-safe, and escalation always takes fail-safe.
+  wire [  INT_N-1:0] int_is_irq;
+  wire [  INT_N-1:0] int_is_nmi;
+  wire [  INT_N-1:0] int_is_rollback;
+  wire [  INT_N-1:0] int_is_reset;
+  wire [  INT_N-1:0] int_is_fail_safe;
+  wire [ALARM_N-1:0] ext_is_irq;
+  wire [REACT_W-1:0] ext_react        [0:ALARM_N-1];
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < INT_N; gi = gi + 1) begin : g_int_class
+      wire [REACT_W-1:0] react;
+      if (gi == `KSL_SRC_ESCALATE) begin : g_fixed
+        // The stored setting of this source is readable but has no effect.
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [REACT_W-1:0] ignored_setting = react_i[gi*REACT_W+:REACT_W];
+        /* verilator lint_on UNUSEDSIGNAL */
+        assign react = `KSL_REACT_FAILSAFE;
+      end else begin : g_configured
+        assign react = react_i[gi*REACT_W+:REACT_W];
+      end
+      assign int_is_irq[gi]       = (react == `KSL_REACT_IRQ);
+      assign int_is_nmi[gi]       = (react == `KSL_REACT_NMI);
+      assign int_is_rollback[gi]  = (react == `KSL_REACT_ROLLBACK);
+      assign int_is_reset[gi]     = (react == `KSL_REACT_RESET);
+      assign int_is_fail_safe[gi] = (react >= `KSL_REACT_FAILSAFE);
+    end
+
+    for (gi = 0; gi < ALARM_N; gi = gi + 1) begin : g_ext_class
+      assign ext_react[gi]  = react_i[(INT_N+gi)*REACT_W+:REACT_W];
+      assign ext_is_irq[gi] = (ext_react[gi] == `KSL_REACT_IRQ);
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Alarm packets
+  // ===========================================================================
+  // The root is acknowledged from a register so that nothing is accepted
+  // while the collector is in reset.
+  reg alarm_ack_reg;
+  reg loopback_valid_reg;
+  reg [6:0] loopback_src_reg;
+
+  wire alarm_take = alarm_valid_i & alarm_ack_reg;
+  wire alarm_hit = alarm_take & (alarm_kind_i == KIND_ALARM) & alarm_en_i[alarm_src_i];
+  wire [REACT_W-1:0] alarm_react = ext_react[alarm_src_i];
+
+  wire [ALARM_N-1:0] ext_fire;
+
+  generate
+    for (gi = 0; gi < ALARM_N; gi = gi + 1) begin : g_ext_fire
+      assign ext_fire[gi] = alarm_hit & (alarm_src_i == gi);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alarm_ack_reg      <= 1'b0;
+      loopback_valid_reg <= 1'b0;
+      loopback_src_reg   <= 7'd0;
+    end else begin
+      alarm_ack_reg      <= 1'b1;
+      loopback_valid_reg <= alarm_take & (alarm_kind_i == KIND_LOOPBACK);
+      if (alarm_take) begin
+        loopback_src_reg <= alarm_src_i;
+      end
+    end
+  end
+
+  assign alarm_ack_o      = alarm_ack_reg;
+  assign loopback_valid_o = loopback_valid_reg;
+  assign loopback_src_o   = loopback_src_reg;
+
+  // ===========================================================================
+  // Windowed watchdog
+  // ===========================================================================
+  // The counter holds the cycles since the last service and is held at zero
+  // while the watchdog is disabled. A missed window restarts it, so every
+  // further missed window raises the source again.
+  reg  [31:0] wdg_count_reg;
+  reg         wdg_fault_reg;
+
+  wire        wdg_early = wdg_service_i & (wdg_count_reg < wdg_open_i);
+  wire        wdg_missed = ~wdg_service_i & (wdg_count_reg >= wdg_close_i);
+  wire        wdg_restart = wdg_service_i | wdg_missed;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wdg_count_reg <= 32'd0;
+      wdg_fault_reg <= 1'b0;
+    end else if (!wdg_en_i) begin
+      wdg_count_reg <= 32'd0;
+      wdg_fault_reg <= 1'b0;
+    end else begin
+      wdg_count_reg <= wdg_restart ? 32'd1 : wdg_count_reg + 32'd1;
+      wdg_fault_reg <= wdg_early | wdg_missed | wdg_bad_i;
+    end
+  end
+
+  // ===========================================================================
+  // Source pulses of this cycle
+  // ===========================================================================
+  localparam [INT_N-1:0] WATCHDOG_BIT = {{(INT_N - 1) {1'b0}}, 1'b1} << `KSL_SRC_WATCHDOG;
+
+  wire [INT_N-1:0] int_fire = src_int_i | ({INT_N{wdg_fault_reg}} & WATCHDOG_BIT);
+  wire [INFO_W-1:0] int_info[0:INT_N-1];
+
+  generate
+    for (gi = 0; gi < INT_N; gi = gi + 1) begin : g_info
+      assign int_info[gi] = src_info_i[gi*INFO_W+:INFO_W];
+    end
+  endgenerate
+
+  wire int_any = |int_fire;
+  wire fire_any = int_any | alarm_hit;
+
+  // ===========================================================================
+  // Reactions
+  // ===========================================================================
+  reg [INT_N-1:0] sticky_int_reg;
+  reg [ALARM_N-1:0] sticky_ext_reg;
+  reg irq_reg;
+  reg nmi_reg;
+  reg rollback_reg;
+  reg reset_req_reg;
+
+  wire [INT_N-1:0] sticky_int_next = (sticky_int_reg & ~w1c_int_i) | int_fire;
+  wire [ALARM_N-1:0] sticky_ext_next = (sticky_ext_reg & ~w1c_ext_i) | ext_fire;
+
+  wire irq_next = |(sticky_int_next & int_is_irq) | |(sticky_ext_next & ext_is_irq);
+  wire nmi_event = |(int_fire & int_is_nmi) | (alarm_hit & (alarm_react == `KSL_REACT_NMI));
+  wire rollback_event = |(int_fire & int_is_rollback) |
+      (alarm_hit & (alarm_react == `KSL_REACT_ROLLBACK));
+  wire reset_event = |(int_fire & int_is_reset) | (alarm_hit & (alarm_react == `KSL_REACT_RESET));
+  wire fail_safe_event = |(int_fire & int_is_fail_safe) |
+      (alarm_hit & (alarm_react >= `KSL_REACT_FAILSAFE));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sticky_int_reg <= {INT_N{1'b0}};
+      sticky_ext_reg <= {ALARM_N{1'b0}};
+      irq_reg        <= 1'b0;
+      nmi_reg        <= 1'b0;
+      rollback_reg   <= 1'b0;
+      reset_req_reg  <= 1'b0;
+    end else begin
+      sticky_int_reg <= sticky_int_next;
+      sticky_ext_reg <= sticky_ext_next;
+      irq_reg        <= irq_next;
+      nmi_reg        <= nmi_event;
+      rollback_reg   <= rollback_event;
+      reset_req_reg  <= (reset_req_reg & ~reset_req_clear_i) | reset_event;
+    end
+  end
+
+  assign sticky_int_o   = sticky_int_reg;
+  assign sticky_ext_o   = sticky_ext_reg;
+  assign irq_fault_o    = irq_reg;
+  assign nmi_req_o      = nmi_reg;
+  assign rollback_req_o = rollback_reg;
+  assign reset_req_o    = reset_req_reg;
+
+  // ===========================================================================
+  // First and multiple fault
+  // ===========================================================================
+  // Internal sources number below every alarm and at most one alarm arrives
+  // per cycle, so only the internal vector needs a priority pick.
+  reg     [ SRC_W-1:0] ff_src_reg;
+  reg     [INFO_W-1:0] ff_info_reg;
+  reg                  ff_valid_reg;
+  reg                  multi_reg;
+
+  wire    [ INT_N-1:0] int_lowest = int_fire & (~int_fire + {{(INT_N - 1) {1'b0}}, 1'b1});
+
+  integer              i;
+  reg     [ SRC_W-1:0] int_lowest_src;
+  reg     [INFO_W-1:0] int_lowest_info;
+
+  always @(*) begin
+    int_lowest_src  = {SRC_W{1'b0}};
+    int_lowest_info = {INFO_W{1'b0}};
+    for (i = 0; i < INT_N; i = i + 1) begin
+      int_lowest_src  = int_lowest_src | ({SRC_W{int_lowest[i]}} & i[SRC_W-1:0]);
+      int_lowest_info = int_lowest_info | ({INFO_W{int_lowest[i]}} & int_info[i]);
+    end
+  end
+
+  wire [SRC_W-1:0] alarm_src_number = `KSL_SRC_EXT_BASE + {{(SRC_W - 7) {1'b0}}, alarm_src_i};
+  wire ff_held = ff_valid_reg & ~ff_clear_i;
+  wire ff_capture = fire_any & ~ff_held;
+  wire several = |(int_fire & ~int_lowest) | (int_any & alarm_hit);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ff_valid_reg <= 1'b0;
+      ff_src_reg   <= {SRC_W{1'b0}};
+      ff_info_reg  <= {INFO_W{1'b0}};
+      multi_reg    <= 1'b0;
+    end else begin
+      ff_valid_reg <= ff_held | fire_any;
+      if (ff_capture) begin
+        ff_src_reg  <= int_any ? int_lowest_src : alarm_src_number;
+        ff_info_reg <= int_any ? int_lowest_info : {INFO_W{1'b0}};
+      end
+      multi_reg <= (multi_reg & ~ff_clear_i) | (fire_any & ff_held) | several;
+    end
+  end
+
+  assign ff_valid_o = ff_valid_reg;
+  assign ff_src_o   = ff_src_reg;
+  assign ff_info_o  = ff_info_reg;
+  assign multi_o    = multi_reg;
+
+  // ===========================================================================
+  // Dual-rail fail-safe output
+  // ===========================================================================
+  // Two frozen flags each force 00 and re-arm one another, and a pair that
+  // stops alternating freezes as well, so one upset flop can neither thaw
+  // the output nor leave it stuck in a healthy-looking state.
+  reg        frozen_a_reg;
+  reg        frozen_b_reg;
+  reg  [1:0] rail_reg;
+
+  wire       frozen = frozen_a_reg | frozen_b_reg;
+  wire       rail_broken = (rail_reg[0] == rail_reg[1]);
+  wire       freeze_next = frozen | fail_safe_event | rail_broken;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frozen_a_reg <= 1'b0;
+      frozen_b_reg <= 1'b0;
+      rail_reg     <= RAIL_RESET;
+    end else begin
+      frozen_a_reg <= freeze_next;
+      frozen_b_reg <= freeze_next;
+      rail_reg     <= frozen ? RAIL_FROZEN : {rail_reg[0], rail_reg[1]};
+    end
+  end
+
+  assign fail_safe_o        = rail_reg & {2{~frozen}};
+  assign fail_safe_active_o = frozen;
+
+endmodule

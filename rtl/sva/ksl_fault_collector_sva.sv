@@ -1,0 +1,157 @@
+// =============================================================================
+// ksl_fault_collector_sva.sv : fault collector assertions
+// =============================================================================
+
+`include "ksl_defs.vh"
+
+module ksl_fault_collector_sva (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [`KSL_SRC_INT_N-1:0] src_int_i,
+    input logic                      alarm_valid_i,
+    input logic                      alarm_ack_o,
+    input logic [               6:0] alarm_src_i,
+    input logic [               1:0] alarm_kind_i,
+    input logic                      ff_clear_i,
+    input logic                      reset_req_clear_i,
+    input logic                      nmi_req_o,
+    input logic                      rollback_req_o,
+    input logic                      reset_req_o,
+    input logic [               1:0] fail_safe_o,
+    input logic                      fail_safe_active_o,
+    input logic                      ff_valid_o,
+    input logic [    `KSL_SRC_W-1:0] ff_src_o,
+    input logic [   `KSL_INFO_W-1:0] ff_info_o,
+    input logic                      multi_o,
+    input logic [`KSL_SRC_INT_N-1:0] sticky_int_o,
+    input logic                      frozen_a_reg,
+    input logic                      frozen_b_reg,
+    input logic [               1:0] rail_reg,
+    input logic [`KSL_SRC_INT_N-1:0] int_fire,
+    input logic                      alarm_hit,
+    input logic                      fire_any,
+    input logic                      nmi_event,
+    input logic                      rollback_event,
+    input logic                      fail_safe_event
+);
+
+  function automatic logic [`KSL_SRC_W-1:0] lowest_index(input logic [`KSL_SRC_INT_N-1:0] vector);
+    lowest_index = '0;
+    for (int k = `KSL_SRC_INT_N - 1; k >= 0; k--) begin
+      if (vector[k]) lowest_index = k[`KSL_SRC_W-1:0];
+    end
+  endfunction
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Alarm handshake
+  // ---------------------------------------------------------------------------
+  a_alarm_hold :
+  assert property (alarm_valid_i && !alarm_ack_o |=> alarm_valid_i && $stable(
+      alarm_src_i
+  ) && $stable(
+      alarm_kind_i
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Fail-safe pair
+  // ---------------------------------------------------------------------------
+  a_fail_safe_sticky :
+  assert property (fail_safe_active_o |=> fail_safe_active_o);
+
+  a_fail_safe_frozen :
+  assert property (fail_safe_active_o |-> fail_safe_o == 2'b00);
+
+  a_frozen_flags_agree :
+  assert property (frozen_a_reg |=> frozen_b_reg);
+
+  a_frozen_flags_agree_b :
+  assert property (frozen_b_reg |=> frozen_a_reg);
+
+  a_frozen_pair_held :
+  assert property (fail_safe_active_o |=> rail_reg == 2'b00);
+
+  a_healthy_antiphase :
+  assert property (!fail_safe_active_o |-> fail_safe_o == 2'b01 || fail_safe_o == 2'b10);
+
+  a_healthy_toggles :
+  assert property (!fail_safe_active_o ##1 !fail_safe_active_o |-> fail_safe_o == ~$past(
+      fail_safe_o
+  ));
+
+  a_fail_safe_reaction :
+  assert property (fail_safe_event |=> fail_safe_active_o);
+
+  a_escalation_fixed :
+  assert property (src_int_i[`KSL_SRC_ESCALATE] |=> fail_safe_active_o);
+
+  // ---------------------------------------------------------------------------
+  // Sticky status
+  // ---------------------------------------------------------------------------
+  for (genvar k = 0; k < `KSL_SRC_INT_N; k++) begin : g_sticky
+    a_sticky_set :
+    assert property (src_int_i[k] |=> sticky_int_o[k]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pulsed reactions
+  // ---------------------------------------------------------------------------
+  a_nmi_pulse :
+  assert property (nmi_event |=> nmi_req_o);
+
+  a_nmi_only_on_event :
+  assert property (!nmi_event |=> !nmi_req_o);
+
+  a_rollback_pulse :
+  assert property (rollback_event |=> rollback_req_o);
+
+  a_rollback_only_on_event :
+  assert property (!rollback_event |=> !rollback_req_o);
+
+  a_reset_req_level :
+  assert property (reset_req_o && !reset_req_clear_i |=> reset_req_o);
+
+  // ---------------------------------------------------------------------------
+  // First and multiple fault
+  // ---------------------------------------------------------------------------
+  a_first_fault_capture :
+  assert property (fire_any |=> ff_valid_o);
+
+  a_first_fault_stable :
+  assert property (ff_valid_o && !ff_clear_i |=> ff_valid_o && $stable(
+      ff_src_o
+  ) && $stable(
+      ff_info_o
+  ));
+
+  a_first_fault_clear :
+  assert property (ff_clear_i && !fire_any |=> !ff_valid_o && !multi_o);
+
+  a_multiple_fault :
+  assert property (ff_valid_o && !ff_clear_i && fire_any |=> multi_o);
+
+  a_lowest_internal_wins :
+  assert property (!ff_valid_o && int_fire != '0 |=> ff_src_o == $past(lowest_index(int_fire)));
+
+  a_alarm_source_number :
+  assert property (!ff_valid_o && int_fire == '0 && alarm_hit |=>
+      ff_src_o == `KSL_SRC_EXT_BASE + $past(
+      alarm_src_i
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Coverage
+  // ---------------------------------------------------------------------------
+  c_fail_safe :
+  cover property (fail_safe_event);
+
+  c_multi :
+  cover property ($rose(multi_o));
+
+endmodule
+
+bind ksl_fault_collector ksl_fault_collector_sva u_ksl_fault_collector_sva (.*);
