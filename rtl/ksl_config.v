@@ -1,0 +1,495 @@
+// =============================================================================
+// ksl_config.v : APB4 configuration registers and software injection
+// =============================================================================
+
+`include "ksl_defs.vh"
+
+module ksl_config #(
+    parameter [31:0] BUILD_VALUE = `KSL_BUILD_DUAL
+) (
+    input  wire                               clk,
+    input  wire                               rst_n,
+    // APB4
+    input  wire                               s_apb_psel,
+    input  wire                               s_apb_penable,
+    input  wire                               s_apb_pwrite,
+    input  wire [        `KSL_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [                       31:0] s_apb_pwdata,
+    input  wire [                        3:0] s_apb_pstrb,
+    input  wire [                        2:0] s_apb_pprot,
+    output wire [                       31:0] s_apb_prdata,
+    output wire                               s_apb_pready,
+    output wire                               s_apb_pslverr,
+    // safety settings, checked copy
+    output wire [                       31:0] ctrl_o,
+    output wire [                       31:0] rb_window_o,
+    output wire [                       15:0] drain_tmo_o,
+    output wire [                       15:0] halt_tmo_o,
+    output wire [                       15:0] scrub_rate_o,
+    output wire [                       15:0] selftest_period_o,
+    output wire [                       31:0] wdg_open_o,
+    output wire [                       31:0] wdg_close_o,
+    output wire [          `KSL_WIN_N*32-1:0] win_base_o,
+    output wire [          `KSL_WIN_N*32-1:0] win_mask_o,
+    output wire [`KSL_SRC_N*`KSL_REACT_W-1:0] react_o,
+    output wire [           `KSL_ALARM_N-1:0] alarm_en_o,
+    output wire                               src_cfg_integ_o,
+    output wire [            `KSL_INFO_W-1:0] src_cfg_integ_info_o,
+    // commands, one-cycle pulses
+    output wire                               sw_rollback_o,
+    output wire                               mm_clear_o,
+    output wire                               sw_alarm_o,
+    output wire                               wdg_service_o,
+    output wire                               wdg_bad_o,
+    output wire                               ff_clear_o,
+    output wire                               reset_req_clear_o,
+    output wire [         `KSL_SRC_INT_N-1:0] w1c_int_o,
+    output wire [           `KSL_ALARM_N-1:0] w1c_ext_o,
+    // software injection, one-cycle pulses
+    output wire                               inj_cmp_valid_o,
+    output wire [       `KSL_FIELD_IDX_W-1:0] inj_cmp_field_o,
+    output wire                               inj_ecc_valid_o,
+    output wire [       `KSL_SRAM_ADDR_W-1:0] inj_ecc_word_o,
+    output wire [        `KSL_ECC_CODE_W-1:0] inj_ecc_flip_o,
+    // status readback
+    input  wire [         `KSL_MM_CODE_W-1:0] mm_first_code_i,
+    input  wire [                       15:0] mm_count_i,
+    input  wire [                       15:0] rb_count_i,
+    input  wire [                       15:0] rb_last_dur_i,
+    input  wire [                        2:0] hold_occ_i,
+    input  wire [           `KSL_LOG_IDX_W:0] log_occ_i,
+    input  wire                               replay_active_i,
+    input  wire                               rb_busy_i,
+    input  wire [                       15:0] ce_count_i,
+    input  wire [                       15:0] ue_count_i,
+    input  wire                               ff_valid_i,
+    input  wire [             `KSL_SRC_W-1:0] ff_src_i,
+    input  wire [            `KSL_INFO_W-1:0] ff_info_i,
+    input  wire                               multi_i,
+    input  wire                               fail_safe_i,
+    input  wire                               reset_req_i,
+    input  wire [         `KSL_SRC_INT_N-1:0] sticky_int_i,
+    input  wire [           `KSL_ALARM_N-1:0] sticky_ext_i
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam integer P2_N = `KSL_P2_N;
+  localparam integer P2_IDX_W = `KSL_P2_IDX_W;
+  localparam integer ADDR_W = `KSL_APB_ADDR_W;
+  localparam integer INT_N = `KSL_SRC_INT_N;
+  localparam integer ALARM_N = `KSL_ALARM_N;
+  localparam integer REACT_W = `KSL_REACT_W;
+  localparam integer WIN_N = `KSL_WIN_N;
+  localparam integer CODE_W = `KSL_ECC_CODE_W;
+  localparam integer EXT_WORDS = ALARM_N / 32;
+
+  // P2 groups: first index and first address
+  localparam [ADDR_W-1:0] ADDR_SCALAR0 = `KSL_REG_CTRL;
+  localparam [ADDR_W-1:0] ADDR_WIN0 = `KSL_REG_WIN_BASE0;
+  localparam [ADDR_W-1:0] ADDR_REACT_INT0 = `KSL_REG_REACT_INT0;
+  localparam [ADDR_W-1:0] ADDR_REACT_EXT0 = `KSL_REG_REACT_EXT0;
+  localparam [ADDR_W-1:0] ADDR_ALARM_EN0 = `KSL_REG_ALARM_EN0;
+  localparam [P2_IDX_W-1:0] IDX_SCALAR0 = `KSL_P2_CTRL;
+  localparam [P2_IDX_W-1:0] IDX_WIN0 = `KSL_P2_WIN0;
+  localparam [P2_IDX_W-1:0] IDX_REACT_INT0 = `KSL_P2_REACT_INT0;
+  localparam [P2_IDX_W-1:0] IDX_REACT_EXT0 = `KSL_P2_REACT_EXT0;
+  localparam [P2_IDX_W-1:0] IDX_ALARM_EN0 = `KSL_P2_ALARM_EN0;
+  localparam [P2_IDX_W-1:0] IDX_END = `KSL_P2_N;
+
+  // command register fields
+  localparam integer SW_CMD_ROLLBACK = 0;
+  localparam integer SW_CMD_MM_CLEAR = 1;
+  localparam integer SW_CMD_ALARM = 2;
+  localparam integer FAULT_CLEAR_FF = 0;
+  localparam integer FAULT_CLEAR_RESET = 1;
+  localparam integer INJ_GO = 31;
+  localparam integer INJ_ECC_DOUBLE = 30;
+  localparam integer INJ_ECC_BIT_A = 8;
+  localparam integer INJ_ECC_BIT_B = 16;
+  localparam integer INJ_CFG_BIT = 8;
+  localparam integer INJ_IDX_W = 6;
+  localparam integer INJ_BIT_W = 5;
+
+  // ===========================================================================
+  // Address map helpers
+  // ===========================================================================
+  // P2 index of a register address, with a hit flag in the top bit
+  function [P2_IDX_W:0] p2_index_of;
+    input [ADDR_W-1:0] addr;
+    begin
+      p2_index_of = {(P2_IDX_W + 1) {1'b0}};
+      if (addr[1:0] == 2'b00) begin
+        if (addr >= ADDR_SCALAR0 && addr <= `KSL_REG_WDG_CLOSE) begin
+          p2_index_of = {1'b1, IDX_SCALAR0 + {2'b00, addr[5:2] - ADDR_SCALAR0[5:2]}};
+        end else if (addr >= ADDR_WIN0 && addr < ADDR_WIN0 + 12'd32) begin
+          p2_index_of = {1'b1, IDX_WIN0 + {3'b000, addr[4:2]}};
+        end else if (addr >= ADDR_REACT_INT0 && addr < ADDR_REACT_INT0 + 12'd16) begin
+          p2_index_of = {1'b1, IDX_REACT_INT0 + {4'b0000, addr[3:2]}};
+        end else if (addr >= ADDR_REACT_EXT0 && addr < ADDR_REACT_EXT0 + 12'd64) begin
+          p2_index_of = {1'b1, IDX_REACT_EXT0 + {2'b00, addr[5:2]}};
+        end else if (addr >= ADDR_ALARM_EN0 && addr < ADDR_ALARM_EN0 + 12'd16) begin
+          p2_index_of = {1'b1, IDX_ALARM_EN0 + {4'b0000, addr[3:2]}};
+        end
+      end
+    end
+  endfunction
+
+  // Register address of a P2 index, with a valid flag in the top bit
+  function [ADDR_W:0] p2_address_of;
+    input [P2_IDX_W-1:0] index;
+    begin
+      if (index < IDX_WIN0) begin
+        p2_address_of = {1'b1, ADDR_SCALAR0 + {4'd0, index - IDX_SCALAR0, 2'b00}};
+      end else if (index < IDX_REACT_INT0) begin
+        p2_address_of = {1'b1, ADDR_WIN0 + {4'd0, index - IDX_WIN0, 2'b00}};
+      end else if (index < IDX_REACT_EXT0) begin
+        p2_address_of = {1'b1, ADDR_REACT_INT0 + {4'd0, index - IDX_REACT_INT0, 2'b00}};
+      end else if (index < IDX_ALARM_EN0) begin
+        p2_address_of = {1'b1, ADDR_REACT_EXT0 + {4'd0, index - IDX_REACT_EXT0, 2'b00}};
+      end else if (index < IDX_END) begin
+        p2_address_of = {1'b1, ADDR_ALARM_EN0 + {4'd0, index - IDX_ALARM_EN0, 2'b00}};
+      end else begin
+        p2_address_of = {(ADDR_W + 1) {1'b0}};
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // APB access
+  // ===========================================================================
+  // PPROT and PSTRB are not checked. Every register is written whole, and the
+  // unlock key, not the protection level, guards the safety settings.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0] unused_prot = s_apb_pprot;
+  wire [3:0] unused_strobe = s_apb_pstrb;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire access = s_apb_psel & s_apb_penable & rst_n;
+  wire write_access = access & s_apb_pwrite;
+  wire [31:0] write_data = s_apb_pwdata;
+
+  wire [P2_IDX_W:0] paddr_p2 = p2_index_of(s_apb_paddr);
+  wire hit_p2 = paddr_p2[P2_IDX_W];
+
+  wire hit_id = (s_apb_paddr == `KSL_REG_ID);
+  wire hit_build = (s_apb_paddr == `KSL_REG_BUILD);
+  wire hit_key = (s_apb_paddr == `KSL_REG_KEY);
+  wire hit_lock = (s_apb_paddr == `KSL_REG_LOCK);
+  wire hit_wdg_service = (s_apb_paddr == `KSL_REG_WDG_SERVICE);
+  wire hit_sw_cmd = (s_apb_paddr == `KSL_REG_SW_CMD);
+  wire hit_inj_cmp = (s_apb_paddr == `KSL_REG_INJ_CMP);
+  wire hit_inj_ecc = (s_apb_paddr == `KSL_REG_INJ_ECC);
+  wire hit_inj_cfg = (s_apb_paddr == `KSL_REG_INJ_CFG);
+  wire hit_mm_status = (s_apb_paddr == `KSL_REG_MM_STATUS);
+  wire hit_rb_status = (s_apb_paddr == `KSL_REG_RB_STATUS);
+  wire hit_occ_status = (s_apb_paddr == `KSL_REG_OCC_STATUS);
+  wire hit_ecc_status = (s_apb_paddr == `KSL_REG_ECC_STATUS);
+  wire hit_ff_source = (s_apb_paddr == `KSL_REG_FF_SOURCE);
+  wire hit_ff_info = (s_apb_paddr == `KSL_REG_FF_INFO);
+  wire hit_fault_status = (s_apb_paddr == `KSL_REG_FAULT_STATUS);
+  wire hit_fault_clear = (s_apb_paddr == `KSL_REG_FAULT_CLEAR);
+  wire hit_src_int = (s_apb_paddr == `KSL_REG_SRC_INT);
+  wire [EXT_WORDS-1:0] hit_src_ext;
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < EXT_WORDS; gi = gi + 1) begin : g_hit_ext
+      assign hit_src_ext[gi] = (s_apb_paddr == `KSL_REG_SRC_EXT0 + 4 * gi);
+    end
+  endgenerate
+
+  wire hit_inj = hit_inj_cmp | hit_inj_ecc | hit_inj_cfg;
+  wire hit_read_only = hit_id | hit_build | hit_lock | hit_mm_status | hit_rb_status |
+      hit_occ_status | hit_ecc_status | hit_ff_source | hit_ff_info | hit_fault_status;
+  wire hit_write_only = hit_key | hit_wdg_service | hit_sw_cmd | hit_inj | hit_fault_clear;
+  wire hit_w1c = hit_src_int | (|hit_src_ext);
+  wire mapped = hit_p2 | hit_read_only | hit_write_only | hit_w1c;
+
+  // ===========================================================================
+  // Unlock sequence
+  // ===========================================================================
+  reg key_first_reg;
+  reg unlocked_reg;
+
+  wire key_write = write_access & hit_key;
+  wire key_is_first = (write_data == `KSL_KEY_FIRST);
+  wire key_is_second = (write_data == `KSL_KEY_SECOND);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      key_first_reg <= 1'b0;
+      unlocked_reg  <= 1'b0;
+    end else if (key_write) begin
+      key_first_reg <= key_is_first;
+      unlocked_reg  <= key_first_reg & key_is_second;
+    end
+  end
+
+  // ===========================================================================
+  // Error response
+  // ===========================================================================
+  wire needs_unlock = hit_p2 | hit_inj;
+  wire refused = ~mapped | (s_apb_pwrite & hit_read_only) |
+      (s_apb_pwrite & needs_unlock & ~unlocked_reg);
+  wire write_ok = write_access & ~refused;
+
+  // PREADY follows the reset so that no transfer completes while the
+  // registers behind it are held in reset.
+  assign s_apb_pready  = rst_n;
+  assign s_apb_pslverr = access & refused;
+
+  // ===========================================================================
+  // Safety settings
+  // ===========================================================================
+  // A configuration-copy injection runs in the cycle after its APB access,
+  // which is never an access phase. The read multiplexer is borrowed for the
+  // target register in that cycle, and the inverted copy is reloaded from
+  // the true copy with the chosen bit flipped.
+  reg                  inject_reg;
+  reg  [ P2_IDX_W-1:0] inject_index_reg;
+  reg  [INJ_BIT_W-1:0] inject_bit_reg;
+
+  wire [     ADDR_W:0] inject_target = p2_address_of(inject_index_reg);
+  wire [   ADDR_W-1:0] read_addr = inject_reg ? inject_target[ADDR_W-1:0] : s_apb_paddr;
+  wire [   P2_IDX_W:0] read_p2 = p2_index_of(read_addr);
+
+  wire [  P2_N*32-1:0] p2_true;
+  wire [  P2_N*32-1:0] p2_inv;
+  wire [     P2_N-1:0] p2_write_en;
+  wire [     P2_N-1:0] p2_inject_en;
+  reg  [         31:0] read_data;
+  wire [         31:0] bank_wdata;
+
+  generate
+    for (gi = 0; gi < P2_N; gi = gi + 1) begin : g_p2_enable
+      assign p2_write_en[gi]  = write_ok & hit_p2 & (paddr_p2[P2_IDX_W-1:0] == gi);
+      assign p2_inject_en[gi] = inject_reg & inject_target[ADDR_W] & (inject_index_reg == gi);
+    end
+  endgenerate
+
+  assign bank_wdata = inject_reg ? read_data ^ (32'd1 << inject_bit_reg) : write_data;
+
+  ksl_config_regs u_regs (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write_en_i (p2_write_en),
+      .inject_en_i(p2_inject_en),
+      .wdata_i    (bank_wdata),
+      .true_o     (p2_true),
+      .inv_o      (p2_inv)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inject_reg       <= 1'b0;
+      inject_index_reg <= {P2_IDX_W{1'b0}};
+      inject_bit_reg   <= {INJ_BIT_W{1'b0}};
+    end else begin
+      inject_reg <= write_ok & hit_inj_cfg & write_data[INJ_GO];
+      if (write_ok & hit_inj_cfg) begin
+        inject_index_reg <= write_data[INJ_IDX_W-1:0];
+        inject_bit_reg   <= write_data[INJ_CFG_BIT+:INJ_BIT_W];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Integrity check
+  // ===========================================================================
+  // Every stored word must equal the complement of its twin. The source
+  // fires once when a word starts to differ and names the lowest such word.
+  reg  [    P2_N-1:0] differ_reg;
+  reg                 integ_reg;
+  reg  [P2_IDX_W-1:0] integ_index_reg;
+  wire [    P2_N-1:0] differ;
+
+  generate
+    for (gi = 0; gi < P2_N; gi = gi + 1) begin : g_compare
+      assign differ[gi] = ~&(p2_true[gi*32+:32] ^ p2_inv[gi*32+:32]);
+    end
+  endgenerate
+
+  wire [P2_N-1:0] differ_new = differ & ~differ_reg;
+  wire [P2_N-1:0] differ_lowest = differ_new & (~differ_new + {{(P2_N - 1) {1'b0}}, 1'b1});
+  reg [P2_IDX_W-1:0] differ_index;
+
+  integer i;
+  always @(*) begin
+    differ_index = {P2_IDX_W{1'b0}};
+    for (i = 0; i < P2_N; i = i + 1) begin
+      differ_index = differ_index | ({P2_IDX_W{differ_lowest[i]}} & i[P2_IDX_W-1:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      differ_reg      <= {P2_N{1'b0}};
+      integ_reg       <= 1'b0;
+      integ_index_reg <= {P2_IDX_W{1'b0}};
+    end else begin
+      differ_reg <= differ;
+      integ_reg  <= |differ_new;
+      if (|differ_new) begin
+        integ_index_reg <= differ_index;
+      end
+    end
+  end
+
+  assign src_cfg_integ_o      = integ_reg;
+  assign src_cfg_integ_info_o = {{(`KSL_INFO_W - P2_IDX_W) {1'b0}}, integ_index_reg};
+
+  // ===========================================================================
+  // Checked copy outputs
+  // ===========================================================================
+  function [31:0] p2_word;
+    input [P2_N*32-1:0] bank;
+    input integer index;
+    begin
+      p2_word = bank[index*32+:32];
+    end
+  endfunction
+
+  assign ctrl_o            = p2_word(p2_true, `KSL_P2_CTRL);
+  assign rb_window_o       = p2_word(p2_true, `KSL_P2_RB_WINDOW);
+  assign drain_tmo_o       = p2_true[`KSL_P2_DRAIN_TMO*32+:16];
+  assign halt_tmo_o        = p2_true[`KSL_P2_HALT_TMO*32+:16];
+  assign scrub_rate_o      = p2_true[`KSL_P2_SCRUB_RATE*32+:16];
+  assign selftest_period_o = p2_true[`KSL_P2_SELFTEST_CFG*32+:16];
+  assign wdg_open_o        = p2_word(p2_true, `KSL_P2_WDG_OPEN);
+  assign wdg_close_o       = p2_word(p2_true, `KSL_P2_WDG_CLOSE);
+
+  generate
+    for (gi = 0; gi < WIN_N; gi = gi + 1) begin : g_window
+      assign win_base_o[gi*32+:32] = p2_word(p2_true, `KSL_P2_WIN0 + 2 * gi);
+      assign win_mask_o[gi*32+:32] = p2_word(p2_true, `KSL_P2_WIN0 + 2 * gi + 1);
+    end
+
+    for (gi = 0; gi < `KSL_SRC_N; gi = gi + 1) begin : g_react
+      assign react_o[gi*REACT_W+:REACT_W] = p2_true[`KSL_P2_REACT_INT0*32+gi*4+:REACT_W];
+    end
+  endgenerate
+
+  assign alarm_en_o = p2_true[`KSL_P2_ALARM_EN0*32+:ALARM_N];
+
+  // ===========================================================================
+  // Read multiplexer
+  // ===========================================================================
+  always @(*) begin
+    read_data = 32'd0;
+    if (read_p2[P2_IDX_W]) begin
+      read_data = p2_true[read_p2[P2_IDX_W-1:0]*32+:32];
+    end else begin
+      case (read_addr)
+        `KSL_REG_ID:            read_data = `KSL_ID_VALUE;
+        `KSL_REG_BUILD:         read_data = BUILD_VALUE;
+        `KSL_REG_LOCK:          read_data = {31'd0, unlocked_reg};
+        `KSL_REG_MM_STATUS:     read_data = {mm_count_i, 8'd0, mm_first_code_i};
+        `KSL_REG_RB_STATUS:     read_data = {rb_last_dur_i, rb_count_i};
+        `KSL_REG_OCC_STATUS: begin
+          read_data[2:0]  = hold_occ_i;
+          read_data[11:8] = log_occ_i;
+          read_data[16]   = replay_active_i;
+          read_data[17]   = rb_busy_i;
+        end
+        `KSL_REG_ECC_STATUS:    read_data = {ue_count_i, ce_count_i};
+        `KSL_REG_FF_SOURCE:     read_data = {ff_valid_i, 23'd0, ff_src_i};
+        `KSL_REG_FF_INFO:       read_data = ff_info_i;
+        `KSL_REG_FAULT_STATUS:  read_data = {29'd0, reset_req_i, fail_safe_i, multi_i};
+        `KSL_REG_SRC_INT:       read_data = sticky_int_i;
+        `KSL_REG_SRC_EXT0:      read_data = sticky_ext_i[0+:32];
+        `KSL_REG_SRC_EXT0 + 4:  read_data = sticky_ext_i[32+:32];
+        `KSL_REG_SRC_EXT0 + 8:  read_data = sticky_ext_i[64+:32];
+        `KSL_REG_SRC_EXT0 + 12: read_data = sticky_ext_i[96+:32];
+        default:                read_data = 32'd0;
+      endcase
+    end
+  end
+
+  assign s_apb_prdata = read_data;
+
+  // ===========================================================================
+  // Commands
+  // ===========================================================================
+  reg                  sw_rollback_reg;
+  reg                  mm_clear_reg;
+  reg                  sw_alarm_reg;
+  reg                  wdg_service_reg;
+  reg                  wdg_bad_reg;
+  reg                  ff_clear_reg;
+  reg                  reset_req_clear_reg;
+  reg                  inj_cmp_reg;
+  reg                  inj_ecc_reg;
+  reg                  w1c_int_reg;
+  reg  [EXT_WORDS-1:0] w1c_ext_reg;
+  reg  [         31:0] command_data_reg;
+
+  wire                 wdg_key_ok = (write_data == `KSL_WDG_KEY);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sw_rollback_reg     <= 1'b0;
+      mm_clear_reg        <= 1'b0;
+      sw_alarm_reg        <= 1'b0;
+      wdg_service_reg     <= 1'b0;
+      wdg_bad_reg         <= 1'b0;
+      ff_clear_reg        <= 1'b0;
+      reset_req_clear_reg <= 1'b0;
+      inj_cmp_reg         <= 1'b0;
+      inj_ecc_reg         <= 1'b0;
+      w1c_int_reg         <= 1'b0;
+      w1c_ext_reg         <= {EXT_WORDS{1'b0}};
+      command_data_reg    <= 32'd0;
+    end else begin
+      sw_rollback_reg     <= write_ok & hit_sw_cmd & write_data[SW_CMD_ROLLBACK];
+      mm_clear_reg        <= write_ok & hit_sw_cmd & write_data[SW_CMD_MM_CLEAR];
+      sw_alarm_reg        <= write_ok & hit_sw_cmd & write_data[SW_CMD_ALARM];
+      wdg_service_reg     <= write_ok & hit_wdg_service & wdg_key_ok;
+      wdg_bad_reg         <= write_ok & hit_wdg_service & ~wdg_key_ok;
+      ff_clear_reg        <= write_ok & hit_fault_clear & write_data[FAULT_CLEAR_FF];
+      reset_req_clear_reg <= write_ok & hit_fault_clear & write_data[FAULT_CLEAR_RESET];
+      inj_cmp_reg         <= write_ok & hit_inj_cmp & write_data[INJ_GO];
+      inj_ecc_reg         <= write_ok & hit_inj_ecc & write_data[INJ_GO];
+      w1c_int_reg         <= write_ok & hit_src_int;
+      w1c_ext_reg         <= {EXT_WORDS{write_ok}} & hit_src_ext;
+      if (write_ok) begin
+        command_data_reg <= write_data;
+      end
+    end
+  end
+
+  assign sw_rollback_o     = sw_rollback_reg;
+  assign mm_clear_o        = mm_clear_reg;
+  assign sw_alarm_o        = sw_alarm_reg;
+  assign wdg_service_o     = wdg_service_reg;
+  assign wdg_bad_o         = wdg_bad_reg;
+  assign ff_clear_o        = ff_clear_reg;
+  assign reset_req_clear_o = reset_req_clear_reg;
+  assign w1c_int_o         = {INT_N{w1c_int_reg}} & command_data_reg;
+
+  generate
+    for (gi = 0; gi < EXT_WORDS; gi = gi + 1) begin : g_w1c_ext
+      assign w1c_ext_o[gi*32+:32] = {32{w1c_ext_reg[gi]}} & command_data_reg;
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Compare and ECC injection
+  // ===========================================================================
+  wire [INJ_IDX_W-1:0] ecc_bit_a = command_data_reg[INJ_ECC_BIT_A+:INJ_IDX_W];
+  wire [INJ_IDX_W-1:0] ecc_bit_b = command_data_reg[INJ_ECC_BIT_B+:INJ_IDX_W];
+  wire                 ecc_double = command_data_reg[INJ_ECC_DOUBLE];
+
+  generate
+    for (gi = 0; gi < CODE_W; gi = gi + 1) begin : g_ecc_flip
+      assign inj_ecc_flip_o[gi] = (ecc_bit_a == gi) | (ecc_double & (ecc_bit_b == gi));
+    end
+  endgenerate
+
+  assign inj_cmp_valid_o = inj_cmp_reg;
+  assign inj_cmp_field_o = command_data_reg[`KSL_FIELD_IDX_W-1:0];
+  assign inj_ecc_valid_o = inj_ecc_reg;
+  assign inj_ecc_word_o  = command_data_reg[`KSL_SRAM_ADDR_W-1:0];
+
+endmodule

@@ -1,0 +1,117 @@
+// =============================================================================
+// ksl_config_sva.sv : configuration unit assertions
+// =============================================================================
+
+`include "ksl_defs.vh"
+
+module ksl_config_sva (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       s_apb_psel,
+    input logic                       s_apb_penable,
+    input logic                       s_apb_pwrite,
+    input logic [`KSL_APB_ADDR_W-1:0] s_apb_paddr,
+    input logic [               31:0] s_apb_pwdata,
+    input logic [                3:0] s_apb_pstrb,
+    input logic                       s_apb_pready,
+    input logic                       s_apb_pslverr,
+    input logic                       src_cfg_integ_o,
+    input logic [    `KSL_INFO_W-1:0] src_cfg_integ_info_o,
+    input logic                       unlocked_reg,
+    input logic                       inject_reg,
+    input logic [   `KSL_P2_N*32-1:0] p2_true,
+    input logic [   `KSL_P2_N*32-1:0] p2_inv,
+    input logic                       hit_p2
+);
+
+  localparam int P2_N = `KSL_P2_N;
+
+  logic [P2_N-1:0] differ;
+
+  always_comb begin
+    for (int w = 0; w < P2_N; w++) begin
+      differ[w] = p2_inv[w*32+:32] != ~p2_true[w*32+:32];
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // APB4 protocol
+  // ---------------------------------------------------------------------------
+  a_setup_then_access :
+  assert property (s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
+
+  a_access_stable :
+  assert property (s_apb_psel && !s_apb_penable |=> $stable(
+      s_apb_paddr
+  ) && $stable(
+      s_apb_pwrite
+  ) && $stable(
+      s_apb_pwdata
+  ) && $stable(
+      s_apb_pstrb
+  ));
+
+  a_access_once :
+  assert property (s_apb_psel && s_apb_penable |=> !s_apb_penable);
+
+  a_ready_no_wait :
+  assert property (s_apb_pready);
+
+  a_slverr_access_only :
+  assert property (s_apb_pslverr |-> s_apb_psel && s_apb_penable && s_apb_pready);
+
+  a_locked_p2_refused :
+  assert property (s_apb_psel && s_apb_penable && s_apb_pwrite && hit_p2 && !unlocked_reg |->
+      s_apb_pslverr);
+
+  a_locked_p2_unchanged :
+  assert property (s_apb_psel && s_apb_penable && s_apb_pwrite && !unlocked_reg |=>
+      p2_true == $past(
+      p2_true
+  ));
+
+  // The injection borrows the read path, so it must never meet an access.
+  a_inject_outside_access :
+  assert property (inject_reg |-> !(s_apb_psel && s_apb_penable));
+
+  // ---------------------------------------------------------------------------
+  // Integrity of the two copies
+  // ---------------------------------------------------------------------------
+  for (genvar w = 0; w < P2_N; w++) begin : g_word
+    a_integrity_fires :
+    assert property (differ[w] && !$past(differ[w]) |=> src_cfg_integ_o);
+
+    c_integrity :
+    cover property (differ[w]);
+  end
+
+  logic [P2_N-1:0] differ_q1;
+  logic [P2_N-1:0] differ_q2;
+
+  always_ff @(posedge clk) begin
+    differ_q1 <= differ;
+    differ_q2 <= differ_q1;
+  end
+
+  a_integrity_info_range :
+  assert property (src_cfg_integ_info_o < `KSL_INFO_W'(P2_N));
+
+  a_integrity_cause :
+  assert property (src_cfg_integ_o |->
+      differ_q1[src_cfg_integ_info_o[`KSL_P2_IDX_W-1:0]] &&
+      !differ_q2[src_cfg_integ_info_o[`KSL_P2_IDX_W-1:0]]);
+
+  // ---------------------------------------------------------------------------
+  // Reset ends with the copies in agreement
+  // ---------------------------------------------------------------------------
+  a_copies_agree_after_reset :
+  assert property ($rose(rst_n) |-> differ == '0);
+
+endmodule
+
+bind ksl_config ksl_config_sva u_ksl_config_sva (.*);
