@@ -192,15 +192,13 @@ module ksl_gate_hold (
   reg     [ `KSL_DATA_W-1:0] log_data_reg;
   reg     [   `KSL_ID_W-1:0] log_id_reg;
 
-  integer                    k;
-  integer                    j;
-  integer                    b;
 
   // ---------------------------------------------------------------------------
   // Age ranks relative to the head
   // ---------------------------------------------------------------------------
   reg     [       IDX_W-1:0] rank            [0:DEPTH-1];
-  always @(*) begin
+  always @(*) begin : age_rank
+    integer k;
     for (k = 0; k < DEPTH; k = k + 1) begin
       rank[k] = k[IDX_W-1:0] - head_reg;
     end
@@ -415,7 +413,8 @@ module ksl_gate_hold (
   // One AWID outward, so the response belongs to the oldest open write.
   reg [DEPTH-1:0] b_match;
   reg             b_found;
-  always @(*) begin
+  always @(*) begin : write_response_match
+    integer k, j;
     for (k = 0; k < DEPTH; k = k + 1) begin
       b_match[k] = write_open[k];
       for (j = 0; j < DEPTH; j = j + 1) begin
@@ -480,7 +479,8 @@ module ksl_gate_hold (
   reg [DEPTH-1:0] fwd_hit;
   reg [DEPTH-1:0] fwd_cover;
   reg [DEPTH-1:0] fwd_win;
-  always @(*) begin
+  always @(*) begin : forward_lookup
+    integer k, j, b;
     fwd_mask_o = {`KSL_STRB_W{1'b0}};
     fwd_data_o = {`KSL_DATA_W{1'b0}};
     for (k = 0; k < DEPTH; k = k + 1) begin
@@ -520,7 +520,8 @@ module ksl_gate_hold (
   endgenerate
 
   reg [ID_N-1:0] held_ids;
-  always @(*) begin
+  always @(*) begin : held_read_ids
+    integer k;
     held_ids = {ID_N{1'b0}};
     for (k = 0; k < DEPTH; k = k + 1) begin
       if (valid_reg[k] && !write_reg[k] && !released_reg[k]) begin
@@ -598,13 +599,15 @@ module ksl_gate_hold (
   // Entry control
   // ---------------------------------------------------------------------------
   reg [ORD_W-1:0] check_diff[0:DEPTH-1];
-  always @(*) begin
+  always @(*) begin : check_distance
+    integer k;
     for (k = 0; k < DEPTH; k = k + 1) begin
       check_diff[k] = check_count_reg - entry_order[k] - 1'b1;
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : entry_control
+    integer k;
     if (!rst_n) begin
       valid_reg     <= {DEPTH{1'b0}};
       released_reg  <= {DEPTH{1'b0}};
@@ -732,7 +735,8 @@ module ksl_gate_hold (
   // ---------------------------------------------------------------------------
   // b_match is one-hot, so its index selects the address
   reg [IDX_W-1:0] b_idx;
-  always @(*) begin
+  always @(*) begin : write_response_index
+    integer k;
     b_idx = {IDX_W{1'b0}};
     for (k = 0; k < DEPTH; k = k + 1) begin
       if (b_match[k]) begin

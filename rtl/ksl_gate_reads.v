@@ -113,9 +113,6 @@ module ksl_gate_reads (
   reg     [           IDX_W:0] count_reg;
   reg     [    `KSL_LEN_W-1:0] beat_reg;
 
-  integer                      k;
-  integer                      j;
-  integer                      b;
 
   assign alloc_slot_o = tail_reg;
   assign full_o       = (count_reg == SLOTS[IDX_W:0]);
@@ -192,7 +189,8 @@ module ksl_gate_reads (
   reg [SLOTS-1:0] r_candidate;
   reg [SLOTS-1:0] r_match;
   reg             r_found;
-  always @(*) begin
+  always @(*) begin : response_match
+    integer k, j;
     for (k = 0; k < SLOTS; k = k + 1) begin
       rank[k] = k[IDX_W-1:0] - head_reg;
       r_candidate[k] = valid_reg[k] && issued_reg[k] && !arrived_reg[k] &&
@@ -215,7 +213,8 @@ module ksl_gate_reads (
 
   reg [`KSL_LOG_IDX_W-1:0] r_log_idx;
   reg                      r_logged;
-  always @(*) begin
+  always @(*) begin : response_log_index
+    integer k;
     r_log_idx = {`KSL_LOG_IDX_W{1'b0}};
     r_logged  = 1'b0;
     for (k = 0; k < SLOTS; k = k + 1) begin
@@ -272,7 +271,8 @@ module ksl_gate_reads (
   // ---------------------------------------------------------------------------
   // Slot control
   // ---------------------------------------------------------------------------
-  always @(posedge clk) begin
+  always @(posedge clk) begin : slot_control
+    integer k;
     if (!rst_n) begin
       valid_reg   <= {SLOTS{1'b0}};
       issued_reg  <= {SLOTS{1'b0}};
@@ -337,7 +337,8 @@ module ksl_gate_reads (
   // Slot payload and byte merge
   // ---------------------------------------------------------------------------
   // Forwarded bytes are kept in the data word and win over the system data.
-  always @(posedge clk) begin
+  always @(posedge clk) begin : slot_merge
+    integer k, b;
     for (k = 0; k < SLOTS; k = k + 1) begin
       if (r_handshake && r_match[k]) begin
         for (b = 0; b < `KSL_STRB_W; b = b + 1) begin
