@@ -328,9 +328,24 @@ module ksl_shadow_commit #(
 
   // During replay a store at or after the replay entry waits until the log
   // has taken its re-executed write, so that the entry never leaves the log
-  // while the gate can still release the write.
-  wire [SEQ_W-1:0] replay_age = replay_seq_i - mem_count_reg;
-  wire store_logged = replay_active_i & ((replay_age == {SEQ_W{1'b0}}) | replay_age[SEQ_W-1]);
+  // while the gate can still release the write. The replay position is
+  // registered to keep the log's entry multiplexer off the commit path. The
+  // copy lags by one cycle and the replay pointer only moves forward, so it
+  // can only hold a store one cycle longer.
+  reg             replay_active_reg;
+  reg [SEQ_W-1:0] replay_seq_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      replay_active_reg <= 1'b0;
+    end else begin
+      replay_active_reg <= replay_active_i;
+    end
+    replay_seq_reg <= replay_seq_i;
+  end
+
+  wire [SEQ_W-1:0] replay_age = replay_seq_reg - mem_count_reg;
+  wire store_logged = replay_active_reg & ((replay_age == {SEQ_W{1'b0}}) | replay_age[SEQ_W-1]);
   wire store_ready = store_taken & ~store_logged;
 
   wire head_rd_we = head_flags[F_RD_WE];
