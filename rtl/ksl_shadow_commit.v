@@ -245,7 +245,6 @@ module ksl_shadow_commit #(
   reg [CODE_W-1:0] mtvec_code_reg;
   reg [3:0] mstatus_data_reg;
   reg [6:0] mstatus_check_reg;
-  reg check_mtvec_reg;
   reg [3:0] ue_seen_reg;
   reg vector_valid_reg;
 
@@ -256,30 +255,34 @@ module ksl_shadow_commit #(
       .code_o(pc_reset_code)
   );
 
-  // The count and the mtvec copy share one decoder. mtvec takes it in the
-  // cycle its trap vector is computed, which is never a commit cycle, and on
-  // alternate cycles without a commit for its background check.
-  wire vector_turn = head_valid & head_trap & ~vector_valid_reg;
-  wire check_mtvec;
-  wire [DATA_W-1:0] shared_value;
-  wire [CODE_W-1:0] shared_fixed;
-  wire shared_ce;
-  wire shared_ue;
+  // The count and the mtvec copy have a decoder each. A shared one put the
+  // commit decision in front of the count's decode, increment and encode,
+  // which did not fit the cycle.
+  wire [DATA_W-1:0] count_value;
+  wire [CODE_W-1:0] count_fixed;
+  wire count_ce;
+  wire count_ue;
 
-  ksl_secded_dec u_shared_dec (
-      .code_i(check_mtvec ? mtvec_code_reg : count_code_reg),
-      .data_o(shared_value),
-      .code_o(shared_fixed),
-      .ce_o  (shared_ce),
-      .ue_o  (shared_ue)
+  ksl_secded_dec u_count_dec (
+      .code_i(count_code_reg),
+      .data_o(count_value),
+      .code_o(count_fixed),
+      .ce_o  (count_ce),
+      .ue_o  (count_ue)
   );
 
-  wire [DATA_W-1:0] count_value = shared_value;
-  wire [DATA_W-1:0] mtvec_value = shared_value;
-  wire count_ce = shared_ce & ~check_mtvec;
-  wire count_ue = shared_ue & ~check_mtvec;
-  wire mtvec_ce = shared_ce & check_mtvec;
-  wire mtvec_ue = shared_ue & check_mtvec;
+  wire [DATA_W-1:0] mtvec_value;
+  wire [CODE_W-1:0] mtvec_fixed;
+  wire mtvec_ce;
+  wire mtvec_ue;
+
+  ksl_secded_dec u_mtvec_dec (
+      .code_i(mtvec_code_reg),
+      .data_o(mtvec_value),
+      .code_o(mtvec_fixed),
+      .ce_o  (mtvec_ce),
+      .ue_o  (mtvec_ue)
+  );
 
   // Only the four low data bits of the mstatus code are stored.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -366,7 +369,6 @@ module ksl_shadow_commit #(
   // A halt record at the head has confirmed its predecessor already.
   wire drop = head_valid & ~hold & head_halt;
 
-  assign check_mtvec = vector_turn | (~fire & check_mtvec_reg);
   wire pop = fire | drop;
 
   wire load_fault    = head_trap & (head_cause == `KSL_CAUSE_LOAD_ACC) &
@@ -569,7 +571,6 @@ module ksl_shadow_commit #(
       mtvec_code_reg    <= {CODE_W{1'b0}};
       mstatus_data_reg  <= MSTATUS_RESET;
       mstatus_check_reg <= MSTATUS_RESET_CHECK;
-      check_mtvec_reg   <= 1'b0;
       mem_count_reg     <= {SEQ_W{1'b0}};
       ue_seen_reg       <= 4'd0;
     end else begin
@@ -581,13 +582,13 @@ module ksl_shadow_commit #(
       if (fire) begin
         count_code_reg <= count_code_new;
       end else if (count_ce) begin
-        count_code_reg <= shared_fixed;
+        count_code_reg <= count_fixed;
       end
 
       if (fire & mtvec_csr_write) begin
         mtvec_code_reg <= mtvec_code_new;
       end else if (mtvec_ce) begin
-        mtvec_code_reg <= shared_fixed;
+        mtvec_code_reg <= mtvec_fixed;
       end
 
       if (fire & mstatus_change) begin
@@ -602,15 +603,10 @@ module ksl_shadow_commit #(
         mem_count_reg <= mem_count_reg + 1'b1;
       end
 
-      check_mtvec_reg <= ~check_mtvec_reg;
-
       // An uncorrectable word is reported once, until it is checked clean.
       ue_seen_reg[3]  <= mstatus_ue;
-      if (check_mtvec) begin
-        ue_seen_reg[2] <= mtvec_ue;
-      end else begin
-        ue_seen_reg[1] <= count_ue;
-      end
+      ue_seen_reg[2]  <= mtvec_ue;
+      ue_seen_reg[1]  <= count_ue;
       ue_seen_reg[0] <= 1'b0;
     end
   end
