@@ -1,0 +1,1739 @@
+..
+   ============================================================================
+   architecture.rst : microarchitecture of the dual build
+   ============================================================================
+
+=================================
+Kaslo-DCLS Microarchitecture
+=================================
+
+.. sectnum::
+
+Block Structure
+===============
+
+The dual build runs a leading core (core 0) and a trailing core (core 1) that
+executes the same code two cycles later. Every input of core 0 reaches core 1
+through the fan-out's delay lines, so both cores see identical handshakes.
+Only core 0's requests reach the system, and core 1's outputs are used only by
+the compare unit. The units and their modules are listed in the table below.
+
+=========================  ===============================  =========================================
+Unit                       Modules                          Role
+=========================  ===============================  =========================================
+Input fan-out and skew     ``ksl_fanout``                   Delay lines toward core 1, interrupt mask,
+                                                            NMI latch
+Compare                    ``ksl_compare``                  Realignment, per-field compare, mismatch
+                                                            event and codes, injection
+Commit gate                ``ksl_commit_gate``,             System AXI managers, hold buffer,
+                           ``ksl_gate_hold``,               forwarding, release rules, freeze and
+                           ``ksl_gate_reads``,              drain, replay answers
+                           ``ksl_gate_fetch``,
+                           ``ksl_gate_fifo``
+I/O log                    ``ksl_io_log``                   Released uncommitted device accesses and
+                                                            writes, replay matching
+Shadow state               ``ksl_shadow``,                  Commit of the checked retire stream, SRAM
+                           ``ksl_shadow_commit``,           with SECDED, scrub, restore read-out
+                           ``ksl_shadow_store``,
+                           ``ksl_secded_enc``,
+                           ``ksl_secded_dec``
+Rollback sequencer         ``ksl_rollback``                 Freeze, reset, restore, drain, resume,
+                                                            escalation
+Fault collector            ``ksl_fault_collector``          Reactions, capture, watchdog, fail-safe
+                                                            pair
+Configuration              ``ksl_config``,                  APB4 registers, key, safety settings held
+                           ``ksl_config_regs``              twice, injection
+Wrappers                   ``ksl_ram_sp``,                  SRAM macro, clock gate, synchronizer
+                           ``ksl_clock_gate``,
+                           ``ksl_sync``
+=========================  ===============================  =========================================
+
+The alarm network, the latent-fault self-test and the triple voter are not
+part of the delivered RTL. The collector's alarm port and the compare's
+self-test injection port are present and held idle at the top.
+
+Data Path Timing
+================
+
+Let core 0 present an output in cycle *t*. Core 1 presents it in *t+2*. The
+compare holds core 0's bundle for two stages and compares it with core 1's in
+*t+2*. Per-field results are registered at the end of *t+2*, so the gate and
+the shadow state see the channel status and the checked retire record in
+*t+3*. The mismatch event is registered once more and seen by the
+sequencer, the gate, the shadow state and the collector in *t+4*. The
+sequencer raises the compare flush in the trigger cycle, which absorbs the
+events that the same upset causes in the following cycles.
+
+Checked, Committed and Released
+===============================
+
+A retire record is checked when all its fields compare equal. It is
+committed when, in addition, its next pc is confirmed: by the next record's
+pc field, by the computed vector of a trap entry, or, for ``wfi``, as its pc
+plus 4. A halt record confirms the record before it. The shadow state stops
+committing in the first cycle in which any field differs, one cycle before
+the mismatch event, and resumes after the next restore.
+
+A store commits once it is checked, confirmed and accepted into the hold
+buffer. The core contract makes it retire only after acceptance, so the
+acceptance condition is a guard. During a replay a store at or after the
+replay entry commits only after its match. A write is released to the system
+when its AW and W have compared equal, its record is checked, every older
+entry has been released and every older memory instruction has committed.
+The last rule keeps a released store out of reach of an older load that may
+still be re-executed, because normal loads are not logged.
+
+At a freeze the gate keeps committed entries and releases them in order.
+Uncommitted entries that were not released are discarded, because they
+belong to instructions that run again. Released uncommitted writes and
+device reads are in the I/O log.
+
+Rollback Timeline
+=================
+
+The steps of a rollback and the cycles that the sequencer spends on them
+with memory answering within 32 cycles are listed below. The drain runs in
+parallel with the reset and the restore.
+
+========  ===================  =========================================================
+Step      Cycles after event   Action
+========  ===================  =========================================================
+Freeze    0                    Gate frozen, compare flushed, commit stopped
+Reset     1 to 4               Core 0 reset with halt request held, core 1 two cycles
+                               later
+Halt      5 to about 11        Both halt acknowledges taken
+Restore   about 12 to 57       Shadow read-out of x1 to x31, nine CSRs and the pc
+Drain     0 to about 97        Released transactions complete, committed writes released
+Resume    about 99             ``resume`` to core 0, core 1 two cycles later
+========  ===================  =========================================================
+
+Input fan-out and skew
+======================
+
+Operation
+---------
+
+The fan-out unit (``ksl_fanout``) takes the core input bundle that the gate,
+the sequencer and the top build for the leading core and hands one copy of it
+to every core. Copy 0 is the bundle itself with the interrupt and NMI fields
+filled in, without delay. Copy k is copy 0 delayed by k times ``STEP`` cycles
+through a chain of flop stages. Stage s of the chain holds copy 0 from s cycles
+earlier, stored inverted in odd stages and in true polarity in even stages, so
+a common-mode upset or a stuck net cannot hit two copies in the same way. The
+taps that feed an odd stage are inverted back before they leave the unit.
+
+The two builds use the parameters below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Dual build
+     - Triple build
+     - Meaning
+   * - ``COPIES``
+     - 2
+     - 3
+     - Number of core copies
+   * - ``STEP``
+     - 2
+     - 1
+     - Delay between consecutive copies, in cycles
+   * - Stages
+     - 2
+     - 2
+     - ``(COPIES - 1) * STEP`` stages of ``KSL_CI_W`` (267) bits
+
+Copy 0 carries the interrupt lines as ``irq_i & ~irq_mask_i`` and the NMI as
+the pending NMI flag gated by ``~irq_mask_i``. The I/O log holds
+``irq_mask_i`` high during replay, so a replayed stretch of code sees the same
+interrupts as the first execution. The interrupt and NMI fields of
+``lead_i`` are ignored.
+
+NMI latch
+---------
+
+The NMI request is held in one flag until the shadow state reports that the
+NMI trap entry has committed. The flag follows the rules below, where a rising
+edge is taken against the value of ``nmi_i`` in the previous cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition in cycle n
+     - ``nmi_pending_o`` in cycle n+1
+   * - Rising edge of ``nmi_i``, or ``nmi_react_i``
+     - 1, also when ``nmi_taken_i`` is high in the same cycle
+   * - ``nmi_taken_i`` without a set condition
+     - 0
+   * - Neither
+     - Unchanged
+   * - ``rst_n`` low
+     - 0
+
+The edge detector is cleared by reset to 0, so an NMI pin that is high when
+reset ends counts as a new request. A level held high after its trap entry
+commits does not request again.
+
+Reset
+-----
+
+Only the control bits of each stage are reset. They take their idle value,
+which is 0 in true polarity and is stored as 1 in the inverted stages. The
+payload bits (data, addresses, IDs, responses, interrupt lines) carry no
+reset, because a core never samples them while its reset field is asserted.
+The reset bits are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Idle value
+   * - Core reset (``RST_N``)
+     - 0, core held in reset
+   * - Instruction ``ARREADY``, ``RVALID``
+     - 0
+   * - Data ``AWREADY``, ``WREADY``, ``BVALID``, ``ARREADY``, ``RVALID``
+     - 0
+   * - ``HALT_REQ``, ``REG_WE``, ``CSR_WE``, ``PC_WE``, ``RESUME``
+     - 0
+   * - ``NMI``
+     - 0
+
+After ``rst_n`` rises in cycle r, copy k holds idle control bits up to cycle
+r + k * ``STEP`` - 1 and copy 0 of cycle r from cycle r + k * ``STEP`` on.
+Core k therefore leaves reset k * ``STEP`` cycles after core 0.
+
+Compare
+=======
+
+Pipeline
+--------
+
+The compare unit (``ksl_compare``) compares every bit of the core output
+bundle of core 0 with that of core 1 in every cycle, valid or not. Core 0's
+bundle is realigned by two stages in opposite polarity. The first stage holds
+the true bundle and the second its inverse, which the compare takes with an
+XNOR, so only one inverter per bit is needed. The pipeline below is counted
+from the cycle t in which core 0 presents an output, so core 1 presents the
+same output in t+2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - t
+     - Core 0 output enters realignment stage 1 (true polarity)
+   * - t+1
+     - Stage 2 (inverted)
+   * - t+2
+     - Injection applied to core 1's bundle, per-field XOR and OR trees,
+       channel groups, registered at the end of the cycle
+   * - t+3
+     - Status outputs and ``st_hit_o`` valid. Lowest-code encoder,
+       registered at the end of the cycle
+   * - t+4
+     - ``mm_valid_o``, ``mm_code_o`` and ``mm_multi_o`` valid
+
+A mismatch event is therefore seen by its consumers exactly two cycles after
+the trailing core presents the differing output, against the specification's
+limit of four cycles.
+
+Fields and codes
+----------------
+
+The 45 compared fields are numbered 0 to 44 in the order of the core output
+bundle, which is also the order of the mismatch codes. The code is
+``{port, field within port}``, so the lowest differing field index always
+gives the lowest code. The index ranges are given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field index
+     - Port code
+     - Fields
+   * - 0 to 9
+     - 1
+     - Instruction AR request fields, ``RREADY``
+   * - 10 to 18
+     - 2
+     - Data AW request fields
+   * - 19 to 23
+     - 3
+     - ``WVALID``, ``WDATA``, ``WSTRB``, ``WLAST``, ``BREADY``
+   * - 24 to 33
+     - 4
+     - Data AR request fields, ``RREADY``
+   * - 34 to 43
+     - 5
+     - Retire valid, pc, instruction, rd address and data, CSR write enable,
+       address and data, trap, cause
+   * - 44
+     - 6
+     - Halt acknowledge
+
+A field differs when any of its bits differs. The encoder is a balanced tree
+of six merge levels in which the lower index wins, and it also flags
+``mm_multi_o`` when two or more fields differ in the same compare cycle.
+
+Status outputs
+--------------
+
+The outputs below are registered at the end of the compare cycle t+2 and
+valid in t+3. Every one of them is 0 while the unit is suppressed (see
+Suppression below).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Value
+   * - ``eq_instr_ar_o``
+     - Fields 0 to 8 equal
+   * - ``eq_data_aw_o``
+     - Fields 10 to 18 equal
+   * - ``eq_data_w_o``
+     - Fields 19 to 22 equal
+   * - ``eq_data_ar_o``
+     - Fields 24 to 32 equal
+   * - ``diff_any_o``
+     - Any field differs, the self-test field excluded
+   * - ``rec_valid_o``
+     - Core 1's retire valid
+   * - ``rec_checked_o``
+     - Retire valid in both cores and fields 34 to 43 equal
+   * - ``rec_pc_eq_o``
+     - Retire valid in both cores and field 35 equal
+   * - ``rec_o``
+     - Core 1's retire record, registered without suppression
+   * - ``st_hit_o``
+     - The self-test field differed
+
+The ``rec_o`` bus is a plain register of core 1's record, so its bit 0 is
+not suppressed. Consumers qualify it with ``rec_valid_o``.
+
+Injection
+---------
+
+Both injection inputs act on the compare of the cycle in which they are high
+(the t+2 frame) and flip the lowest bit of the chosen field of core 1's
+bundle. An index of 45 or more selects no field.
+
+A software injection (``sw_inj_valid_i``) is a real difference. It reaches
+every output and takes the real reactions.
+
+A self-test injection (``st_inj_valid_i``) is a field mask. The chosen
+field's result is removed from the event path and from ``diff_any_o`` and is
+reported on ``st_hit_o`` instead. A difference in any other field in the same
+cycle raises an ordinary event with its own code. The status outputs keep
+the injected field as a difference, so no request is released and no record
+is checked on an injected compare. The self-test must therefore inject only
+into a channel that is idle in both copies in the compare frame. When both
+injections select the same field in one cycle, the bit is flipped once and
+the software injection wins, so the event is ordinary and ``st_hit_o`` stays
+0.
+
+Suppression
+-----------
+
+The sequencer raises ``flush_i`` in the cycle of the trigger and keeps it
+high while the cores are held in reset. A compare
+cycle c is suppressed when ``flush_i`` is high in c, c-1 or c-2, because the
+realignment stages are not refilled with a matching frame until then. A
+suppressed compare produces no status and no event. In addition,
+``mm_valid_o`` and ``mm_multi_o`` are forced low in the cycle after
+``flush_i`` is high. The resulting windows, for ``flush_i`` high from cycle
+a to cycle b, are given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outputs
+     - Held at 0 in cycles
+   * - Status outputs and ``st_hit_o``
+     - a+1 to b+3
+   * - ``mm_valid_o``, ``mm_multi_o``
+     - a+1 to b+4
+
+Reset acts as a flush that ended two cycles before ``rst_n`` rises, so the
+first two compare cycles after reset are suppressed. The realignment stages
+are payload flops and are not cleared, because no output reads them inside
+the suppression window.
+
+Capture and count
+-----------------
+
+The unit keeps the first mismatch code and a count of events for the
+MM_STATUS register, as listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Behaviour
+   * - ``first_code_o``
+     - Code of the first event after reset or ``clear_i``, 0 while none.
+       Valid from the cycle after the event.
+   * - ``event_count_o``
+     - Events since reset or ``clear_i``, saturating at 65535
+
+An event in the cycle of ``clear_i`` is kept. It becomes the new first code
+and the count restarts at 1.
+
+Commit gate
+===========
+
+The commit gate (``ksl_commit_gate``) is the only path between the leading core
+(core 0) and the system. It drives core 0's ready and response signals, which
+reach core 1 two cycles later through the fan-out, and it is the AXI4 manager of
+the system-side instruction and data ports. Reads that cannot change system
+state leave at once. Writes, device reads and requests of an illegal shape wait
+in a four-entry hold buffer until both copies have agreed on them. The gate
+answers every write itself with a posted OKAY response, forwards held write data
+byte by byte to younger loads, and keeps the AXI same-ID order toward the core,
+including for answers it makes itself.
+
+The unit is split into five modules, listed in the table below.
+
+========================  =====================================================
+Module                    Content
+========================  =====================================================
+``ksl_commit_gate``       Data-port acceptance and ordering, sequence numbers,
+                          posted write responses, freeze state, drain status
+``ksl_gate_hold``         Hold buffer, compare and store-check tracking,
+                          release, forwarding lookup, write channels, log
+                          record and replay request
+``ksl_gate_reads``        Data read tracker, system read queue, byte merge,
+                          response order toward the core, log responses
+``ksl_gate_fetch``        Instruction port: classification, held fetch, local
+                          answers, response throttle
+``ksl_gate_fifo``         Register FIFO of 2 or 4 entries with two push ports
+========================  =====================================================
+
+Request classes
+---------------
+
+Every request of core 0 is classified in the cycle it is accepted. An address
+is normal memory when some window ``n`` has its enable bit set and
+``(addr & mask) == (base & mask)`` over bits [31:12]. Any other data address is
+device region. The instruction port is classified by the same windows. On the
+data port only the older of the two channels can be accepted in a cycle, so one
+window check is made on that channel's address.
+
+A data read has a legal shape when ARLEN is 0 and ARSIZE is at most 2. A data
+write has a legal shape when AWLEN is 0 and AWSIZE is at most 2. A fetch has a
+legal shape when ARSIZE is 2 and it is either an INCR burst of 1 to 16 beats that
+stays inside its 4 KB page, or a WRAP burst of 2, 4, 8 or 16 beats starting on a
+4-byte boundary. FIXED bursts are illegal on the instruction port.
+
+The release rule of each class is given in the following table. The compare
+result for a request accepted in cycle t is the compare unit's channel status
+of cycle t+3.
+
+==========================  ===================================================
+Request                     Sent to the system when
+==========================  ===================================================
+Normal data read, legal     At once outside replay. It is not accepted while
+                            an older read with the same ARID is still held.
+Any data read during        Its AR fields compared equal and the I/O log has
+replay                      placed it (see I/O log record and replay). A normal read is then sent
+                            without waiting for older write responses.
+Fetch in a window, legal    At once, unless its burst range may overlap a
+                            held write without its system write response
+                            (see Instruction port).
+Device read, legal          Its AR fields compared equal, every older hold
+                            entry is released, every older write has its
+                            system write response, and the gate is not frozen.
+Normal write, legal         Its AW and W compared equal, its store record has
+                            been checked, every older hold entry is released,
+                            its sequence number equals ``commit_mem_count_i``
+                            or is older, and the gate is not frozen.
+Device write, legal         As a normal write, and every older write has its
+                            system write response.
+Fetch outside the windows   Its AR fields compared equal, no overlap
+                            (see Instruction port), and the gate is not
+                            frozen.
+Any illegal shape           Never. Once compared equal, a read is answered
+                            locally with SLVERR (see Read tracker and
+                            Instruction port), a write
+                            is dropped, and the protocol source is raised.
+==========================  ===================================================
+
+A committed hold entry (its sequence number older than ``commit_mem_count_i``)
+is eligible for release without the compare and check conditions, because a
+commit implies both. This matters only while frozen (see Freeze, drain
+and resume).
+
+A write is never sent before every older memory instruction has committed.
+Normal loads are not logged, and a load that runs again after a rollback must
+not see a store that is younger than it. The one uncommitted write that may be
+in flight is therefore always the next memory instruction to commit.
+
+Data-port acceptance
+--------------------
+
+Data requests are accepted strictly in the order in which they were first
+presented. A store's AW and W are accepted together in one cycle, so AWREADY
+and WREADY are asserted together and only while both valids are high. While an
+older request waits, the ready of the younger channel is held low. This covers
+an AW or W waiting for its partner, which therefore blocks a younger load. The
+core contract guarantees that a load's AR and a store's AW or W are never first
+presented in the same cycle. If they are, the write is treated as older.
+
+Every ready and valid of the gate, on both sides, is low from the first clock
+edge that samples ``rst_n`` low up to the first edge that samples it high
+again, so the readies rise one cycle after ``rst_n`` does. The core-side
+readies also fall in the cycle in which ``rst_n`` is low but not yet sampled.
+
+At most one data request is accepted per cycle. Each accepted request gets the
+next 8-bit sequence number, which ``next_seq_o`` shows. Sequence numbers are
+compared modulo 256 within a window of 128. Acceptance also needs a free read
+tracker slot for a read, a free hold entry for a held request, a free slot in
+the 4-entry posted-response queue for a write, and a free entry in the 2-entry
+system read queue for a normal read sent at once. A read is never accepted
+during the extra write beats of an illegal write burst.
+
+The posted write response (OKAY, BID equal to the core's AWID) enters the
+response queue in the cycle the write is accepted and is shown one cycle later.
+For an illegal burst write the W beats after the first are accepted and
+discarded until the beat with WLAST or the AWLEN+1th beat, and the response is
+queued after that beat.
+
+Hold buffer
+-----------
+
+The hold buffer has four entries in program order, each a single-beat write or
+a held read. It is a circular buffer with three pointers: the tail allocates,
+the release pointer marks the oldest unreleased entry, and the head frees the
+oldest entry. Entries are released strictly in order, one per cycle. A read
+leaves the buffer when it is released, because the read tracker follows its
+response. A write stays until its system write response returns, because it
+must keep forwarding its data until then.
+
+The per-entry state is listed in the table below. Control bits are reset,
+payload fields are not.
+
+================  ============================================================
+Field             Meaning
+================  ============================================================
+valid             Entry allocated
+released          Sent, answered locally, taken by replay, or discarded
+done              No system response outstanding
+cmp_ok, cmp_bad   Compare result of the acceptance cycle, set in t+4
+checked           Store record checked (writes only)
+committed         Sequence number older than ``commit_mem_count_i``
+write, device,    Request class
+illegal
+seq, order        Sequence number and write ordinal
+address, size,    Request payload, ``data`` and ``strb`` for writes
+burst, lock,
+cache, prot, id,
+data, strb, slot
+================  ============================================================
+
+Store records are matched to write entries by count. Each write entry takes the
+running count of accepted writes as its ordinal. Each ``store_checked_i`` pulse
+advances a second count, and a write entry is checked once that count has
+passed its ordinal, whether the pulse came before or after the write was
+accepted. Illegal writes take an ordinal too, because their store records are
+checked like any other. At resume the check count is set level with the write
+count, so pulses of stores that were never accepted are dropped with the
+rollback.
+
+The release decision is made from registered entry state, ``commit_mem_count_i``
+and ``replay_seq_i``, and the released request is written into a 2-entry
+system queue (AW and W) or the 2-entry system read queue. A held read needs the
+read queue empty, because a normal read accepted in the same cycle takes the
+second entry. All system writes use AWID 0 and single beats, so two writes can
+never pass each other. A device access waits while any released write has not
+received its response.
+
+The system write response belongs to the oldest released write without one. A
+response other than OKAY pulses ``src_wr_buserr_o`` one cycle later, with the
+write's address in ``src_wr_buserr_info_o``.
+
+Forwarding
+----------
+
+A normal read is checked against every write entry that is valid, legal and
+still without its system write response. All of them are older than the read,
+because writes are accepted in order and entries are written in the cycle of
+acceptance. The word address (bits [31:2]) must match. For each byte lane the
+youngest matching write whose strobe covers the lane supplies the byte. The
+lookup runs in the acceptance cycle, and the forwarded bytes and their mask are
+stored in the read's tracker slot. When the read data returns, lanes in the mask
+keep the forwarded byte and the others take the system byte. A fully covered
+read is still sent to the system. A normal read held during replay keeps the
+bytes forwarded at its acceptance, because the system can only have received
+the same bytes since. Device reads are not forwarded to, because they are sent
+only after every older write has completed.
+
+Read tracker and response order
+-------------------------------
+
+The read tracker has four slots, allocated in acceptance order for every data
+read, whether it is sent at once, held, answered locally or taken by replay.
+A system read beat belongs to the oldest slot that was sent with the same ID and
+has not received its data. Toward the core, slots are answered strictly in
+acceptance order, one beat per cycle, from the head slot once its data is
+present. This is stronger than AXI same-ID order, and it places answers made
+inside the gate (local SLVERR and replay) after every older read without any
+per-ID counting. ``m_data_rready`` is always high outside reset, because every
+sent read has storage in its slot.
+
+A read is never sent while an older read with the same ARID is still held. A
+normal read that would be sent at once is not accepted in that case, and held
+reads are sent in order. System beats are therefore matched to slots in issue
+order. An answer made inside the gate can never be overtaken, because delivery
+follows acceptance order.
+
+An illegal read is answered with ARLEN+1 beats of SLVERR, data 0 and RLAST on
+the last beat. A read is answered with a non-OKAY response when the system
+returns one, when its logged response was an error, or when it was answered
+locally. In each case bit ``seq mod 16`` of ``load_err_vec_o`` is set in the
+cycle after the core accepts the first beat of the response. The bit is
+cleared when the sequence number is given to a new request. The head slot
+drives the core response signals directly, from registers that do not change
+while the beat waits.
+
+Instruction port
+----------------
+
+A fetch in a window with a legal shape and no overlap is written into a
+2-entry system queue in the acceptance cycle and appears on ``m_instr_ar*`` in
+the next cycle. Any other fetch is held in a single register. While it is held
+no younger fetch is accepted. A held fetch that needs the compare waits for
+``cmp_eq_instr_ar_i`` in t+3. It is then sent, or, for an illegal shape,
+answered locally with ARLEN+1 beats of SLVERR once every older fetch has been
+answered, and the protocol source is raised with its address. Because no
+younger fetch is accepted until the last SLVERR beat has entered the response
+queue, the local answer cannot be overtaken.
+
+A fetch overlaps a write entry when the write has no system response yet and
+lies in the fetch's 64-byte start block or the next block of the same page.
+Because a legal burst covers at most 64 bytes, this test never misses an
+overlap. It can hold a fetch that comes within one block of a pending store.
+The test is repeated every cycle while the fetch is held. The held fetch and
+an incoming fetch share one test, because no fetch is accepted while one is
+held.
+
+System read data passes through a 2-entry queue to the core. While
+``wq_high_i`` is high, no new beat is shown to the core, and a beat already
+shown stays valid until accepted. At most four fetches are outstanding.
+
+Latencies
+---------
+
+The table below gives the latencies of the gate with every queue empty and
+every ready high. Cycle t is the handshake with core 0 or, for responses, the
+system handshake.
+
+======================================  ========================================
+Path                                    Latency
+======================================  ========================================
+Normal read or fetch to system AR       1 cycle
+Device read to system AR                5 cycles (compare in t+3, registered
+                                        in t+4, queued in t+4)
+Any data read during replay, not        5 cycles, as a device read
+logged
+Write to system AW and W                max(t+5, c+2, m+1), where c is the
+                                        cycle of its ``store_checked_i`` pulse
+                                        and m the first cycle in which
+                                        ``commit_mem_count_i`` has reached its
+                                        sequence number
+Held fetch to system AR                 5 cycles
+Posted write response                   1 cycle
+System data read beat to core           1 cycle, once all older reads are
+                                        answered
+System fetch beat to core               1 cycle
+Local SLVERR of a data read             1 cycle after its release decision
+                                        (t+5 from acceptance)
+Local SLVERR of a fetch                 2 cycles after the compare result is
+                                        registered (t+6 from acceptance)
+Replay answer to core                   2 cycles after the request is first
+                                        shown on ``rq_*``
+======================================  ========================================
+
+Every channel accepts one request per cycle when nothing is held and the
+queues are not full. No ready toward the core depends combinationally on a
+system-side ready.
+
+Freeze, drain and resume
+------------------------
+
+The gate is frozen from the cycle ``mm_valid_i`` is high, and while
+``freeze_i`` is high, until the ``resume_i`` pulse. ``freeze_i`` is ignored in
+the resume cycle and the one after, in case the sequencer drops it a cycle late.
+While frozen:
+
+* every ready toward core 0 is low and every response toward core 0 is dropped,
+  including a beat that was already shown and an answer made inside the gate;
+* only committed hold entries are released, in order, under the normal rules,
+  and device writes still wait for older write responses;
+* requests already in a system queue are sent and complete;
+* data of a logged device read still goes to the I/O log by entry index, and
+  any other read data is dropped;
+* a held fetch is dropped.
+
+From the second frozen cycle on, every unreleased hold entry that is not
+committed is discarded, and every read tracker slot that was never sent is
+dropped. The wait lets ``commit_mem_count_i`` settle, because the shadow state
+may still commit in the first cycle of a freeze started by ``freeze_i``.
+
+``drain_done_o`` is a register that is high when the hold buffer and the read
+tracker are empty, no fetch is outstanding and no logged request is waiting for
+its system handshake. ``core_flush_i`` clears the posted-response queue, the
+fetch response queue, the acceptance-order state, the compare delay lines, the
+held fetch and any illegal-burst write beats still expected. Read tracker slots
+are not cleared, because they still wait for system data, and while frozen each
+answered slot is dropped as it reaches the head. ``resume_i`` sets
+the next sequence number to ``commit_mem_count_i`` and leaves the freeze.
+
+I/O log record and replay
+-------------------------
+
+A write or device read released while its sequence number is not committed is
+logged. Normal reads are never logged, also when replay holds them. The commit
+test compares the sequence number with ``commit_mem_count_i`` itself, so the
+log receives its entries in sequence order and never an entry that is already
+committed. A logged request is released only when ``log_ready_i`` is high and
+no other logged request is waiting in a system queue, so the log cannot fill
+between release and handshake. ``log_push_o`` is asserted in the cycle of the
+system AW or AR handshake, with the record fields from a register loaded at
+release. A read is recorded with strobes and data of zero. For a logged read,
+the returning beat is passed to ``log_resp_valid_o`` one cycle after the system
+handshake, with the index that ``log_push_idx_i`` gave, also while frozen.
+
+While ``replay_active_i`` is high, every data read is held like a device read,
+and ``replay_seq_i`` carries the sequence number of the log's replay entry. The
+entry at the release pointer is placed against it as listed in the table
+below.
+
+====================================  ==========================================
+Sequence number of the request        Action of the gate
+====================================  ==========================================
+Older than ``replay_seq_i``           Never logged, released under the normal
+                                      rules (a write still waits for its
+                                      commit turn)
+Equal to ``replay_seq_i``             Shown on ``rq_*``, answered or dropped on
+                                      a hit, match and done, otherwise held
+Newer than ``replay_seq_i``           Held, and the log raises the departure
+                                      source when it is shown on ``rq_*``
+====================================  ==========================================
+
+A request is shown on ``rq_*`` once it is eligible (compared, and checked for a
+write) and not of an illegal shape, so a departure is only raised for an access
+on which both copies agree. A difference between the copies is an ordinary
+mismatch. For a read ``rq_strb_o`` is zero, as in its log record. The log's
+combinational answer is registered, and it is used in the next cycle if the
+request shown has not changed. When the registered answer is hit, match and
+done, a read is answered from the registered ``rq_rdata_i`` and ``rq_rresp_i``
+through the tracker, a write is dropped as complete, and ``rq_take_o`` is
+pulsed. A hit without a match, or an entry whose data has not returned, is
+held.
+
+The gate relies on the log keeping the entry at its replay pointer until the
+gate has taken it. If the entry left the log earlier, replay would end and the
+gate would send the request again.
+
+Because every read is held and compared during replay, ``nr_valid_o`` and
+``nr_seq_o`` are driven low.
+
+Collector sources
+-----------------
+
+The gate raises the sources below, each as a one-cycle pulse with an address
+in the information word.
+
+===================  ==========================================================
+Source               Raised when
+===================  ==========================================================
+Write bus error      A system write response is not OKAY
+Protocol violation   An illegal request compared equal and was answered
+                     locally (data port) or its local answer started
+                     (instruction port)
+===================  ==========================================================
+
+When both ports raise the protocol source in the same cycle, the data port is
+reported first and the fetch is reported in the next cycle.
+
+Verification
+------------
+
+The bound checker ``ksl_commit_gate_sva`` carries concurrent assertions on
+every handshake on both sides (valid held until ready, payload stable), on idle
+ports after a sampled reset, on acceptance order and paired AW and W
+acceptance, on AWID 0 and single beats toward the system, on at most four
+outstanding reads and writes per port, on the hold-buffer and tracker counts,
+on release only after the compare and the store check, on no uncommitted
+release while frozen, on device releases behind older write responses, on a
+write leaving only in its commit turn, on every read being held during replay,
+on no request at or after the replay entry being sent during replay, and on
+the response order toward the core. A reset check starts at the first edge
+that samples ``rst_n`` low, never before it.
+
+I/O log
+=======
+
+Recording
+---------
+
+The log is a FIFO of ``KSL_LOG_DEPTH`` (8) entries in sequence-number order.
+The gate pushes an entry in the cycle it issues a write or device read to the
+system for a sequence number that has not committed, and only while
+``ready_o`` is high. ``ready_o`` is low when the log is full and in every cycle
+in which ``rst_n`` is low, and high in the first cycle in which ``rst_n`` is
+high again. The entry index is ``push_idx_o`` in the same cycle. A logged
+read's response is written by index from ``resp_valid_i``, also while the gate
+is frozen, and marks the entry as arrived.
+
+The head entry leaves the log while its sequence number is older than
+``commit_mem_count_i``. Sequence numbers are compared modulo 256 within a
+window of 128: ``a`` is older than ``b`` when ``(b - a) mod 256`` lies in 1 to
+127. One entry leaves per cycle.
+
+The fields kept in an entry are given below. Payloads carry no reset, and
+only the arrival flags and the pointers are reset.
+
+========  ======  ==========================================================
+Field     Bits    Content
+========  ======  ==========================================================
+seq       8       Sequence number of the access
+kind      1       0 read, 1 write
+addr      32      Address
+size      3       AXI size
+strb      4       Strobes, as given by the gate
+data      32      Write data of a write, read data of a read's response
+rresp     2       Response code of the logged response
+========  ======  ==========================================================
+
+The AXI ID is not stored, because a replayed read is answered with the ID of
+its re-executed request. A write has no response data and a read has no write
+data, so one data field serves both. ``resp_valid_i`` must therefore name a
+read entry. Each entry loads through three clock gates, for the request
+fields, the data field and the response code.
+
+Replay
+------
+
+``replay_arm_i`` (the resume pulse) starts a replay when the log holds
+entries. The replay entry is the head, and replay ends when every entry held
+at arm time has been taken or has left the log. ``replay_active_o`` is
+registered. It rises the cycle after ``replay_arm_i`` and falls the cycle after
+the last take, which lifts the interrupt and NMI mask. A second rollback
+re-arms the replay at the head, so entries still uncommitted are replayed
+again.
+
+While replay is active the gate presents its oldest held and compared request
+on ``rq_*``, and the log answers in the same cycle as listed below.
+
+=================  ===========================================================
+Output             Value
+=================  ===========================================================
+``rq_hit_o``       Replay active, ``rq_valid_i``, and ``rq_seq_i`` equals the
+                   replay entry's sequence number
+``rq_match_o``     Kind, address, size and strobes equal, and for a write the
+                   data equal
+``rq_done_o``      1 for a write, the arrival flag for a read
+``rq_rdata_o``     Logged read data of the replay entry
+``rq_rresp_o``     Logged response code of the replay entry
+=================  ===========================================================
+
+``replay_seq_o`` carries the replay entry's sequence number, so that the gate
+can send a request older than it without waiting for the log's answer.
+``rq_take_i`` moves the replay pointer to the next entry. A request older
+than the replay entry is not logged and gets no answer from the log.
+
+The replay entry never leaves the log before it is taken. A load commits only
+after its answer, and the shadow state holds a store at or after the replay
+entry until the replay pointer has passed it (see Commit). If the replay entry
+leaves anyway, its turn ends and the next entry becomes the replay entry. The
+checker flags that case.
+
+Departure
+---------
+
+A departure is raised on ``departure_o`` as a single registered pulse, once
+per replay, for any of the cases below. It is not raised again until the next
+``replay_arm_i``.
+
+======  =======================================================================
+Reason  Case
+======  =======================================================================
+1       ``rq_*`` has the replay entry's sequence number and a field differs
+2       ``rq_seq_i`` is newer than the replay entry's sequence number
+3       ``nr_valid_i`` with ``nr_seq_i`` equal to or newer than the replay
+        entry's sequence number
+======  =======================================================================
+
+The information word ``departure_info_o`` holds the offending sequence number
+in bits [7:0], the replay entry's sequence number in bits [15:8] and the
+reason in bits [19:16]. Other bits are 0.
+
+Shadow state
+============
+
+Commit
+------
+
+The unit takes the compare unit's retire stream of cycle t+3. A checked record
+enters a record queue of 6 entries. It commits when its next pc is confirmed,
+in program order, one record per cycle, by the rules below.
+
+==============================  ===============================================
+Record                          Commits when
+==============================  ===============================================
+Instruction                     The next record (of any kind) arrives with
+                                ``rec_pc_eq_i``. The committed pc is that
+                                record's pc.
+Store (non-trapping)            As an instruction, and its sequence number,
+                                the committed memory count before it, is older
+                                than ``next_seq_i``. While
+                                ``replay_active_i`` is high it must also be
+                                older than ``replay_seq_i``.
+WFI (``0x10500073``)            At once, with pc + 4
+Trap entry (cause not HALT)     At once, with the computed vector, one cycle
+                                after it reaches the head of the queue
+Halt record (cause ``0x3F``)    Never. It confirms the record before it and
+                                is dropped.
+==============================  ===============================================
+
+Commit stops in the first cycle of ``diff_any_i``, ``mm_valid_i`` or
+``freeze_i``, and at a valid record that is not checked. Nothing after that
+point commits until ``commit_enable_i`` has been low, which empties the record
+queue, and rises again. While ``commit_enable_i`` is low every record is
+ignored.
+
+A committed record makes the updates listed in the following table. A record
+writes at most one GPR and one CSR, and a trap entry writes three CSR words.
+
+=====================  ========================================================
+Record                 Updates
+=====================  ========================================================
+Any                    pc, committed instruction count + 1
+rd not x0, no trap     GPR word rd = rd value
+Table CSR write        CSR word = new value. mstatus also loads MIE, MPIE and
+                       MPP into the flops, mtvec also loads the mtvec flops.
+Other CSR write        Unshadowed-CSR source, CSR address as information
+Load or store          Committed memory count + 1
+Trap entry             mepc = record pc, mcause = {cause[7], 24'b0,
+                       cause[6:0]}, mtval = record CSR value, MPIE = MIE,
+                       MIE = 0, MPP = 3
+Trap, cause 5          Committed memory count + 1 when ``load_err_vec_i`` bit
+                       (count mod 16) is set
+NMI entry (``0xFF``)   As a trap entry, next pc ``NMI_VECTOR``,
+                       ``nmi_taken_o`` pulse
+mret (``0x30200073``)  MIE = MPIE, MPIE = 1, MPP = 3, unless the record writes
+                       mstatus itself
+=====================  ========================================================
+
+The trap vector is ``{mtvec[31:2], 2'b00}``, plus ``4 * cause[6:0]`` when
+mtvec[1:0] is 1 and the cause is an interrupt. Loads and stores are decoded
+from the instruction field (RV32I LOAD and STORE opcodes, c.lw, c.sw, c.lwsp,
+c.swsp). The pc resets to ``RESET_VECTOR`` and every SRAM word to the zero
+codeword, so a rollback before the first commit restores the state at reset.
+
+The store rule for replay keeps a re-executed store from committing while its
+write is still to be matched. Otherwise the committed count could pass the
+store's sequence number, the log would free the entry, and the gate would send
+the write a second time.
+
+``store_checked_o`` is high, combinationally, in the cycle a checked,
+non-trapping store record arrives, whether or not it later commits.
+
+The unit has two parameters, ``NMI_VECTOR`` and ``RESET_VECTOR``, both set
+from the top level. ``replay_active_i`` and ``replay_seq_i`` come from the
+I/O log's ``replay_active_o`` and ``replay_seq_o``.
+
+The commit latencies are given below. A commit is visible when
+``commit_mem_count_o``, ``commit_pc_o`` and ``commit_count_o`` show it.
+
+=============================  ==============================================
+Record                         Commit visible at the outputs
+=============================  ==============================================
+Instruction or store           1 cycle after its confirming record is seen
+WFI                            2 cycles after the record is seen
+Trap entry                     3 cycles after the record is seen
+=============================  ==============================================
+
+These figures hold when no older record waits in the queue. A committed
+record's SRAM writes enter the write queue in the commit cycle and reach the
+macro one or more cycles later.
+
+Storage map
+-----------
+
+Every SRAM word holds one 39-bit codeword in bits [38:0]. Bits [63:39] are
+written as 0 and are not read. The word map is given below.
+
+==========  ============================================================
+Word        Content
+==========  ============================================================
+0           Unused (written with the zero codeword, scrubbed)
+1 to 31     GPR x1 to x31
+32 to 40    CSR table: mstatus, mie, mtvec, mscratch, mepc, mcause,
+            mtval, mirqen0, mirqen1
+41 to 61    Unused (written with the zero codeword, scrubbed)
+62, 63      Self-test words, never scrubbed
+==========  ============================================================
+
+After reset the unit writes the zero codeword to all 64 words, one per cycle,
+so that scrub and restore never read the power-up contents of the macro.
+``wq_high_o`` is held high during this fill.
+
+The protected flops are listed in the following table. Each holds its value
+with seven check bits of the same code, mstatus with its four bits padded to
+32 with zeros.
+
+=========  =====  ================  ==========================================
+Flop word  Index  Reset             Updated by
+=========  =====  ================  ==========================================
+pc         0      ``RESET_VECTOR``  Every commit
+count      1      0                 Every commit
+mtvec      2      0                 Commit of a CSR write to mtvec
+mstatus    3      MPP = 3           Trap entry, mret, CSR write to mstatus
+=========  =====  ================  ==========================================
+
+The flop words are decoded where they are read, as listed below. A
+correctable error in the count, mtvec or mstatus word is written back
+corrected in the next cycle unless the word is being updated, and it is
+reported once. An uncorrectable error in one of them is reported once until
+the word is checked clean. An error in the pc word is reported by each restore
+that reads it and stays until the next commit rewrites the word.
+
+=========  ====================================================================
+Flop word  Decoded
+=========  ====================================================================
+pc         Only in the pc slot of the restore read-out, by the SRAM decoder.
+           The pc is rewritten by every commit, and the value read by the
+           restore is corrected on the fly like an SRAM word.
+count      Every cycle, by its own decoder, ahead of the increment
+mtvec      Every cycle, by its own decoder, which also feeds the trap vector
+mstatus    Every cycle, by its own decoder
+=========  ====================================================================
+
+``commit_pc_o`` and ``commit_count_o`` show the stored data bits of the pc and
+count words without correction. They are status outputs that nothing inside
+Kaslo-DCLS reads.
+
+No commit reads the SRAM, so a value still waiting in the write queue is never
+missed.
+
+Write queue and SRAM port
+-------------------------
+
+Committed SRAM writes pass through a write queue of 4 entries that takes up to
+three entries per cycle and writes one per cycle. A commit waits at the head of
+the record queue until the write queue has room for all its writes, counting an
+entry leaving in the same cycle. ``wq_high_o`` is registered and is high in the
+cycle after the write queue's next fill reaches 2 entries, after the record
+queue's next fill reaches 2 records, and during the reset fill. A checked
+record that arrives while the record queue is full raises the write-queue
+overflow source, and commit then stops as for an unchecked record.
+
+A store never waits for its write to be accepted, because a conforming core
+retires it no earlier than the cycle after acceptance. A record therefore
+waits only for its confirming record, for a trap entry's vector (one cycle),
+for room in the write queue and, during replay, for the log to take a
+re-executed store. A trap entry's three writes need a write queue with at
+most one entry left, counting the one written in that cycle. The record queue
+holds the 2 records of the watermark plus the records that arrive before the
+throttle stops the cores, which can be four or more because a core keeps
+retiring the instructions that it has already fetched. In the top-level
+directed tests the record queue held at most 2 records and the write queue at
+most 3 entries. In the 10,000-upset campaign a record queue of 4 entries
+overflowed in 4 runs, and the sizes given here (6 records, 4 writes) gave no
+overflow.
+
+The SRAM port serves one user per cycle in the order of the following table.
+
+========  ==================================  ================================
+Priority  User                                Access
+========  ==================================  ================================
+1         Reset fill                          Write
+2         Error injection, write and check    Write, then read
+3         Restore read-out                    Read
+4         Write queue                         Write
+5         Scrub write-back                    Write, only with the queue empty
+6         Error injection, first read         Read, only with the queue empty
+7         Scrub read                          Read, only with the queue empty
+========  ==================================  ================================
+
+Read data is decoded and corrected in the cycle after the read and registered,
+so a read issued in cycle k is available in cycle k+2.
+
+Scrub
+-----
+
+When ``scrub_en_i`` is high, a scrub read is requested ``scrub_rate_i``
+cycles after the previous request and issued in the next cycle the port is
+free. A scrub takes four cycles from request to result when the port is free,
+so rates below 4 give a read every four cycles. A request waits for the
+previous scrub to finish. Words 0 to 61 are read in turn. A correctable
+error is reported and the corrected codeword is written back. An
+uncorrectable error is reported and the word is left as it is. The write-back
+is cancelled when any other write reaches the same word, or any other read is
+issued, between the scrub read and the write-back. The next pass then reads
+the word again.
+
+Error injection
+---------------
+
+``inj_valid_i`` flips the bits set in ``inj_flip_i`` in the stored codeword of
+word ``inj_word_i``. The unit reads the word, writes it back with the bits
+flipped in the next cycle, and reads it once more in the cycle after. That
+check read reports its result like a scrub read, so a single flip gives a
+correctable report and a double flip an uncorrectable one. A request that
+arrives while an injection is in progress is ignored.
+
+Restore read-out
+----------------
+
+``rs_start_i`` starts the read-out, or restarts it if one is running. The unit
+first waits until the write queue is empty and no injection is between its
+read and its write, then streams 41 items on consecutive cycles with
+``rs_valid_o``, in the order below. Data is corrected on the fly. An item with
+an uncorrectable error is still sent, with ``rs_ue_o`` high in the same cycle.
+
+=========  ========================  ================================  ========
+Items      ``rs_kind_o``             ``rs_addr_o``                     Data
+=========  ========================  ================================  ========
+1 to 31    ``KSL_RS_GPR``            Register number 1 to 31           Word
+32 to 40   ``KSL_RS_CSR``            CSR address, in table order       Word
+41         ``KSL_RS_PC``             0, with ``rs_last_o``             pc flop
+=========  ========================  ================================  ========
+
+The mstatus item carries the SRAM word with bits 3 (MIE), 7 (MPIE) and 12:11
+(MPP) taken from the flops. With an empty write queue the first item appears 4
+cycles after ``rs_start_i`` and the last 44 cycles after it. Each queued write
+adds one cycle.
+
+Error reports
+-------------
+
+``src_ce_o`` and ``src_ue_o`` are registered one-cycle pulses, at most one
+report per cycle. A word read from the SRAM, or the pc in its restore slot, is
+reported first, and errors found by the flop decoders wait until a cycle
+without one. The check read of an injection is reported like any other read,
+so an injection into word 62 or 63 is reported once with origin 2 although
+scrub never reads those words. ``ce_count_o`` and ``ue_count_o`` count the
+reports and saturate at 65535. The information word ``src_ecc_info_o`` is
+encoded as shown below. Other bits are 0.
+
+=======  ======================================================================
+Bits     Content
+=======  ======================================================================
+[5:0]    SRAM word, or for origin 3 the flop index (0 pc,
+         1 count, 2 mtvec, 3 mstatus)
+[7:6]    Origin: 0 scrub, 1 restore read-out, 2 injection check read,
+         3 protected flop
+=======  ======================================================================
+
+SECDED code
+===========
+
+The code is a (39,32) Hsiao code. Codeword bits [31:0] hold the data and bits
+[38:32] the check bits. Check bit ``r`` is the XOR of the data bits selected
+by row ``r`` of the following table. Every data column has weight three, the
+check columns have weight one, and the all-zero word is a valid codeword.
+
+=====  =================  =====
+Row    Data mask          Bits
+=====  =================  =====
+0      ``0x0000_1FFF``    13
+1      ``0x007F_E00F``    14
+2      ``0x1F81_E0F0``    14
+3      ``0x638E_2311``    13
+4      ``0xACB2_4D22``    14
+5      ``0xD554_9644``    14
+6      ``0xFA69_1888``    14
+=====  =================  =====
+
+A zero syndrome is a clean word. A syndrome equal to a column is a single
+error in that bit and is corrected. Any other syndrome is uncorrectable.
+
+SRAM wrapper
+============
+
+``ksl_ram_sp`` instantiates ``RM_IHPSG13_1P_64x64_c2_bm_bist`` with
+``A_MEN = en_i``, ``A_WEN = we_i``, ``A_REN = en_i & ~we_i``, ``A_DLY = 1`` and
+the BIST port tied off. Read data is valid in the cycle after a read and holds
+until the next read. A write does not change ``rdata_o``. The simulation
+model in ``rtl/sim`` has the macro's ports and behaviour, including the BIST
+multiplexer and write-through when both ``A_WEN`` and ``A_REN`` are high.
+
+Log and shadow checkers
+=======================
+
+The bound checkers assert the properties listed below. They run in simulation
+with assertions on.
+
+==============================  ==============================================
+Checker                         Properties
+==============================  ==============================================
+``ksl_io_log_sva``              No push without ``ready_o``, ``ready_o`` high
+                                whenever the log is not full, occupancy
+                                bound, pushes in sequence order, pop only of
+                                a committed head and always of one, never a
+                                pop of the replay entry, responses only to
+                                held entries, replay pointer between head and
+                                tail, take only on hit, match and done, one
+                                departure per replay, replay ends only on a
+                                take or a pop
+``ksl_shadow_sva``              No commit while held, commit count stable in
+                                a freeze, count steps of at most one, store
+                                commit only after acceptance and, during
+                                replay, only before the replay entry, trap
+                                commit only with its vector, record-queue
+                                bound, write
+                                queue never overflows, watermark timing, one
+                                SRAM user per cycle, fill before any queue or
+                                restore access, atomic injection, scrub never
+                                reads words 62 and 63, scrub writes back only
+                                a corrected word, to its own word, with the
+                                corrected data and only if no other write
+                                reached the word, contiguous restore stream
+                                ending with the pc
+==============================  ==============================================
+
+Rollback sequencer
+==================
+
+Operation
+---------
+
+The rollback sequencer (``ksl_rollback``) is a six-state machine. It starts
+from idle on a mismatch event, on a collector rollback reaction or on a
+software request, when ``rb_enable_i`` is high. With ``rb_enable_i`` low,
+none of the three starts a rollback, while the collector still records the
+mismatch and takes its configured reaction. The states are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Code
+     - Outputs
+     - Leaves when
+   * - Idle
+     - 0
+     - None
+     - A trigger with ``rb_enable_i`` (to reset) or an escalation (to
+       escalated)
+   * - Reset
+     - 1
+     - Freeze, halt request, ``core_rst_o``, ``core_flush_o``,
+       ``cmp_flush_o`` (also in the trigger cycle)
+     - After exactly four cycles
+   * - Halt wait
+     - 2
+     - Freeze, halt request
+     - Both halt acknowledges high, at least two cycles in the state, and no
+       restore stream still running
+   * - Restore
+     - 3
+     - Freeze, halt request, restore writes
+     - The stream item with ``rs_last_i`` arrives
+   * - Drain wait
+     - 4
+     - Freeze, halt request
+     - ``drain_done_i`` high (to idle, with ``resume_o``)
+   * - Escalated
+     - 5
+     - Freeze, halt request
+     - Only by ``rst_n``
+
+``freeze_o``, ``halt_req_o`` and ``busy_o`` are one register and are high in
+every state but idle. ``commit_enable_o`` is its inverse. ``core_rst_o``,
+``core_flush_o`` are one register and are high exactly in the reset state.
+``cmp_flush_o`` is that register or the trigger itself, so the compare drops
+the event of the cycle after the trigger, which comes from the same upset. The drain of released transactions starts with the
+freeze and runs in parallel with the reset and the restore. The sequencer
+only waits for it in the drain state.
+
+The halt wait ignores the acknowledges in its first two cycles, because
+core 1 leaves reset two cycles after core 0 and an acknowledge from before
+its reset must not be taken.
+
+In the restore state ``rs_start_o`` is pulsed in the first cycle. Each stream
+item is forwarded to core 0's restore port one cycle after it arrives, with
+``reg_we_o``, ``csr_we_o`` or ``pc_we_o`` set by its kind. One address and
+one data register serve all three write ports. Items of a stream that a
+restart has orphaned are dropped, and the next ``rs_start_o`` waits until
+that stream has delivered its last item.
+
+Timing
+------
+
+Cycle 0 is the cycle in which the trigger is high (``mm_valid_i`` in t+4 for
+a mismatch). The sequence below assumes that each core raises halt
+acknowledge three cycles after leaving reset, that the shadow write queue
+drains in two cycles, and that four 16-beat fetches are outstanding on a
+memory that answers within 32 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles after the trigger
+   * - Freeze, halt request, core 0 reset asserted
+     - 1
+   * - Core 0 reset released, halt wait entered
+     - 5
+   * - Core 1 reset released
+     - 7
+   * - ``rs_start_o``
+     - 12
+   * - Last restore write (pc) to core 0
+     - 57
+   * - Drain complete at the gate
+     - about 97
+   * - ``resume_o`` to core 0
+     - 99
+
+Resume comes one cycle after the pc write or one to two cycles after
+``drain_done_i`` rises, whichever is later. With a short drain, resume comes
+at cycle 58. The specification's limit from detection to resume is 200
+cycles.
+
+``rb_last_dur_o`` holds the number of cycles from the trigger to ``resume_o``
+of the last completed rollback, restarts included. In the sequence above it
+reads 99.
+
+Absorption and restarts
+-----------------------
+
+Events that arrive in the reset state belong to the rollback that is running
+and are neither counted nor acted upon. Together with the compare
+suppression, every event from compare cycles up to cycle 6
+after the trigger is absorbed. A mismatch event in the halt wait, restore or
+drain wait state, or a halt time-out, restarts the sequence at the reset
+state and counts as another rollback. A halt time-out is taken when the halt
+wait has lasted ``halt_tmo_i`` cycles without both acknowledges, and it also
+pulses ``src_halt_tmo_o``. A collector rollback reaction or a software
+request never restarts a running rollback.
+
+Escalation
+----------
+
+The sequencer escalates on the causes below. It pulses ``src_escalate_o``
+once and enters the escalated state, in which the cores stay halted and the
+gate stays frozen until ``rst_n``. The cause is reported in bits [3:0] of
+``src_escalate_info_o`` and the rollback count in bits [31:16].
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Condition
+   * - 1
+     - A rollback starts or restarts fewer than ``rb_window_i`` cycles after
+       the start of the rollback two before it
+   * - 2
+     - ``rs_ue_i``, an uncorrectable word in the restore stream
+   * - 3
+     - Drain time-out. ``drain_done_i`` is low in a cycle more than
+       ``drain_tmo_i`` cycles (and at least two cycles) after the trigger,
+       restarts included. It also pulses ``src_drain_tmo_o`` in the same
+       cycle as ``src_escalate_o``.
+   * - 4
+     - ``departure_i`` from the I/O log, in any state
+
+When several causes are present in one cycle, the lowest cause number is
+reported. The rollback that hits the window is counted before the
+escalation.
+
+The window is kept by two saturating down-counters loaded with
+``rb_window_i`` at each start and shifted by one start at the next. No
+subtraction of cycle stamps takes place. A window of 0 or 1 never escalates.
+
+Status
+------
+
+The sequencer feeds the RB_STATUS register and the busy bit of OCC_STATUS
+with the outputs below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Meaning
+   * - ``rb_count_o``
+     - Rollbacks started since reset, restarts included, saturating at 65535
+   * - ``rb_last_dur_o``
+     - Trigger to resume of the last completed rollback, in cycles
+   * - ``busy_o``
+     - Sequencer not idle, from the cycle after the trigger to the cycle
+       before ``resume_o``, and while escalated
+
+Fault Collector
+===============
+
+The fault collector (``ksl_fault_collector``) turns fault sources into
+reactions. It has 32 internal sources, which arrive as one-cycle pulses with a
+32-bit information word each, and 128 external alarms, which arrive as packets
+from the root of the alarm network. Every source has a sticky status bit and
+a configured reaction. The collector also captures the first fault, flags
+multiple faults, runs the windowed watchdog and drives the dual-rail fail-safe
+pin pair.
+
+Ports
+-----
+
+The collector has the ports below. Every output comes from a register, and
+``fail_safe_o`` passes one gate that applies the frozen flags.
+
+========================  =========  ======  ==============================================
+Port                      Direction  Width   Description
+========================  =========  ======  ==============================================
+``src_int_i``             in         32      Internal source pulses
+``src_info_i``            in         1024    Information word of source ``i`` at
+                                             bits [32i+31:32i]
+``alarm_valid_i``         in         1       Alarm packet valid
+``alarm_ack_o``           out        1       Alarm packet acknowledge
+``alarm_src_i``           in         7       Alarm number (source ``32+alarm_src_i``)
+``alarm_kind_i``          in         2       0 alarm, 1 loopback, 2 heartbeat
+``loopback_valid_o``      out        1       Loopback packet received (one cycle)
+``loopback_src_o``        out        7       Alarm number of that loopback
+``react_i``               in         480     Reaction of source ``s`` at bits [3s+2:3s]
+``alarm_en_i``            in         128     Enable of each external alarm
+``wdg_en_i``              in         1       Watchdog enable (CTRL bit 3)
+``wdg_open_i``            in         32      WDG_OPEN
+``wdg_close_i``           in         32      WDG_CLOSE
+``wdg_service_i``         in         1       Correct service write (one cycle)
+``wdg_bad_i``             in         1       Service write of a wrong value (one cycle)
+``ff_clear_i``            in         1       Clear first fault and multiple flag
+``reset_req_clear_i``     in         1       Clear the reset request
+``w1c_int_i``             in         32      Clear sticky bits of sources 0 to 31
+``w1c_ext_i``             in         128     Clear sticky bits of sources 32 to 159
+``irq_fault_o``           out        1       Fault interrupt (level)
+``nmi_req_o``             out        1       NMI request (one cycle)
+``rollback_req_o``        out        1       Rollback request (one cycle)
+``reset_req_o``           out        1       Reset request (level)
+``fail_safe_o``           out        2       Dual-rail fail-safe pair
+``fail_safe_active_o``    out        1       Fail-safe taken
+``ff_valid_o``            out        1       First fault held
+``ff_src_o``              out        8       First-fault source number
+``ff_info_o``             out        32      First-fault information word
+``multi_o``               out        1       Multiple faults
+``sticky_int_o``          out        32      Sticky status of sources 0 to 31
+``sticky_ext_o``          out        128     Sticky status of sources 32 to 159
+========================  =========  ======  ==============================================
+
+Sources and capture
+-------------------
+
+A source fires in cycle *t* when its ``src_int_i`` bit is high, or, for an
+external source, when an alarm packet (kind 0) is accepted in cycle *t* and
+its ``alarm_en_i`` bit is set. A disabled alarm is accepted and dropped. The
+watchdog raises source 12 from inside the collector, in addition to
+``src_int_i[12]``.
+
+In cycle *t+1* the sticky bit of every source that fired in *t* is set. The
+first-fault register captures when it is empty: it takes the lowest source
+number that fired and that source's information word. External sources carry
+information word 0, and so does the watchdog. The multiple-fault flag is set
+when a source fires while a first fault is already held, or when two or more
+sources fire in one cycle. Both stay until FAULT_CLEAR bit 0.
+
+Because internal sources number below every external one and at most one
+packet is accepted per cycle, an internal source always wins the first-fault
+capture against an alarm in the same cycle.
+
+Reactions
+---------
+
+Each source has a three-bit reaction code, listed in the table below. Source 1
+(rollback escalation) takes fail-safe whatever its code, and its stored code
+has no effect. The outputs change in cycle *t+1* for a source that fires in
+cycle *t*.
+
+=====  =============  ================================================================
+Code   Reaction       Output
+=====  =============  ================================================================
+0      None           Sticky status only
+1      Interrupt      ``irq_fault_o`` high while any sticky source with code 1 is set
+2      NMI            ``nmi_req_o`` high for one cycle
+3      Rollback       ``rollback_req_o`` high for one cycle
+4      Reset request  ``reset_req_o`` high until ``reset_req_clear_i``
+5-7    Fail-safe      ``fail_safe_o`` at ``00`` and ``fail_safe_active_o`` high until
+                      ``rst_n``
+=====  =============  ================================================================
+
+``irq_fault_o`` is recomputed every cycle from the sticky bits and the
+current codes, so a change of a reaction register or a W1C takes effect one
+cycle later. Two sources with code 2 (or 3) in one cycle give one pulse.
+
+Windowed watchdog
+-----------------
+
+The watchdog runs while CTRL bit 3 is set. Its counter holds the number of
+cycles since the last service. It is held at 0 while the watchdog is
+disabled, counts up from the first enabled cycle, and is set to 1 in the
+cycle after a service. A watchdog fault is detected in the cycles listed in
+the table below, and source 12 fires in the next cycle.
+
+================================  ==============================================
+Event in cycle *t*                Condition
+================================  ==============================================
+Early service                     ``wdg_service_i`` and counter < WDG_OPEN
+Missed window                     No ``wdg_service_i`` and counter >= WDG_CLOSE
+Wrong service value               ``wdg_bad_i``
+================================  ==============================================
+
+A service is therefore on time when the counter lies between WDG_OPEN and
+WDG_CLOSE inclusive. A missed window restarts the counter as a service would,
+so each further missed window raises source 12 again. A wrong value does not
+restart the counter. With WDG_OPEN at 0 a service is never early. While the
+watchdog is disabled, service writes of either kind are ignored.
+
+Fail-safe output
+----------------
+
+While healthy, ``fail_safe_o`` alternates between ``01`` and ``10`` every
+cycle, starting at ``01`` in the first cycle after reset. Once fail-safe is
+taken it reads ``00`` from the next cycle until ``rst_n``.
+
+The pair is held in two flops. Two independent frozen flags are set together
+by a fail-safe reaction, each of them alone forces the output to ``00``, and
+each one sets the other again in the next cycle. A toggle pair that is found
+with both bits equal while healthy sets both frozen flags. A single upset of
+any of these four flops therefore cannot make a frozen output toggle again,
+and an upset of the pair itself while healthy ends in fail-safe rather than
+in a pair that stops toggling at ``11``.
+
+Alarm port
+----------
+
+``alarm_ack_o`` is driven from a register. It is low while ``rst_n`` is low
+and in the first cycle after reset, and high from then on, so a packet is
+accepted in every cycle in which ``alarm_valid_i`` is high. The sender must
+hold the packet while ``alarm_ack_o`` is low. A loopback packet (kind 1) sets
+``loopback_valid_o`` for one cycle in the next cycle with its alarm number on
+``loopback_src_o``. It takes no reaction and sets no sticky bit, whatever the
+alarm enable. Heartbeat packets (kind 2) and kind 3 are accepted and take no
+reaction.
+
+Simultaneous events
+-------------------
+
+The outcome when a clear meets a new event in the same cycle is given in the
+table below.
+
+==================================  ===============================================
+Case in one cycle                   Outcome
+==================================  ===============================================
+Source pulse and W1C of its bit     The sticky bit stays set
+``ff_clear_i`` and a source pulse   The source is captured as the new first fault.
+                                    The multiple flag reflects that cycle alone
+``reset_req_clear_i`` and a         ``reset_req_o`` stays high
+reset-request reaction
+Fail-safe and any clear             Fail-safe is kept until ``rst_n``
+==================================  ===============================================
+
+Configuration Unit
+==================
+
+The configuration unit (``ksl_config``) is an APB4 subordinate. It holds the
+safety settings (P2 registers) as a true copy and an inverted copy, compares
+the copies every cycle, issues software commands and error injections as
+one-cycle pulses, and reads back the status of the other units. Every output
+toward the other units carries the true copy.
+
+APB access
+----------
+
+The unit inserts no wait states. PREADY equals ``rst_n``, so an access whose
+access phase falls in a reset cycle waits until the first cycle after reset
+and completes there. Every register is written whole, and PSTRB and PPROT
+are not checked. An access to an address whose bits [1:0] are not 0 is
+treated as unmapped.
+
+PSLVERR is given in the access phase for the accesses below, and such an
+access changes nothing.
+
+* a read or write of an unmapped address (the read returns 0),
+* a write to a read-only register,
+* a write to a P2 register, INJ_CMP, INJ_ECC or INJ_CFG while locked.
+
+A read of a write-only register returns 0 without an error.
+
+A write in access cycle *t* updates a register at the end of *t*, so a read
+in any later access returns the new value. A command or injection write sets
+its output pulse in cycle *t+1*. A W1C or FAULT_CLEAR write therefore changes
+the collector state at the end of *t+1*, which the next APB read sees.
+
+Unlock
+------
+
+Writing ``0x4B53_4C55`` and then ``0xB4AC_B3AA`` in two consecutive KEY
+writes unlocks. Accesses to other registers between the two KEY writes do
+not break the sequence. Any other KEY write locks, including a first key
+written while unlocked, which starts a new sequence. LOCK bit 0 reads 1 from
+the access after the second key. Reset locks.
+
+Register map
+------------
+
+The register map, with offsets, fields, reset values and access, is given
+in the Kaslo-DCLS Interface Specification, section Register Map.
+
+Safety settings
+---------------
+
+Each P2 register is held twice: a true copy and a copy that stores the
+complement. The forty registers are numbered by the P2 index in the table
+below, which INJ_CFG uses and which the integrity source reports.
+
+=========  ====================================
+Index      Register
+=========  ====================================
+0 to 7     CTRL, RB_WINDOW, DRAIN_TMO, HALT_TMO, SCRUB_RATE,
+           SELFTEST_CFG, WDG_OPEN, WDG_CLOSE
+8 to 15    WIN0_BASE, WIN0_MASK, WIN1_BASE, ... WIN3_MASK
+16 to 19   REACT_INT0 to REACT_INT3
+20 to 35   REACT_EXT0 to REACT_EXT15
+36 to 39   ALARM_EN0 to ALARM_EN3
+=========  ====================================
+
+A write updates both copies in the same cycle. Every cycle each register's
+copies are compared over all its stored bits. In the first cycle in which a
+register's copies differ, the configuration integrity source
+(``src_cfg_integ_o``, collector source 9) is raised for one cycle in the
+next cycle, with the register's P2 index as information word. A difference
+that persists raises no further pulse. If several registers start to differ
+in one cycle, one pulse names the lowest index. A register that differs and
+is then rewritten is repaired, and a later difference pulses again.
+
+Software injection
+------------------
+
+Injections need the unlock and take effect only when bit 31 (go) is set. For
+a write in access cycle *t*:
+
+* INJ_CMP pulses ``inj_cmp_valid_o`` in *t+1* with the field index. The
+  compare unit flips the lowest bit of that field of core 1's copy for one
+  compare cycle.
+* INJ_ECC pulses ``inj_ecc_valid_o`` in *t+1* with the shadow word and a
+  39-bit flip mask. The mask holds bit a, and bit b as well when bit 30 is
+  set. Equal a and b give one flipped bit, and a bit number above 38 adds
+  nothing to the mask.
+* INJ_CFG rewrites the inverted copy of the chosen register at the end of
+  *t+1* with the complement of its true copy, the chosen bit flipped.
+  ``src_cfg_integ_o`` pulses in *t+3*. An index above 39, or a bit that the
+  register does not store, changes nothing and raises nothing. Only the
+  inverted copy changes, so the outputs and the read value keep the true
+  copy.
+
+Commands
+--------
+
+Writes to the command registers give the one-cycle pulses below in cycle
+*t+1*. W1C writes clear the sticky bits written as 1.
+
+==============  =======  =========================================
+Register        Bit      Pulse
+==============  =======  =========================================
+SW_CMD          0        ``sw_rollback_o``
+SW_CMD          1        ``mm_clear_o``
+SW_CMD          2        ``sw_alarm_o`` (source 15)
+WDG_SERVICE     value    ``wdg_service_o`` for ``0x5AFE_C0DE``,
+                         otherwise ``wdg_bad_o``
+FAULT_CLEAR     0        ``ff_clear_o``
+FAULT_CLEAR     1        ``reset_req_clear_o``
+SRC_INT         31:0     ``w1c_int_o``
+SRC_EXTk        31:0     ``w1c_ext_o`` bits [32k+31:32k]
+==============  =======  =========================================
+
+Implementation
+==============
+
+The P2 banks sit in ``ksl_config_regs``. Each copy of each register loads
+through its own clock gate (``ksl_clock_gate``), 80 gates in all, and only
+the named bits are stored, 936 bits per copy. The banks are reset because
+they are control state. The read multiplexer also supplies the true copy of
+the target register during an INJ_CFG, in the cycle after the access, which
+is never an access phase.
+
+The collector picks the lowest internal source with a two's-complement
+isolate of the lowest set bit, so no loop searches the sources, and it
+reduces the reaction decode of an alarm to a single 128-way selection
+because at most one packet arrives per cycle.
+
+Both units carry bound SystemVerilog checkers (``ksl_fault_collector_sva``
+and ``ksl_config_sva``). They check the APB4 phases and that PSLVERR appears
+only in an access phase, that locked P2 writes are refused and change
+nothing, that the fail-safe pair never toggles once frozen, that the first
+fault is stable until cleared, and that the integrity source fires for every
+new difference between the copies.
+
+Wrappers
+========
+
+The synchronizer wrapper (``ksl_sync``) is a chain of ``STAGES`` behavioural
+flops per bit, reset to 0, with ``STAGES`` of at least 2. An input change
+appears at ``q_o`` after ``STAGES`` clock edges.
+
+The clock-gate wrapper (``ksl_clock_gate``) gives ``clk_o = clk_i & latch``,
+where the enable latch is transparent while ``clk_i`` is low. For synthesis
+the wrapper is read with ``KSL_ASIC`` defined, which instantiates the IHP
+cell ``sg13g2_lgcp_1`` (pins ``CLK``, ``GATE``, ``GCLK``), so the elaboration
+check sees a library cell and no inferred latch. Without the define the
+latch is a simulation model and is reported as a latch by Yosys.
+
+Fan-out, compare and sequencer checkers
+=======================================
+
+Each unit has a bound checker with concurrent assertions, written from this
+section without reference to the unit's internals, except that the fan-out
+checker reads the delay stages, the compare checker the realignment stages
+and the sequencer checker the state register. The checked rules are summarised below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Assertions
+   * - Fan-out
+     - Copy 0 equals the bundle outside the interrupt fields. Interrupt and
+       NMI masking. NMI set, clear, hold and reset. Copy k equals copy 0
+       delayed by k times ``STEP``. Idle control bits after reset. Stored
+       polarity of every stage.
+   * - Compare
+     - A bit-level reference compare with its own field table and code list
+       checks every status output in t+3 and every event, code and multiple
+       flag in t+4. Polarity of the realignment stages. No event without a
+       difference. A self-test injection
+       alone never raises an event, and a real difference beside it always
+       does. Suppression windows of the compare. First code capture and
+       hold, event count step and hold.
+   * - Rollback
+     - State legality and terminal escalated state. Coherence of the freeze,
+       halt request, busy, commit enable and flush outputs. Start on a
+       trigger, no start while disabled, no freeze without a cause. Events
+       in the reset step absorbed. Reset step of exactly four cycles. Restart
+       and count on a mismatch after the reset step and on a halt time-out.
+       No restart by a collector or software request. Restore start only
+       after both acknowledges and core 1's reset. Restore writes one at a
+       time and only while held. Resume only after the pc write and the
+       drain, as a one-cycle pulse. Duration register. Escalation on
+       departure, restore error and drain time-out. A reference window
+       counter of the last two start cycles decides every cause 1
+       escalation.
+
+Sequencer limitations
+=====================
+
+NMI stays asserted toward the cores from the request until its trap entry
+commits, which is at least three cycles after core 0 takes the trap. The
+cores must not take a second NMI trap in that time.
+
+The restore state has no time-out of its own. A shadow state that never
+delivers its last stream item leaves the sequencer waiting, while the drain
+time-out still covers a drain that does not finish.
+
+A restart orphans a running restore stream, and the next stream starts only
+when that one has ended, which adds up to the length of one stream (about 45
+cycles) to a restarted rollback.
