@@ -1,0 +1,8 @@
+rtl/sva/ksl_fanout_sva.sv
+rtl/sva/ksl_compare_sva.sv
+rtl/sva/ksl_commit_gate_sva.sv
+rtl/sva/ksl_io_log_sva.sv
+rtl/sva/ksl_shadow_sva.sv
+rtl/sva/ksl_rollback_sva.sv
+rtl/sva/ksl_fault_collector_sva.sv
+rtl/sva/ksl_config_sva.sv
