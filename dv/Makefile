@@ -1,0 +1,107 @@
+# ============================================================================
+# Makefile : test programs, Spike logs and top-level testbench
+# ============================================================================
+
+BUILD      ?= build
+ROOT       := $(abspath ..)
+CASES_DIR  := tests/cases
+TB_DIR     := tb
+
+# ----------------------------------------------------------------------------
+# Tools
+# ----------------------------------------------------------------------------
+RISCV_CC   ?= riscv64-unknown-elf-gcc
+RISCV_NM   ?= riscv64-unknown-elf-nm
+RISCV_DUMP ?= riscv64-unknown-elf-objdump
+SPIKE      ?= spike
+VERILATOR  ?= verilator
+PYTHON     ?= python3
+SHELL      := /bin/bash
+
+# The Spike wheel carries its headers; the plugin must match its C++ ABI.
+SPIKE_DATA  = $(shell $(PYTHON) -c 'import riscv, os; print(os.path.join(os.path.dirname(riscv.__file__), "data"))')
+PLUGIN_ABI  = -D_GLIBCXX_USE_CXX11_ABI=0
+
+ARCH_FLAGS  = -march=rv32imc_zicsr_zifencei -mabi=ilp32
+PROG_FLAGS  = $(ARCH_FLAGS) -nostdlib -nostartfiles -static -I$(CASES_DIR) -T $(CASES_DIR)/ksl_link.ld
+RAM_BASE    = 0x80000000
+RAM_SIZE    = 0x10000
+SPIKE_FLAGS = --isa=rv32imc --priv=m -m$(RAM_BASE):$(RAM_SIZE) \
+              --extlib=$(abspath $(BUILD))/progs/ksl_spike_device.so --device=ksl_device
+SPIKE_LOG_FLAGS = -l --log-commits --instructions=200000
+
+PROGRAMS   := arith ldst device trap irq smc protocol
+PROG_OUT   := $(BUILD)/progs
+PROG_ELFS  := $(foreach p,$(PROGRAMS),$(PROG_OUT)/$(p).elf)
+
+# ----------------------------------------------------------------------------
+# Programs and Spike logs
+# ----------------------------------------------------------------------------
+.PHONY: progs
+.SECONDARY:
+progs: $(foreach p,$(PROGRAMS),$(PROG_OUT)/$(p).elf $(PROG_OUT)/$(p).log $(PROG_OUT)/$(p).sym $(PROG_OUT)/$(p).dump)
+
+$(PROG_OUT)/ksl_spike_device.so: $(TB_DIR)/ksl_spike_device.cc $(TB_DIR)/ksl_devices.h
+	@mkdir -p $(@D)
+	g++ -O2 -std=c++17 -fPIC -shared $(PLUGIN_ABI) -I$(SPIKE_DATA)/include -I$(TB_DIR) $< -o $@
+
+$(PROG_OUT)/%.elf: $(CASES_DIR)/%.S $(CASES_DIR)/crt.S $(CASES_DIR)/ksl_test.h $(CASES_DIR)/ksl_link.ld
+	@mkdir -p $(@D)
+	$(RISCV_CC) $(PROG_FLAGS) $(CASES_DIR)/crt.S $< -o $@
+
+$(PROG_OUT)/%.sym: $(PROG_OUT)/%.elf
+	$(RISCV_NM) $< > $@
+
+$(PROG_OUT)/%.dump: $(PROG_OUT)/%.elf
+	$(RISCV_DUMP) -d $< > $@
+
+# Spike stops on the HTIF write; a time-out or a missing exit is an error.
+$(PROG_OUT)/%.log: $(PROG_OUT)/%.elf $(PROG_OUT)/ksl_spike_device.so
+	timeout 120 $(SPIKE) $(SPIKE_FLAGS) $(SPIKE_LOG_FLAGS) $< > $@.tmp 2>&1
+	grep -q "core   0: 3 " $@.tmp
+	mv $@.tmp $@
+
+# ----------------------------------------------------------------------------
+# Top-level testbench
+# ----------------------------------------------------------------------------
+# Verilator reads the file lists from the repository root, where their paths start.
+# The design list is joined by the SRAM simulation model and the bound checkers.
+RTL_F      ?= rtl/ksl_dual.f rtl/ksl_sim.f rtl/ksl_sva.f
+TOP_DIR    := $(abspath $(BUILD))/top
+TOP_BIN    := $(TOP_DIR)/Vksl_dual_top
+TB_SOURCES := $(addprefix $(abspath $(TB_DIR))/,ksl_main.cc ksl_tests.cc ksl_harness.cc ksl_core.cc ksl_trace.cc ksl_system.cc)
+TB_HEADERS := $(wildcard $(TB_DIR)/*.h)
+TEST_LIST  ?= $(TB_DIR)/top_tests.list
+TEST_SEED  ?= 1
+
+# The NMI vector is the shared trap handler of the test programs and the reset vector their start
+# (ksl_link.ld).
+VERILATOR_FLAGS = --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal \
+                  --top-module ksl_dual_top -GNMI_VECTOR=32\'h80000100 -GRESET_VECTOR=32\'h80000000 \
+                  -CFLAGS "-O2 -std=c++17 -I$(abspath $(TB_DIR))" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1"
+
+.PHONY: top test-top
+top: $(TOP_BIN)
+
+$(TOP_BIN): $(TB_SOURCES) $(TB_HEADERS) $(wildcard $(ROOT)/rtl/*.v $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/include/*.vh) $(wildcard $(addprefix $(ROOT)/,$(RTL_F)))
+	@mkdir -p $(TOP_DIR)
+	cd $(ROOT) && $(VERILATOR) $(VERILATOR_FLAGS) $(addprefix -f ,$(RTL_F)) --Mdir $(TOP_DIR) -o Vksl_dual_top $(TB_SOURCES) \
+	    > $(TOP_DIR)/verilator.log 2>&1 || (tail -n 40 $(TOP_DIR)/verilator.log; exit 1)
+
+# Every run is seeded, including the random initial state of the design.
+test-top: $(TOP_BIN) progs
+	$(TOP_BIN) --progs=$(abspath $(PROG_OUT)) --list=$(TEST_LIST) +verilator+rand+reset+2 +verilator+seed+$(TEST_SEED) \
+	    | tee $(abspath $(BUILD))/test-top.log; test $${PIPESTATUS[0]} -eq 0
+
+
+# ----------------------------------------------------------------------------
+# Unit testbenches
+# ----------------------------------------------------------------------------
+.PHONY: unit
+unit:
+	$(MAKE) -C unit unit BUILD=$(abspath $(BUILD))/unit
+
+# ----------------------------------------------------------------------------
+# Reference model, random and upset tests
+# ----------------------------------------------------------------------------
+-include model/model.mk

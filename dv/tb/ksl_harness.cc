@@ -1,0 +1,714 @@
+// ============================================================================
+// ksl_harness.cc : Verilator testbench around ksl_dual_top
+// ============================================================================
+#include "ksl_harness.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <sstream>
+
+#include "Vksl_dual_top.h"
+#include "Vksl_dual_top___024root.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int DETECTION_LIMIT = 4;
+constexpr int ROLLBACK_LIMIT = 200;
+constexpr size_t FAIL_SAFE_HISTORY = 64;
+constexpr uint64_t FAIL_SAFE_RUN_ON = 3000;
+constexpr int APB_LIMIT = 1000;
+
+std::string hex(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
+
+// ----------------------------------------------------------------------------
+// Port binding, identical for both cores
+// ----------------------------------------------------------------------------
+#define KSL_DRIVE_CORE(N, top, o)                        \
+  do {                                                   \
+    top->s_c##N##_instr_arvalid = (o).iarvalid;          \
+    top->s_c##N##_instr_arid = (o).iarid;                \
+    top->s_c##N##_instr_araddr = (o).iaraddr;            \
+    top->s_c##N##_instr_arlen = (o).iarlen;              \
+    top->s_c##N##_instr_arsize = (o).iarsize;            \
+    top->s_c##N##_instr_arburst = (o).iarburst;          \
+    top->s_c##N##_instr_arlock = (o).iarlock;            \
+    top->s_c##N##_instr_arcache = (o).iarcache;          \
+    top->s_c##N##_instr_arprot = (o).iarprot;            \
+    top->s_c##N##_instr_rready = (o).irready;            \
+    top->s_c##N##_data_awvalid = (o).awvalid;            \
+    top->s_c##N##_data_awid = (o).awid;                  \
+    top->s_c##N##_data_awaddr = (o).awaddr;              \
+    top->s_c##N##_data_awlen = (o).awlen;                \
+    top->s_c##N##_data_awsize = (o).awsize;              \
+    top->s_c##N##_data_awburst = (o).awburst;            \
+    top->s_c##N##_data_awlock = (o).awlock;              \
+    top->s_c##N##_data_awcache = (o).awcache;            \
+    top->s_c##N##_data_awprot = (o).awprot;              \
+    top->s_c##N##_data_wvalid = (o).wvalid;              \
+    top->s_c##N##_data_wdata = (o).wdata;                \
+    top->s_c##N##_data_wstrb = (o).wstrb;                \
+    top->s_c##N##_data_wlast = (o).wlast;                \
+    top->s_c##N##_data_bready = (o).bready;              \
+    top->s_c##N##_data_arvalid = (o).arvalid;            \
+    top->s_c##N##_data_arid = (o).arid;                  \
+    top->s_c##N##_data_araddr = (o).araddr;              \
+    top->s_c##N##_data_arlen = (o).arlen;                \
+    top->s_c##N##_data_arsize = (o).arsize;              \
+    top->s_c##N##_data_arburst = (o).arburst;            \
+    top->s_c##N##_data_arlock = (o).arlock;              \
+    top->s_c##N##_data_arcache = (o).arcache;            \
+    top->s_c##N##_data_arprot = (o).arprot;              \
+    top->s_c##N##_data_rready = (o).rready;              \
+    top->c##N##_retire_valid_i = (o).retire_valid;       \
+    top->c##N##_retire_pc_i = (o).retire_pc;             \
+    top->c##N##_retire_insn_i = (o).retire_insn;         \
+    top->c##N##_retire_rd_addr_i = (o).retire_rd_addr;   \
+    top->c##N##_retire_rd_data_i = (o).retire_rd_data;   \
+    top->c##N##_retire_csr_we_i = (o).retire_csr_we;     \
+    top->c##N##_retire_csr_addr_i = (o).retire_csr_addr; \
+    top->c##N##_retire_csr_data_i = (o).retire_csr_data; \
+    top->c##N##_retire_trap_i = (o).retire_trap;         \
+    top->c##N##_retire_cause_i = (o).retire_cause;       \
+    top->c##N##_halt_ack_i = (o).halt_ack;               \
+  } while (0)
+
+#define KSL_SAMPLE_CORE(N, top, i)                            \
+  do {                                                        \
+    (i).iarready = top->s_c##N##_instr_arready;               \
+    (i).irvalid = top->s_c##N##_instr_rvalid;                 \
+    (i).irid = top->s_c##N##_instr_rid;                       \
+    (i).irdata = top->s_c##N##_instr_rdata;                   \
+    (i).irresp = top->s_c##N##_instr_rresp;                   \
+    (i).irlast = top->s_c##N##_instr_rlast;                   \
+    (i).awready = top->s_c##N##_data_awready;                 \
+    (i).wready = top->s_c##N##_data_wready;                   \
+    (i).bvalid = top->s_c##N##_data_bvalid;                   \
+    (i).bid = top->s_c##N##_data_bid;                         \
+    (i).bresp = top->s_c##N##_data_bresp;                     \
+    (i).arready = top->s_c##N##_data_arready;                 \
+    (i).rvalid = top->s_c##N##_data_rvalid;                   \
+    (i).rid = top->s_c##N##_data_rid;                         \
+    (i).rdata = top->s_c##N##_data_rdata;                     \
+    (i).rresp = top->s_c##N##_data_rresp;                     \
+    (i).rlast = top->s_c##N##_data_rlast;                     \
+    (i).irq = top->c##N##_irq_o;                              \
+    (i).nmi = top->c##N##_nmi_o;                              \
+    (i).rst_n = top->c##N##_rst_n_o;                          \
+    (i).halt_req = top->c##N##_halt_req_o;                    \
+    (i).restore_reg_we = top->c##N##_restore_reg_we_o;        \
+    (i).restore_reg_addr = top->c##N##_restore_reg_addr_o;    \
+    (i).restore_reg_data = top->c##N##_restore_reg_data_o;    \
+    (i).restore_csr_we = top->c##N##_restore_csr_we_o;        \
+    (i).restore_csr_addr = top->c##N##_restore_csr_addr_o;    \
+    (i).restore_csr_data = top->c##N##_restore_csr_data_o;    \
+    (i).restore_pc_we = top->c##N##_restore_pc_we_o;          \
+    (i).restore_pc = top->c##N##_restore_pc_o;                \
+    (i).resume = top->c##N##_resume_o;                        \
+  } while (0)
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// Construction
+// ----------------------------------------------------------------------------
+uint32_t KslHarness::run_seed_ = 0;
+
+KslHarness::KslHarness(const HarnessConfig& config) : config_(config) {
+  std::string error;
+  if (!trace_.load(config.program_dir, config.program, error)) {
+    load_error_ = error;
+    return;
+  }
+  context_ = std::make_unique<VerilatedContext>();
+  context_->randReset(2);
+  context_->randSeed(static_cast<int>(config.seed + 7919u * run_seed_));
+  context_->fatalOnError(false);
+  top_ = std::make_unique<Vksl_dual_top>(context_.get(), "top");
+  CoreConfig core_config = config.core;
+  core_config.seed = config.seed * 2654435761u + 1;
+  cores_[0] = std::make_unique<CoreStandIn>(0, &trace_, core_config);
+  cores_[1] = std::make_unique<CoreStandIn>(1, &trace_, core_config);
+  SystemConfig system_config = config.system;
+  system_config.seed = config.seed * 40503u + 11;
+  system_ = std::make_unique<SystemModel>(system_config);
+  system_->load_image(trace_.image);
+  system_->tohost_address = trace_.tohost;
+  trace_cycles_ = std::getenv("KSL_TRACE") != nullptr;
+}
+
+KslHarness::~KslHarness() {
+  if (top_) top_->final();
+}
+
+void KslHarness::reload_memory() {
+  system_->load_image(trace_.image);
+  system_->reset_device();
+}
+
+// ----------------------------------------------------------------------------
+// Cycle
+// ----------------------------------------------------------------------------
+void KslHarness::drive_inputs() {
+  Vksl_dual_top* top = top_.get();
+  top->rst_n = rst_n_;
+  KSL_DRIVE_CORE(0, top, cores_[0]->outputs());
+  KSL_DRIVE_CORE(1, top, cores_[1]->outputs());
+
+  const SystemOutputs& sys = system_->outputs();
+  top->m_instr_arready = sys.instr_arready;
+  top->m_instr_rvalid = sys.instr_r.valid;
+  top->m_instr_rid = sys.instr_r.id;
+  top->m_instr_rdata = sys.instr_r.data;
+  top->m_instr_rresp = sys.instr_r.resp;
+  top->m_instr_rlast = sys.instr_r.last;
+  top->m_data_awready = sys.awready;
+  top->m_data_wready = sys.wready;
+  top->m_data_bvalid = sys.bvalid;
+  top->m_data_bid = sys.bid;
+  top->m_data_bresp = sys.bresp;
+  top->m_data_arready = sys.data_arready;
+  top->m_data_rvalid = sys.data_r.valid;
+  top->m_data_rid = sys.data_r.id;
+  top->m_data_rdata = sys.data_r.data;
+  top->m_data_rresp = sys.data_r.resp;
+  top->m_data_rlast = sys.data_r.last;
+
+  top->irq_i = system_->irq_lines() | extra_irq_;
+  top->nmi_i = system_->nmi_line();
+  for (int word = 0; word < 4; word++) top->alarm_i[word] = 0;
+
+  // APB
+  top->s_apb_psel = apb_phase_ != 0;
+  top->s_apb_penable = apb_phase_ == 2;
+  top->s_apb_pwrite = apb_op_.write;
+  top->s_apb_paddr = apb_op_.address;
+  top->s_apb_pwdata = apb_op_.data;
+  top->s_apb_pstrb = 0xF;
+  top->s_apb_pprot = 0;
+}
+
+void KslHarness::sample_outputs(CoreInputs in[2], SystemInputs& sys) {
+  Vksl_dual_top* top = top_.get();
+  KSL_SAMPLE_CORE(0, top, in[0]);
+  KSL_SAMPLE_CORE(1, top, in[1]);
+  sys.instr_ar.valid = top->m_instr_arvalid;
+  sys.instr_ar.id = top->m_instr_arid;
+  sys.instr_ar.addr = top->m_instr_araddr;
+  sys.instr_ar.len = top->m_instr_arlen;
+  sys.instr_ar.size = top->m_instr_arsize;
+  sys.instr_ar.burst = top->m_instr_arburst;
+  sys.instr_rready = top->m_instr_rready;
+  sys.awvalid = top->m_data_awvalid;
+  sys.awid = top->m_data_awid;
+  sys.awaddr = top->m_data_awaddr;
+  sys.awlen = top->m_data_awlen;
+  sys.awsize = top->m_data_awsize;
+  sys.awburst = top->m_data_awburst;
+  sys.wvalid = top->m_data_wvalid;
+  sys.wdata = top->m_data_wdata;
+  sys.wstrb = top->m_data_wstrb;
+  sys.wlast = top->m_data_wlast;
+  sys.bready = top->m_data_bready;
+  sys.data_ar.valid = top->m_data_arvalid;
+  sys.data_ar.id = top->m_data_arid;
+  sys.data_ar.addr = top->m_data_araddr;
+  sys.data_ar.len = top->m_data_arlen;
+  sys.data_ar.size = top->m_data_arsize;
+  sys.data_ar.burst = top->m_data_arburst;
+  sys.data_rready = top->m_data_rready;
+}
+
+// ----------------------------------------------------------------------------
+// Protocol monitors
+// ----------------------------------------------------------------------------
+void KslHarness::check_held(HeldChannel& channel, bool valid, bool ready, uint64_t payload, const char* name) {
+  if (channel.valid && !channel.ready && (!valid || payload != channel.payload) && protocol_errors_.size() < 8)
+    protocol_errors_.push_back(std::string(name) + " changed before its handshake in cycle " + std::to_string(cycle_));
+  channel = {valid, ready, payload};
+}
+
+void KslHarness::monitor_protocol(const CoreInputs in[2], const SystemInputs& sys) {
+  auto pack = [](uint64_t a, uint64_t b, uint64_t c, uint64_t d) { return a ^ (b << 32) ^ (c << 40) ^ (d << 48); };
+
+  // Stand-ins: the contract the design relies on, checked while no upset has touched that copy
+  for (int index = 0; index < 2; index++) {
+    const CoreOutputs& out = cores_[index]->outputs();
+    if (!in[index].rst_n) {
+      for (auto& channel : held_[index]) channel = HeldChannel();
+      outstanding_fetch_[index] = outstanding_data_[index] = 0;
+      continue;
+    }
+    std::string core = "core " + std::to_string(index) + " ";
+    auto first = [](bool valid, const HeldChannel& before) { return valid && (!before.valid || before.ready); };
+    bool new_ar = first(out.arvalid, held_[index][3]);
+    bool new_write = first(out.awvalid, held_[index][1]) || first(out.wvalid, held_[index][2]);
+    check_held(held_[index][0], out.iarvalid, in[index].iarready,
+               pack(out.iaraddr, out.iarlen, out.iarsize | (out.iarburst << 3), out.iarid), (core + "fetch AR").c_str());
+    check_held(held_[index][1], out.awvalid, in[index].awready, pack(out.awaddr, out.awsize, out.awid, out.awlen),
+               (core + "AW").c_str());
+    check_held(held_[index][2], out.wvalid, in[index].wready, pack(out.wdata, out.wstrb, out.wlast, 0),
+               (core + "W").c_str());
+    check_held(held_[index][3], out.arvalid, in[index].arready, pack(out.araddr, out.arsize, out.arid, out.arlen),
+               (core + "data AR").c_str());
+    if (cores_[index]->upset_presented()) continue;
+    if (new_ar && new_write && protocol_errors_.size() < 8)
+      protocol_errors_.push_back(core + "presented a load and a store first in the same cycle " + std::to_string(cycle_));
+    if (out.iarvalid && in[index].iarready) outstanding_fetch_[index]++;
+    if (in[index].irvalid && out.irready && in[index].irlast) outstanding_fetch_[index]--;
+    if (out.arvalid && in[index].arready) outstanding_data_[index]++;
+    if (out.awvalid && in[index].awready) outstanding_data_[index]++;
+    if (in[index].rvalid && out.rready) outstanding_data_[index]--;
+    if (in[index].bvalid && out.bready) outstanding_data_[index]--;
+    if ((outstanding_fetch_[index] > 4 || outstanding_data_[index] > 4) && protocol_errors_.size() < 8)
+      protocol_errors_.push_back(core + "has more than four requests outstanding in cycle " + std::to_string(cycle_));
+  }
+
+  // Design as the system-side manager
+  if (!rst_n_) {
+    for (auto& channel : held_system_) channel = HeldChannel();
+    return;
+  }
+  const SystemOutputs& answer = system_->outputs();
+  check_held(held_system_[0], sys.instr_ar.valid, answer.instr_arready,
+             pack(sys.instr_ar.addr, sys.instr_ar.len, sys.instr_ar.size | (sys.instr_ar.burst << 3), sys.instr_ar.id),
+             "m_instr AR");
+  check_held(held_system_[1], sys.awvalid, answer.awready, pack(sys.awaddr, sys.awlen, sys.awsize, sys.awid), "m_data AW");
+  check_held(held_system_[2], sys.wvalid, answer.wready, pack(sys.wdata, sys.wstrb, sys.wlast, 0), "m_data W");
+  check_held(held_system_[3], sys.data_ar.valid, answer.data_arready,
+             pack(sys.data_ar.addr, sys.data_ar.len, sys.data_ar.size, sys.data_ar.id), "m_data AR");
+}
+
+void KslHarness::tick() {
+  Vksl_dual_top* top = top_.get();
+
+  // scheduled rst_n pulse
+  if (reset_length_ > 0 && cycle_ >= reset_at_) {
+    rst_n_ = cycle_ >= reset_at_ + static_cast<uint64_t>(reset_length_);
+    if (cycle_ == reset_at_) {
+      // The system interconnect is reset with the block: responses still owed are dropped
+      system_->drop_transactions();
+      apb_queue_.clear();
+    }
+    if (rst_n_) {
+      reset_length_ = 0;
+      reset_release_ = cycle_;
+      ApbOp read_id{false, ksl_reg::ID, 0, true};
+      apb_queue_.push_back(read_id);
+      queue_setup();
+    }
+  }
+  if (!rst_n_ && apb_phase_ != 0) {
+    apb_phase_ = 0;
+    apb_slverr_ = true;
+  }
+  if (apb_phase_ == 0 && rst_n_ && !apb_queue_.empty()) {
+    apb_op_ = apb_queue_.front();
+    apb_queue_.pop_front();
+    apb_phase_ = 1;
+    apb_setup_cycle_ = cycle_;
+  }
+
+  top->clk = 0;
+  drive_inputs();
+  top->eval();
+
+  CoreInputs in[2];
+  SystemInputs sys;
+  sample_outputs(in, sys);
+
+  // monitors
+  bool pready = top->s_apb_pready;
+  monitor_protocol(in, sys);
+  auto* root = top->rootp;
+  bool mismatch = rst_n_ && root->ksl_dual_top__DOT__mismatch_valid;
+  bool busy = rst_n_ && root->ksl_dual_top__DOT__rollback_busy;
+  if (mismatch) {
+    uint8_t code = static_cast<uint8_t>(root->ksl_dual_top__DOT__mismatch_code);
+    mismatches_.push_back({cycle_, code});
+    for (int index = 0; index < 2; index++) {
+      uint64_t presented = cores_[index]->upset_presented();
+      if (!presented || upset_presented_seen_[index] == presented) continue;
+      uint64_t trailing = presented + (index == 0 ? 2 : 0);
+      if (cycle_ >= trailing) {
+        latencies_.push_back({trailing, cycle_});
+        upset_presented_seen_[index] = presented;
+      }
+    }
+  }
+  if (busy && !busy_last_) {
+    // Detection is the mismatch event that started the rollback, when there is one
+    bool from_mismatch = !mismatches_.empty() && mismatches_.back().cycle + 4 >= cycle_;
+    rollbacks_.push_back({from_mismatch ? mismatches_.back().cycle : cycle_, 0,
+                          from_mismatch ? mismatches_.back().code : uint8_t(0)});
+  }
+  busy_last_ = busy;
+  if (in[0].resume && rst_n_) {
+    // Resume comes only after the system side has drained
+    int owed = system_->outstanding();
+    if (owed && drain_errors_.size() < 4)
+      drain_errors_.push_back("core 0 resumed in cycle " + std::to_string(cycle_) + " with " + std::to_string(owed) +
+                              " system transactions still owed");
+    for (auto it = rollbacks_.rbegin(); it != rollbacks_.rend(); ++it)
+      if (it->resume == 0) {
+        it->resume = cycle_;
+        break;
+      }
+  }
+  uint8_t fail_safe_now = top->fail_safe_o;
+  if (rst_n_ && cycle_ > 4) {
+    if (fail_safe_now == 0) {
+      fail_safe_seen_ = true;
+    } else if (fail_safe_seen_ || (fail_safe_now != 1 && fail_safe_now != 2) ||
+               (last_fail_safe_ != 0 && fail_safe_now == last_fail_safe_)) {
+      toggle_error_ = true;
+    }
+  }
+  if (!rst_n_) fail_safe_seen_ = false;
+  last_fail_safe_ = rst_n_ ? fail_safe_now : 0;
+  fail_safe_history_.push_back(fail_safe_now);
+  if (fail_safe_history_.size() > FAIL_SAFE_HISTORY) fail_safe_history_.erase(fail_safe_history_.begin());
+  for (int index = 0; index < 2; index++) {
+    bool core_rst_n = rst_n_ && in[index].rst_n;
+    if (core_rst_last_[index] && !core_rst_n && rst_n_) core_resets_[index]++;
+    core_rst_last_[index] = core_rst_n;
+  }
+
+  // APB completion
+  if (apb_phase_ == 2 && top->s_apb_pready) {
+    apb_rdata_ = top->s_apb_prdata;
+    apb_slverr_ = top->s_apb_pslverr;
+    apb_phase_ = 0;
+    if (apb_op_.capture) captured_.push_back({apb_setup_cycle_, apb_rdata_, apb_slverr_});
+  } else if (apb_phase_ == 1) {
+    apb_phase_ = 2;
+  }
+
+  // retire-triggered register writes
+  if (in[0].rst_n && cores_[0]->outputs().retire_valid) {
+    for (auto& write : retire_writes_) {
+      if (cores_[0]->outputs().retire_pc != write.pc || cores_[0]->outputs().retire_trap) continue;
+      if (write.seen++ == write.occurrence) apb_queue_.push_back({true, write.address, write.data});
+    }
+  }
+
+  if (trace_cycles_) {
+    const CoreOutputs& out = cores_[0]->outputs();
+    if (out.retire_valid)
+      std::printf("%8llu c0 retire pc %08x insn %08x rd x%u=%08x%s cause %02x\n", static_cast<unsigned long long>(cycle_),
+                  out.retire_pc, out.retire_insn, out.retire_rd_addr, out.retire_rd_data, out.retire_trap ? " trap" : "",
+                  out.retire_cause);
+    if (sys.awvalid && system_->outputs().awready)
+      std::printf("%8llu m_data aw %08x\n", static_cast<unsigned long long>(cycle_), sys.awaddr);
+    if (sys.data_ar.valid && system_->outputs().data_arready)
+      std::printf("%8llu m_data ar %08x\n", static_cast<unsigned long long>(cycle_), sys.data_ar.addr);
+    if (sys.bready && system_->outputs().bvalid)
+      std::printf("%8llu m_data b\n", static_cast<unsigned long long>(cycle_));
+    if (mismatch) std::printf("%8llu mismatch code %02x\n", static_cast<unsigned long long>(cycle_), mismatches_.back().code);
+    if (in[0].resume) std::printf("%8llu c0 resume\n", static_cast<unsigned long long>(cycle_));
+    if (cores_[0]->outputs().awvalid && in[0].awready)
+      std::printf("%8llu c0 aw %08x\n", static_cast<unsigned long long>(cycle_), cores_[0]->outputs().awaddr);
+    if (cores_[0]->outputs().arvalid && in[0].arready)
+      std::printf("%8llu c0 ar %08x\n", static_cast<unsigned long long>(cycle_), cores_[0]->outputs().araddr);
+    if (cores_[0]->outputs().irready && in[0].irvalid)
+      std::printf("%8llu c0 fetch beat id %u resp %u last %u\n", static_cast<unsigned long long>(cycle_), in[0].irid,
+                  in[0].irresp, in[0].irlast);
+    if (sys.instr_ar.valid && system_->outputs().instr_arready)
+      std::printf("%8llu m_instr ar %08x len %u\n", static_cast<unsigned long long>(cycle_), sys.instr_ar.addr, sys.instr_ar.len);
+    if (cores_[0]->outputs().iarvalid && in[0].iarready)
+      std::printf("%8llu c0 fetch %08x len %u\n", static_cast<unsigned long long>(cycle_), cores_[0]->outputs().iaraddr,
+                  cores_[0]->outputs().iarlen);
+  }
+
+  top->clk = 1;
+  top->eval();
+  context_->timeInc(1);
+
+  // Ports are idle from the first edge that samples rst_n low, so from the second cycle with rst_n low.
+  // Payload and interrupt lines toward a core in reset are undefined and not checked.
+  if (!rst_n_) {
+    reset_cycles_++;
+    if (reset_cycles_ > 1) {
+      bool idle = !in[0].rst_n && !in[1].rst_n && !sys.instr_ar.valid && !sys.data_ar.valid && !sys.awvalid &&
+                  !sys.wvalid && !sys.instr_rready && !sys.data_rready && !sys.bready;
+      for (int index = 0; index < 2; index++)
+        idle = idle && !in[index].iarready && !in[index].irvalid && !in[index].arready && !in[index].rvalid &&
+               !in[index].awready && !in[index].wready && !in[index].bvalid;
+      idle = idle && !pready;
+      if (!idle && reset_errors_.size() < 4) {
+        std::string busy;
+        auto note = [&busy](bool active, const char* name) {
+          if (active) busy += std::string(busy.empty() ? "" : " ") + name;
+        };
+        note(in[0].rst_n, "c0_rst_n_o");
+        note(in[1].rst_n, "c1_rst_n_o");
+        note(sys.instr_ar.valid || sys.data_ar.valid || sys.awvalid || sys.wvalid, "m_valid");
+        note(sys.instr_rready || sys.data_rready || sys.bready, "m_ready");
+        for (int index = 0; index < 2; index++) {
+          std::string core = index ? "c1_" : "c0_";
+          if (in[index].iarready || in[index].arready || in[index].awready || in[index].wready)
+            busy += " " + core + "ready";
+          if (in[index].irvalid || in[index].rvalid || in[index].bvalid) busy += " " + core + "valid";
+        }
+        note(pready, "pready");
+        reset_errors_.push_back("ports not idle in cycle " + std::to_string(cycle_) + " with rst_n low (reset cycle " +
+                                std::to_string(reset_cycles_) + "): " + busy);
+      }
+    }
+    in[0].rst_n = in[1].rst_n = false;
+    in[0].halt_req = in[1].halt_req = false;
+  } else {
+    reset_cycles_ = 0;
+  }
+  if (in[0].resume && rst_n_) {
+    int limit = std::min(cores_[0]->furthest(), cores_[1]->furthest());
+    cores_[0]->set_rewind_limit(limit);
+    cores_[1]->set_rewind_limit(limit);
+  }
+  cores_[0]->clock(in[0], cycle_);
+  cores_[1]->clock(in[1], cycle_);
+  system_->clock(sys, cycle_);
+  cycle_++;
+  if (on_cycle) on_cycle(*this);
+}
+
+void KslHarness::step(uint64_t cycles) {
+  for (uint64_t index = 0; index < cycles; index++) tick();
+}
+
+void KslHarness::reset(int cycles) {
+  rst_n_ = false;
+  step(cycles);
+  rst_n_ = true;
+  queue_setup();
+}
+
+void KslHarness::queue_setup() {
+  if (!config_.set_window && config_.setup_writes.empty()) return;
+  unlock();
+  if (config_.set_window) {
+    apb_queue_.push_back({true, ksl_reg::WIN_BASE0, ksl::RAM_BASE | 1u});
+    apb_queue_.push_back({true, ksl_reg::WIN_MASK0, ~(ksl::RAM_SIZE - 1)});
+  }
+  for (const auto& write : config_.setup_writes) apb_queue_.push_back({true, write.first, write.second});
+}
+
+void KslHarness::schedule_reset(uint64_t at_cycle, int length) {
+  reset_at_ = at_cycle;
+  reset_length_ = length;
+}
+
+bool KslHarness::program_done() const {
+  return system_->tohost_cycle != 0 && cycle_ >= system_->tohost_cycle + config_.drain_cycles;
+}
+
+uint64_t KslHarness::run() {
+  uint64_t start = cycle_;
+  while (!program_done()) {
+    if (cycle_ - start >= config_.watchdog) {
+      hung_ = true;
+      break;
+    }
+    if (!cores_[0]->fatal().empty() || !cores_[1]->fatal().empty()) break;
+    if (fail_safe_seen_ && ++fail_safe_cycles_ > FAIL_SAFE_RUN_ON) break;
+    tick();
+  }
+  return cycle_ - start;
+}
+
+// ----------------------------------------------------------------------------
+// APB
+// ----------------------------------------------------------------------------
+bool KslHarness::apb_wait() {
+  // Blocking accesses give up after a bound, so a design that never answers cannot hang the testbench
+  for (int guard = 0; guard < APB_LIMIT && (!apb_queue_.empty() || apb_phase_ != 0); guard++) tick();
+  return apb_queue_.empty() && apb_phase_ == 0 && !apb_slverr_;
+}
+
+bool KslHarness::apb_write(uint16_t address, uint32_t data) {
+  apb_queue_.push_back({true, address, data});
+  return apb_wait();
+}
+
+bool KslHarness::apb_read(uint16_t address, uint32_t& data) {
+  apb_queue_.push_back({false, address, 0});
+  bool answered = apb_wait();
+  data = apb_rdata_;
+  return answered;
+}
+
+void KslHarness::apb_write_at_retire(uint32_t pc, int occurrence, uint16_t address, uint32_t data) {
+  retire_writes_.push_back({pc, occurrence, address, data, 0});
+}
+
+void KslHarness::unlock() {
+  apb_queue_.push_back({true, ksl_reg::KEY, ksl_reg::KEY_FIRST});
+  apb_queue_.push_back({true, ksl_reg::KEY, ksl_reg::KEY_SECOND});
+}
+
+void KslHarness::arm_upset(const Upset& upset) { cores_[upset.core & 1]->arm_upset(upset); }
+
+uint8_t KslHarness::fail_safe() const { return top_->fail_safe_o; }
+bool KslHarness::irq_fault() const { return top_->irq_fault_o; }
+bool KslHarness::reset_request() const { return top_->reset_req_o; }
+
+// ----------------------------------------------------------------------------
+// Checks
+// ----------------------------------------------------------------------------
+void KslHarness::check_run(TestResult& result, bool expect_complete) {
+  for (int index = 0; index < 2; index++) {
+    for (const auto& text : cores_[index]->fatal()) result.failures.push_back(text);
+    for (const auto& error : cores_[index]->errors()) result.failures.push_back(error.text);
+  }
+  for (const auto& text : system_->errors) result.failures.push_back("system port: " + text);
+  for (const auto& fetch : system_->fetch_outside)
+    result.failures.push_back("fetch left normal memory at " + hex(fetch.address));
+
+  if (expect_complete) {
+    result.expect(!hung_, "cycle watchdog expired after " + std::to_string(config_.watchdog) + " cycles (hang)");
+    result.expect(system_->tohost_cycle != 0, "program end (HTIF write) never reached memory");
+
+    // device traffic in program order, restarting at a rst_n pulse
+    std::vector<DeviceAccess> expected;
+    for (const auto& access : trace_.device_traffic())
+      if (std::find(config_.answered_inside.begin(), config_.answered_inside.end(), access.pc) ==
+          config_.answered_inside.end())
+        expected.push_back(access);
+    std::vector<DeviceAccess> seen_before, seen_after;
+    for (const auto& access : system_->device_log)
+      (reset_release_ && access.cycle < reset_release_ ? seen_before : seen_after).push_back(access);
+    auto compare_devices = [&](const std::vector<DeviceAccess>& seen, bool prefix, const char* label) {
+      size_t common = std::min(expected.size(), seen.size());
+      for (size_t index = 0; index < common; index++) {
+        const DeviceAccess& want = expected[index];
+        const DeviceAccess& got = seen[index];
+        if (want.write != got.write || want.address != got.address || want.error != got.error ||
+            (!want.error && want.data != got.data)) {
+          std::ostringstream text;
+          text << label << "device access " << index << ": expected " << (want.write ? "write " : "read ")
+               << hex(want.address) << " data " << hex(want.data) << (want.error ? " error" : "") << ", seen "
+               << (got.write ? "write " : "read ") << hex(got.address) << " data " << hex(got.data)
+               << (got.error ? " error" : "") << " at cycle " << got.cycle;
+          result.failures.push_back(text.str());
+          return;
+        }
+      }
+      if (seen.size() > expected.size() || (!prefix && seen.size() != expected.size()))
+        result.failures.push_back(std::string(label) + "device traffic has " + std::to_string(seen.size()) +
+                                  " accesses, Spike made " + std::to_string(expected.size()));
+    };
+    if (reset_release_) compare_devices(seen_before, true, "before rst_n: ");
+    compare_devices(seen_after, false, "");
+
+    // Every store reaches the system exactly once and in program order, so an unchecked or repeated write shows
+    // up here even where memory ends with the right value. A rst_n pulse restarts the program: writes before it
+    // must be a prefix of the program's stores.
+    std::vector<SystemAccess> program_writes;
+    for (const auto& entry : trace_.entries) {
+      if (entry.kind != TraceEntry::INSN || entry.access != TraceEntry::STORE) continue;
+      SystemAccess write;
+      write.write = true;
+      write.addr = entry.address;
+      write.strb = static_cast<uint8_t>(((1u << entry.size) - 1) << (entry.address & 3));
+      write.data = entry.store_data << (8 * (entry.address & 3));
+      program_writes.push_back(write);
+    }
+    std::vector<const SystemAccess*> before_reset, after_reset;
+    for (const auto& access : system_->data_log)
+      if (access.write) (reset_release_ && access.cycle < reset_release_ ? before_reset : after_reset).push_back(&access);
+    auto same = [](const SystemAccess& want, const SystemAccess& got) {
+      uint32_t lanes = 0;
+      for (int byte = 0; byte < 4; byte++)
+        if (want.strb & (1u << byte)) lanes |= 0xFFu << (8 * byte);
+      return (want.addr & ~3u) == (got.addr & ~3u) && want.strb == got.strb && ((want.data ^ got.data) & lanes) == 0;
+    };
+    auto compare_writes = [&](const std::vector<const SystemAccess*>& seen, bool prefix, const char* label) {
+      for (size_t index = 0; index < seen.size(); index++) {
+        if (index >= program_writes.size()) {
+          result.failures.push_back(std::string(label) + "extra system write to " + hex(seen[index]->addr) +
+                                    " at cycle " + std::to_string(seen[index]->cycle));
+          return;
+        }
+        if (!same(program_writes[index], *seen[index])) {
+          std::ostringstream text;
+          text << label << "system write " << index << " at cycle " << seen[index]->cycle << ": "
+               << hex(seen[index]->addr) << " strb " << int(seen[index]->strb) << " data " << hex(seen[index]->data)
+               << ", program order wants " << hex(program_writes[index].addr) << " strb "
+               << int(program_writes[index].strb) << " data " << hex(program_writes[index].data);
+          result.failures.push_back(text.str());
+          return;
+        }
+      }
+      if (!prefix && seen.size() != program_writes.size())
+        result.failures.push_back(std::string(label) + std::to_string(seen.size()) + " system writes, the program makes " +
+                                  std::to_string(program_writes.size()));
+    };
+    if (reset_release_) compare_writes(before_reset, true, "before rst_n: ");
+    compare_writes(after_reset, false, "");
+
+    // memory image
+    std::vector<uint8_t> want = trace_.final_ram();
+    int differences = 0;
+    for (size_t offset = 0; offset < want.size(); offset++) {
+      if (want[offset] == system_->ram[offset]) continue;
+      if (differences++ < 4) {
+        char text[96];
+        std::snprintf(text, sizeof text, "memory byte 0x%08x is 0x%02x, Spike left 0x%02x",
+                      static_cast<unsigned>(ksl::RAM_BASE + offset), system_->ram[offset], want[offset]);
+        result.failures.push_back(text);
+      }
+    }
+    if (differences > 4) result.failures.push_back(std::to_string(differences) + " memory bytes differ in all");
+  }
+  result.expect(!toggle_error_, "fail_safe_o stopped alternating 01/10 without a fail-safe");
+  for (const auto& text : drain_errors_) result.failures.push_back(text);
+  for (const auto& text : protocol_errors_) result.failures.push_back("protocol: " + text);
+  if (context_->gotError()) result.failures.push_back("design assertion or $stop/$error reported (see log)");
+}
+
+void KslHarness::check_timing(TestResult& result) {
+  for (const auto& latency : latencies_) {
+    int cycles = static_cast<int>(latency.detected - latency.presented);
+    result.expect(cycles <= DETECTION_LIMIT, "detection latency " + std::to_string(cycles) +
+                                                 " cycles after the trailing core (limit " +
+                                                 std::to_string(DETECTION_LIMIT) + ")");
+  }
+  for (const auto& rollback : rollbacks_) {
+    if (!rollback.resume && fail_safe_seen_) {
+      result.notes.push_back("rollback from cycle " + std::to_string(rollback.detect) + " ended in fail-safe");
+      continue;
+    }
+    if (!rollback.resume) {
+      result.failures.push_back("rollback detected at cycle " + std::to_string(rollback.detect) + " never resumed");
+      continue;
+    }
+    int cycles = static_cast<int>(rollback.resume - rollback.detect);
+    result.expect(cycles < ROLLBACK_LIMIT, "rollback time " + std::to_string(cycles) + " cycles (limit under " +
+                                               std::to_string(ROLLBACK_LIMIT) + ")");
+  }
+}
+
+void KslHarness::report_measurements(const std::string& test) const {
+  int worst_latency = -1, worst_rollback = -1;
+  for (const auto& latency : latencies_)
+    worst_latency = std::max(worst_latency, static_cast<int>(latency.detected - latency.presented));
+  for (const auto& rollback : rollbacks_)
+    if (rollback.resume) worst_rollback = std::max(worst_rollback, static_cast<int>(rollback.resume - rollback.detect));
+  for (const auto& latency : latencies_)
+    std::printf("MEASURE %s detection_latency %d cycles (presented %llu, detected %llu)\n", test.c_str(),
+                static_cast<int>(latency.detected - latency.presented),
+                static_cast<unsigned long long>(latency.presented), static_cast<unsigned long long>(latency.detected));
+  for (const auto& rollback : rollbacks_)
+    std::printf("MEASURE %s rollback_time %s cycles (detected %llu, code 0x%02x)\n", test.c_str(),
+                rollback.resume ? std::to_string(rollback.resume - rollback.detect).c_str() : "unfinished",
+                static_cast<unsigned long long>(rollback.detect), rollback.code);
+  if (worst_latency >= 0)
+    std::printf("MEASURE %s detection_latency worst %d target <= %d\n", test.c_str(), worst_latency, DETECTION_LIMIT);
+  if (worst_rollback >= 0)
+    std::printf("MEASURE %s rollback_time worst %d target < %d\n", test.c_str(), worst_rollback, ROLLBACK_LIMIT);
+}

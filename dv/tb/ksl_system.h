@@ -1,0 +1,178 @@
+// ============================================================================
+// ksl_system.h : memory and device models behind the system ports
+// ============================================================================
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "ksl_devices.h"
+#include "ksl_trace.h"
+
+// ----------------------------------------------------------------------------
+// Timing and error settings
+// ----------------------------------------------------------------------------
+struct AddressRange {
+  uint32_t low = 0;    // inclusive
+  uint32_t high = 0;   // exclusive
+  bool contains(uint32_t address) const { return address >= low && address < high; }
+};
+
+struct LatencyRule {
+  AddressRange range;
+  int read_min = 1, read_max = 1;
+  int write_min = 1, write_max = 1;
+};
+
+struct SystemConfig {
+  uint32_t seed = 7;
+  int read_min = 1, read_max = 8;     // cycles from handshake to first beat
+  int write_min = 1, write_max = 8;   // cycles from last W beat to B
+  std::vector<LatencyRule> latency_rules;   // first match wins
+  int ready_percent = 70;             // ARREADY, AWREADY, WREADY
+  int valid_percent = 85;             // RVALID and BVALID once a response is due
+  bool reorder = true;                // responses of different IDs out of order
+  std::vector<AddressRange> error_ranges;   // SLVERR, besides the device error range
+};
+
+// ----------------------------------------------------------------------------
+// Port values (subsystem side)
+// ----------------------------------------------------------------------------
+struct ReadRequest {
+  bool valid = false;
+  uint8_t id = 0;
+  uint32_t addr = 0;
+  uint8_t len = 0, size = 0, burst = 0;
+};
+
+struct SystemInputs {      // outputs of the subsystem
+  ReadRequest instr_ar;
+  bool instr_rready = false;
+  bool awvalid = false;
+  uint8_t awid = 0;
+  uint32_t awaddr = 0;
+  uint8_t awlen = 0, awsize = 0, awburst = 0;
+  bool wvalid = false;
+  uint32_t wdata = 0;
+  uint8_t wstrb = 0;
+  bool wlast = false;
+  bool bready = false;
+  ReadRequest data_ar;
+  bool data_rready = false;
+};
+
+struct ReadResponse {
+  bool valid = false;
+  uint8_t id = 0;
+  uint32_t data = 0;
+  uint8_t resp = 0;
+  bool last = false;
+};
+
+struct SystemOutputs {     // inputs of the subsystem
+  bool instr_arready = false;
+  ReadResponse instr_r;
+  bool awready = false, wready = false;
+  bool bvalid = false;
+  uint8_t bid = 0, bresp = 0;
+  bool data_arready = false;
+  ReadResponse data_r;
+};
+
+// Every system-side handshake on the data port, for the scoreboard
+struct SystemAccess {
+  uint64_t cycle = 0;
+  bool write = false;
+  uint32_t addr = 0;
+  uint8_t size = 0;
+  uint8_t strb = 0;
+  uint32_t data = 0;
+  uint8_t resp = 0;
+  bool resp_seen = false;
+  uint64_t resp_cycle = 0;   // cycle the write took effect or the read's first beat was driven
+};
+
+// ----------------------------------------------------------------------------
+// Model
+// ----------------------------------------------------------------------------
+class SystemModel {
+ public:
+  explicit SystemModel(const SystemConfig& config);
+
+  void load_image(const std::vector<uint8_t>& image);
+  void reset_device() { device_.reset(); }
+  void drop_transactions();
+
+  const SystemOutputs& outputs() const { return out_; }
+  void clock(const SystemInputs& in, uint64_t cycle);
+
+  uint64_t irq_lines() const;
+  bool nmi_line() const { return device_.nmi != 0; }
+
+  std::vector<uint8_t> ram;
+  std::vector<DeviceAccess> device_log;     // device side effects, in order
+  std::vector<SystemAccess> data_log;       // m_data handshakes
+  std::vector<std::string> errors;
+  std::vector<DeviceAccess> fetch_outside;  // fetches that left normal memory
+  uint64_t tohost_cycle = 0;
+  uint32_t tohost_address = 0;
+  int outstanding() const;
+  int fetches_outstanding() const { return static_cast<int>(instr_.pending.size()); }
+  int max_read_latency_seen = 0;    // largest latency drawn, for the 32-cycle bound
+  int max_write_latency_seen = 0;
+
+ private:
+  struct ReadTxn {
+    uint8_t id;
+    uint32_t addr;
+    uint8_t len, size, burst;
+    uint64_t due;
+    int beat;
+    uint64_t order;
+    std::vector<uint32_t> device_data;   // sampled at acceptance
+    std::vector<uint8_t> device_resp;
+    bool device;
+    size_t log_index;
+  };
+  struct WriteTxn {
+    uint8_t id;
+    uint32_t addr;
+    uint8_t size;
+    uint32_t data;
+    uint8_t strb;
+    uint64_t due;
+    uint64_t order;
+    size_t log_index;
+    bool complete;
+    bool applied;
+    uint8_t resp;
+  };
+  struct ReadPort {
+    std::deque<ReadTxn> pending;
+    int current = -1;
+  };
+
+  uint32_t random();
+  bool chance(int percent) { return static_cast<int>(random() % 100) < percent; }
+  int latency(uint32_t address, bool write);
+  bool address_error(uint32_t address) const;
+  uint32_t read_word(uint32_t address);
+  void accept_read(ReadPort& port, const ReadRequest& request, bool instruction, uint64_t cycle);
+  void drive_read(ReadPort& port, ReadResponse& response, uint64_t cycle, bool instruction);
+  void finish_beat(ReadPort& port, bool instruction);
+  uint32_t beat_address(const ReadTxn& txn, int beat) const;
+  void apply_write(WriteTxn& txn);
+
+  SystemConfig config_;
+  uint32_t prng_;
+  uint64_t order_ = 0;
+  SystemOutputs out_;
+  KslDevice device_;
+  ReadPort instr_, data_;
+  std::deque<WriteTxn> aw_queue_;   // AW accepted, waiting for W
+  std::deque<WriteTxn> writes_;     // W complete, waiting for B
+  std::deque<std::pair<uint32_t, uint8_t>> w_queue_;
+  int b_current_ = -1;
+};

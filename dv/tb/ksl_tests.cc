@@ -1,0 +1,821 @@
+// ============================================================================
+// ksl_tests.cc : directed top-level tests
+// ============================================================================
+#include <cstdio>
+#include <memory>
+#include <stdexcept>
+
+#include "Vksl_dual_top.h"
+#include "ksl_harness.h"
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Helpers
+// ----------------------------------------------------------------------------
+HarnessConfig base_config(const std::string& dir, const std::string& program, uint32_t seed) {
+  HarnessConfig config;
+  config.program_dir = dir;
+  config.program = program;
+  config.seed = seed;
+  return config;
+}
+
+using Prepare = std::function<void(KslHarness&)>;
+using Verify = std::function<void(KslHarness&, TestResult&)>;
+
+struct Scenario {
+  Scenario(std::string name, HarnessConfig settings) : label(std::move(name)), config(std::move(settings)) {}
+
+  std::string label;
+  HarnessConfig config;
+  Prepare prepare;
+  Verify verify;
+  bool complete = true;
+  int rollbacks = -1;     // expected count from the specification, -1 when free
+  int events = -1;        // mismatch events; one per rollback unless set
+};
+
+uint32_t symbol(KslHarness& harness, const char* name) {
+  if (!harness.trace().has_symbol(name)) throw std::runtime_error(std::string("symbol missing: ") + name);
+  return harness.trace().symbol(name);
+}
+
+// Pc of the record a number of records after (or before) the first execution of a label
+uint32_t pc_after(KslHarness& harness, const char* name, int records) {
+  int index = harness.trace().find_pc(symbol(harness, name));
+  if (index < 0 || index + records < 0 || index + records >= static_cast<int>(harness.trace().entries.size()))
+    throw std::runtime_error(std::string("label not executed: ") + name);
+  return harness.trace().entries[index + records].pc;
+}
+
+Upset upset_at(int core, UpsetTarget target, int bit, uint32_t pc, int occurrence = 0) {
+  Upset upset;
+  upset.core = core;
+  upset.target = target;
+  upset.bit = bit;
+  upset.at_pc = pc;
+  upset.occurrence = occurrence;
+  return upset;
+}
+
+uint32_t read_register(KslHarness& harness, uint16_t address, TestResult& result) {
+  uint32_t value = 0;
+  if (!harness.apb_read(address, value)) result.failures.push_back("APB read of register " + std::to_string(address) + " answered PSLVERR");
+  return value;
+}
+
+void run_scenario(const std::string& dir, TestResult& result, Scenario scenario) {
+  scenario.config.program_dir = dir;
+  KslHarness harness(scenario.config);
+  TestResult part;
+  part.name = result.name + (scenario.label.empty() ? "" : "/" + scenario.label);
+  if (!harness.loaded()) {
+    result.failures.push_back(part.name + ": program not loaded: " + harness.load_error());
+    return;
+  }
+  harness.reset();
+  if (scenario.prepare) scenario.prepare(harness);
+  uint64_t cycles = harness.run();
+  harness.check_run(part, scenario.complete);
+  harness.check_timing(part);
+  harness.report_measurements(part.name);
+
+  if (scenario.rollbacks >= 0) {
+    uint32_t status = read_register(harness, ksl_reg::RB_STATUS, part);
+    part.expect(static_cast<int>(status & 0xFFFF) == scenario.rollbacks,
+                "RB_STATUS counts " + std::to_string(status & 0xFFFF) + " rollbacks, expected " +
+                    std::to_string(scenario.rollbacks));
+    part.expect(static_cast<int>(harness.rollbacks().size()) >= (scenario.rollbacks ? 1 : 0) &&
+                    static_cast<int>(harness.rollbacks().size()) <= scenario.rollbacks,
+                "rollback_busy rose " + std::to_string(harness.rollbacks().size()) + " times for " +
+                    std::to_string(scenario.rollbacks) + " rollbacks");
+    if (scenario.rollbacks > 0) {
+      part.expect(!harness.core(0).rewinds().empty(), "core 0 never resumed at a restored pc");
+      part.expect(!harness.core(1).rewinds().empty(), "core 1 never resumed at a restored pc");
+    }
+  }
+  int events = scenario.events >= 0 ? scenario.events : scenario.rollbacks;
+  if (events >= 0) {
+    // One fault is one event: later differences are absorbed until both cores are held
+    uint32_t status = read_register(harness, ksl_reg::MM_STATUS, part);
+    part.expect(static_cast<int>(status >> 16) == events, "MM_STATUS counts " + std::to_string(status >> 16) +
+                                                             " mismatch events, expected " + std::to_string(events));
+    part.expect(static_cast<int>(harness.mismatches().size()) == events,
+                "mismatch_valid pulsed in " + std::to_string(harness.mismatches().size()) + " cycles, expected " +
+                    std::to_string(events));
+  }
+  if (scenario.complete && harness.fail_safe_seen()) {
+    uint32_t source = read_register(harness, ksl_reg::FF_SOURCE, part);
+    uint32_t info = read_register(harness, ksl_reg::FF_INFO, part);
+    uint32_t sticky = read_register(harness, ksl_reg::SRC_INT, part);
+    char text[128];
+    std::snprintf(text, sizeof text, "fail-safe entered (FF_SOURCE 0x%08x, FF_INFO 0x%08x, SRC_INT 0x%08x)", source,
+                  info, sticky);
+    part.failures.push_back(text);
+  }
+  if (scenario.verify) scenario.verify(harness, part);
+
+  std::printf("NOTE %s: %llu cycles, %llu records, %zu mismatch events, %zu rollbacks\n", part.name.c_str(),
+              static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(harness.core(0).retired()),
+              harness.mismatches().size(), harness.rollbacks().size());
+  for (const auto& failure : part.failures) result.failures.push_back(part.name + ": " + failure);
+}
+
+LatencyRule slow_range(uint32_t low, uint32_t high, int read, int write) {
+  LatencyRule rule;
+  rule.range = {low, high};
+  rule.read_min = rule.read_max = read;
+  rule.write_min = rule.write_max = write;
+  return rule;
+}
+
+const AddressRange RAM_RANGE{ksl::RAM_BASE, ksl::RAM_BASE + ksl::RAM_SIZE};
+const AddressRange DEVICE_RANGE{ksl_dev::BASE, ksl_dev::BASE + ksl_dev::SIZE};
+
+// ----------------------------------------------------------------------------
+// Tests
+// ----------------------------------------------------------------------------
+void top_smoke(const std::string& dir, TestResult& result) {
+  for (const char* program : {"arith", "ldst", "device", "trap", "irq", "smc"}) {
+    Scenario scenario{program, base_config(dir, program, 1)};
+    scenario.rollbacks = 0;
+    scenario.verify = [](KslHarness& harness, TestResult& part) {
+      part.expect(harness.mismatches().empty(), "mismatch event without a fault");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void top_r1_doorbell(const std::string& dir, TestResult& result) {
+  for (uint32_t seed : {2u, 3u, 4u}) {
+    Scenario scenario{"seed" + std::to_string(seed), base_config(dir, "device", seed)};
+    scenario.config.system.latency_rules = {slow_range(RAM_RANGE.low, RAM_RANGE.high, 4, 32),
+                                            slow_range(DEVICE_RANGE.low, DEVICE_RANGE.high, 1, 1)};
+    scenario.config.core.rotate_data_ids = true;
+    scenario.config.core.store_retire = CoreConfig::STORE_EARLY;
+    scenario.rollbacks = 0;
+    auto doorbell_shown = std::make_shared<uint64_t>(0);
+    scenario.prepare = [doorbell_shown](KslHarness& harness) {
+      harness.on_cycle = [doorbell_shown](KslHarness& h) {
+        const CoreOutputs& out = h.core(0).outputs();
+        if (!*doorbell_shown && out.awvalid && out.awaddr == ksl_dev::BASE + ksl_dev::DOORBELL)
+          *doorbell_shown = h.cycle();
+      };
+    };
+    auto descriptor_done = [](KslHarness& harness) {
+      // Response cycle of the last descriptor write before the first doorbell
+      uint32_t descriptor = harness.trace().symbol("descriptor");
+      uint64_t done = 0;
+      for (const auto& access : harness.system().data_log) {
+        if (access.write && access.addr == ksl_dev::BASE + ksl_dev::DOORBELL) break;
+        if (access.write && access.addr >= descriptor && access.addr < descriptor + 16) done = access.resp_cycle;
+      }
+      return done;
+    };
+    scenario.verify = [doorbell_shown, descriptor_done](KslHarness& harness, TestResult& part) {
+      // Two writes to one descriptor word with different IDs reach memory in program order
+      uint32_t descriptor = harness.trace().symbol("descriptor");
+      std::vector<uint32_t> order;
+      for (const auto& access : harness.system().data_log)
+        if (access.write && access.addr == descriptor) order.push_back(access.data);
+      part.expect(order.size() == 3 && order[1] == 0xE0000001u && order[2] == 0xE0000011u,
+                  "same-address writes reached memory out of program order");
+      int doorbells = 0;
+      for (const auto& access : harness.system().device_log)
+        if (access.write && access.address == ksl_dev::BASE + ksl_dev::DOORBELL) doorbells++;
+      part.expect(doorbells == 2, "doorbell writes seen " + std::to_string(doorbells) + ", expected 2");
+      part.expect(*doorbell_shown && *doorbell_shown < descriptor_done(harness),
+                  "core 0 presented the doorbell only after the descriptor writes completed; case not exercised");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void top_r5_mstatus_irq_rollback(const std::string& dir, TestResult& result) {
+  Scenario scenario{"", base_config(dir, "irq", 5)};
+  scenario.rollbacks = 1;
+  scenario.prepare = [](KslHarness& harness) {
+    // Fault on a register result inside the first interrupt handler
+    harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_RD_DATA, 3, pc_after(harness, "trap_entry", 2), 0));
+  };
+  scenario.verify = [](KslHarness& harness, TestResult& part) {
+    int interrupts = 0;
+    for (int index = 0; index < static_cast<int>(harness.trace().entries.size()); index++)
+      if (harness.trace().entries[index].kind == TraceEntry::INTERRUPT) interrupts++;
+    part.expect(interrupts == 3, "the Spike run took " + std::to_string(interrupts) + " interrupts, the program makes 3");
+  };
+  run_scenario(dir, result, scenario);
+}
+
+void top_r6_store_commit(const std::string& dir, TestResult& result) {
+  for (uint32_t seed : {6u, 7u}) {
+    Scenario scenario{"seed" + std::to_string(seed), base_config(dir, "device", seed)};
+    scenario.config.system.latency_rules = {slow_range(DEVICE_RANGE.low, DEVICE_RANGE.high, 32, 32)};
+    scenario.config.core.store_retire = CoreConfig::STORE_EARLY;
+    scenario.rollbacks = 1;
+
+    // The last of five device stores waits behind the full hold buffer and retires before the system answers it
+    struct Watch {
+      int presentations = 0;
+      bool presenting = false;
+      uint64_t shown = 0, accepted = 0, retired = 0;
+    };
+    auto watch = std::make_shared<Watch>();
+    scenario.prepare = [watch](KslHarness& harness) {
+      harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_RD_DATA, 0, symbol(harness, "pileup_mismatch")));
+      uint32_t store = symbol(harness, "pileup_last_store");
+      harness.on_cycle = [watch, store](KslHarness& h) {
+        const CoreOutputs& out = h.core(0).outputs();
+        bool presenting = out.awvalid && out.awaddr == ksl_dev::BASE + ksl_dev::SCRATCH;
+        if (presenting && !watch->presenting && ++watch->presentations == 2) watch->shown = h.cycle();
+        if (!presenting && watch->presenting && watch->presentations == 2 && !watch->accepted) watch->accepted = h.cycle();
+        watch->presenting = presenting;
+        if (!watch->retired && out.retire_valid && out.retire_pc == store) watch->retired = h.cycle();
+      };
+    };
+    scenario.verify = [watch](KslHarness& harness, TestResult& part) {
+      uint64_t answered = 0;
+      int seen = 0;
+      for (const auto& access : harness.system().data_log)
+        if (access.write && access.addr == ksl_dev::BASE + ksl_dev::SCRATCH && ++seen == 2) answered = access.resp_cycle;
+      part.expect(watch->accepted >= watch->shown + 4,
+                  "the last store did not wait for the hold buffer, so the full buffer case was not exercised");
+      part.expect(watch->retired && watch->retired < answered,
+                  "the last store did not retire before its system write response");
+      part.expect(watch->retired >= watch->accepted, "the last store retired before its write was accepted");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void top_r7_replay_order(const std::string& dir, TestResult& result) {
+  for (uint32_t seed : {8u, 9u}) {
+    Scenario scenario{"seed" + std::to_string(seed), base_config(dir, "device", seed)};
+    scenario.config.system.latency_rules = {slow_range(RAM_RANGE.low, RAM_RANGE.high, 32, 8),
+                                            slow_range(DEVICE_RANGE.low, DEVICE_RANGE.high, 2, 2)};
+    scenario.config.core.rotate_data_ids = false;
+    scenario.rollbacks = 1;
+    scenario.prepare = [](KslHarness& harness) {
+      // The device load's own pc differs, so the normal load before it stays uncommitted
+      harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_PC, 2, symbol(harness, "replay_device_load")));
+    };
+    scenario.verify = [](KslHarness& harness, TestResult& part) {
+      int rewound_before = 0;
+      uint32_t normal_load = harness.trace().symbol("replay_order");
+      for (int position : harness.core(0).rewinds())
+        if (harness.trace().entries[position].pc <= normal_load) rewound_before++;
+      part.expect(rewound_before > 0, "rollback target was after the normal load, so the replay order was not exercised");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void top_r8_multicycle(const std::string& dir, TestResult& result) {
+  Scenario scenario{"", base_config(dir, "arith", 10)};
+  scenario.rollbacks = 1;
+  scenario.prepare = [](KslHarness& harness) {
+    // A pc upset makes every later record and fetch differ
+    harness.arm_upset(upset_at(1, UpsetTarget::PC, 5, pc_after(harness, "straight_line", 15)));
+  };
+  run_scenario(dir, result, scenario);
+}
+
+void top_r10_rollback_time(const std::string& dir, TestResult& result) {
+  const struct {
+    const char* label;
+    UpsetTarget target;
+    int bit;
+    int outstanding;   // legal fetches still owed by memory at detection
+  } cases[] = {{"arlen", UpsetTarget::FETCH_ARLEN, 4, 3}, {"arsize", UpsetTarget::FETCH_ARSIZE, 0, 3},
+               {"arlen_high", UpsetTarget::FETCH_ARLEN, 7, 3}, {"araddr", UpsetTarget::FETCH_ARADDR, 6, 4}};
+  for (const auto& item : cases) {
+    Scenario scenario{item.label, base_config(dir, "arith", 11)};
+    scenario.config.core.fetch_shape = CoreConfig::FETCH_INCR16;
+    scenario.config.core.lookahead = 400;
+    scenario.config.core.buffer_words = 512;
+    scenario.config.core.ready_percent = 100;
+    scenario.config.system.read_min = scenario.config.system.read_max = 32;
+    scenario.config.system.write_min = scenario.config.system.write_max = 32;
+    scenario.config.system.ready_percent = 100;
+    scenario.config.system.valid_percent = 100;
+    scenario.rollbacks = 1;
+    UpsetTarget target = item.target;
+    int bit = item.bit;
+    auto busiest = std::make_shared<int>(0);
+    auto armed = std::make_shared<bool>(false);
+    scenario.prepare = [target, bit, busiest, armed](KslHarness& harness) {
+      // The upset goes into the next fetch once memory owes four bursts
+      harness.on_cycle = [target, bit, busiest, armed](KslHarness& h) {
+        if (!*armed && h.cycle() > 100 && h.system().fetches_outstanding() == 4) {
+          Upset upset;
+          upset.core = 0;
+          upset.target = target;
+          upset.bit = bit;
+          upset.cycle = h.cycle();
+          h.arm_upset(upset);
+          *armed = true;
+        }
+        if (h.mismatches().size() == 1 && h.mismatches().front().cycle + 1 == h.cycle())
+          *busiest = h.system().fetches_outstanding();
+      };
+    };
+    int needed = item.outstanding;
+    scenario.verify = [busiest, needed](KslHarness&, TestResult& part) {
+      part.expect(*busiest >= needed, "16-beat fetches outstanding on m_instr at the mismatch: " +
+                                          std::to_string(*busiest) + ", the case needs " + std::to_string(needed));
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void top_mm_during_restore(const std::string& dir, TestResult& result) {
+  Scenario scenario{"", base_config(dir, "arith", 12)};
+  scenario.rollbacks = 2;
+  scenario.prepare = [](KslHarness& harness) {
+    // First fault by compare injection, second on core 1's halt record during the restore
+    harness.unlock();
+    harness.apb_write_at_retire(pc_after(harness, "straight_line", 8), 0, ksl_reg::INJ_CMP, 0x80000000u | 38u);
+    Upset halt;
+    halt.core = 1;
+    halt.target = UpsetTarget::HALT_PC;
+    halt.bit = 3;
+    halt.cycle = 0;
+    harness.arm_upset(halt);
+  };
+  run_scenario(dir, result, scenario);
+}
+
+void top_fault_at_irq_entry(const std::string& dir, TestResult& result) {
+  const struct {
+    const char* label;
+    UpsetTarget target;
+    int bit;
+  } cases[] = {{"cause", UpsetTarget::RETIRE_CAUSE, 0}, {"pc", UpsetTarget::RETIRE_PC, 4}};
+  for (const auto& item : cases) {
+    Scenario scenario{item.label, base_config(dir, "irq", 13)};
+    scenario.rollbacks = 1;
+    UpsetTarget target = item.target;
+    int bit = item.bit;
+    scenario.prepare = [target, bit](KslHarness& harness) {
+      // The interrupt entry record carries the pc of irq_return; it is that pc's first record
+      harness.arm_upset(upset_at(1, target, bit, symbol(harness, "irq_return"), 0));
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void top_late_device_read(const std::string& dir, TestResult& result) {
+  Scenario scenario{"", base_config(dir, "device", 14)};
+  scenario.config.system.latency_rules = {slow_range(DEVICE_RANGE.low, DEVICE_RANGE.high, 32, 2)};
+  scenario.rollbacks = 1;
+  scenario.prepare = [](KslHarness& harness) {
+    // Core 1's RREADY differs while the device read is out
+    Upset upset = upset_at(1, UpsetTarget::DATA_RREADY, 0, symbol(harness, "late_read"), 0);
+    upset.delay = 14;
+    harness.arm_upset(upset);
+  };
+  scenario.verify = [](KslHarness& harness, TestResult& part) {
+    if (harness.mismatches().empty()) return;
+    uint64_t mismatch = harness.mismatches().front().cycle;
+    bool late = false;
+    for (const auto& access : harness.system().data_log)
+      if (!access.write && DEVICE_RANGE.contains(access.addr) && access.cycle < mismatch && access.cycle + 32 > mismatch)
+        late = true;
+    part.expect(late, "no device read was outstanding at the mismatch, so the late response was not exercised");
+  };
+  run_scenario(dir, result, scenario);
+}
+
+void top_departure(const std::string& dir, TestResult& result) {
+  Scenario scenario{"", base_config(dir, "device", 15)};
+  scenario.config.system.latency_rules = {slow_range(DEVICE_RANGE.low, DEVICE_RANGE.high, 2, 2)};
+  scenario.config.watchdog = 6000;
+  scenario.complete = false;
+  uint32_t departed = ksl_dev::BASE + ksl_dev::DB_SUM;
+  scenario.prepare = [](KslHarness& harness) {
+    harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_PC, 2, symbol(harness, "replay_device_load")));
+    harness.on_cycle = [](KslHarness& h) {
+      // After resume both copies read another register than the logged one
+      for (int index = 0; index < 2; index++) {
+        CoreStandIn& core = h.core(index);
+        if (core.rewinds().size() == 1 && !core.departure.armed && core.departure.at_pc == 0) {
+          core.departure.armed = true;
+          core.departure.at_pc = h.trace().symbol("replay_device_load");
+          core.departure.address_xor = ksl_dev::RX_FIFO ^ ksl_dev::DB_SUM;
+        }
+      }
+    };
+  };
+  scenario.verify = [departed](KslHarness& harness, TestResult& part) {
+    part.expect(harness.fail_safe_seen(), "fail-safe not entered after the departure");
+    uint64_t detect = harness.rollbacks().empty() ? 0 : harness.rollbacks().front().detect;
+    for (const auto& access : harness.system().device_log)
+      part.expect(!(access.cycle > detect && access.address == departed && !access.write),
+                  "departed read reached the device at cycle " + std::to_string(access.cycle));
+    uint32_t sources = read_register(harness, ksl_reg::SRC_INT, part);
+    part.expect((sources >> 2) & 1, "departure source (2) not set in SRC_INT");
+    part.expect((sources >> 1) & 1, "escalation source (1) not set in SRC_INT");
+    uint32_t status = read_register(harness, ksl_reg::FAULT_STATUS, part);
+    part.expect((status >> 1) & 1, "FAULT_STATUS does not show fail-safe");
+    part.expect(harness.fail_safe() == 0, "fail_safe_o is not 00 at the end");
+  };
+  run_scenario(dir, result, scenario);
+}
+
+void top_ld_st_order(const std::string& dir, TestResult& result) {
+  for (uint32_t seed : {16u, 17u, 18u}) {
+    Scenario scenario{"seed" + std::to_string(seed), base_config(dir, "ldst", seed)};
+    scenario.config.system.write_min = 8;
+    scenario.config.system.write_max = 32;
+    scenario.config.system.ready_percent = 40;
+    scenario.config.core.split_write_percent = 60;
+    scenario.config.core.store_retire = CoreConfig::STORE_EARLY;
+    scenario.config.core.max_delay = 0;
+    scenario.rollbacks = 0;
+    auto together = std::make_shared<int>(0);
+    scenario.prepare = [together](KslHarness& harness) {
+      harness.on_cycle = [together](KslHarness& h) {
+        const CoreOutputs& out = h.core(0).outputs();
+        if (out.arvalid && (out.awvalid || out.wvalid)) (*together)++;
+      };
+    };
+    scenario.verify = [together](KslHarness&, TestResult& part) {
+      part.expect(*together > 0, "core 0 never presented a load while a store waited, so the case was not exercised");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void top_store_pileup(const std::string& dir, TestResult& result) {
+  Scenario scenario{"", base_config(dir, "device", 19)};
+  scenario.config.system.latency_rules = {slow_range(DEVICE_RANGE.low, DEVICE_RANGE.high, 2, 32)};
+  scenario.config.core.store_retire = CoreConfig::STORE_EARLY;
+  scenario.rollbacks = 1;
+  scenario.prepare = [](KslHarness& harness) {
+    harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_RD_DATA, 9, symbol(harness, "pileup_loop"), 20));
+  };
+  run_scenario(dir, result, scenario);
+}
+
+void top_fetch_device(const std::string& dir, TestResult& result) {
+  for (int bit : {30, 17}) {
+    Scenario scenario{"bit" + std::to_string(bit), base_config(dir, "arith", 20)};
+    scenario.rollbacks = 1;
+    scenario.prepare = [bit](KslHarness& harness) {
+      harness.arm_upset(upset_at(0, UpsetTarget::FETCH_ARADDR, bit, symbol(harness, "straight_line")));
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void top_fetch_after_store(const std::string& dir, TestResult& result) {
+  for (uint32_t seed : {21u, 22u, 23u}) {
+    Scenario scenario{"seed" + std::to_string(seed), base_config(dir, "smc", seed)};
+    scenario.config.system.write_min = 24;
+    scenario.config.system.write_max = 32;
+    scenario.config.core.store_retire = CoreConfig::STORE_EARLY;
+    scenario.config.core.max_delay = 0;
+    scenario.rollbacks = 0;
+    auto first_fetch = std::make_shared<uint64_t>(0);
+    scenario.prepare = [first_fetch](KslHarness& harness) {
+      uint32_t copy = symbol(harness, "code_copy");
+      harness.on_cycle = [first_fetch, copy](KslHarness& h) {
+        const CoreOutputs& out = h.core(0).outputs();
+        uint32_t end = out.iaraddr + 4u * (out.iarlen + 1u);
+        if (!*first_fetch && out.iarvalid && out.iaraddr < copy + 64 && end > copy) *first_fetch = h.cycle();
+      };
+    };
+    scenario.verify = [first_fetch](KslHarness& harness, TestResult& part) {
+      // The copied code must have been requested while one of its writes was still unanswered
+      uint32_t copy = harness.trace().symbol("code_copy");
+      bool pending = false;
+      for (const auto& access : harness.system().data_log)
+        if (access.write && access.addr >= copy && access.addr < copy + 64 && access.resp_cycle > *first_fetch)
+          pending = true;
+      part.expect(*first_fetch && pending, "the copied code was not fetched while its write was outstanding");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void top_wfi_rollback(const std::string& dir, TestResult& result) {
+  // The WFI's own record differs (its pc compares equal), or the device load after a checked WFI differs
+  const struct {
+    const char* label;
+    int offset;
+    UpsetTarget target;
+  } cases[] = {{"at_wfi", 0, UpsetTarget::RETIRE_INSN}, {"after_wfi", 1, UpsetTarget::RETIRE_PC}};
+  for (const auto& item : cases) {
+    Scenario scenario{item.label, base_config(dir, "irq", 24)};
+    scenario.config.system.latency_rules = {slow_range(DEVICE_RANGE.low, DEVICE_RANGE.high, 16, 2)};
+    scenario.config.watchdog = 40000;
+    scenario.rollbacks = 1;
+    int offset = item.offset;
+    UpsetTarget target = item.target;
+    scenario.prepare = [offset, target](KslHarness& harness) {
+      harness.arm_upset(upset_at(1, target, 3, pc_after(harness, "wfi_point", offset)));
+    };
+    scenario.verify = [offset](KslHarness& harness, TestResult& part) {
+      // A differing WFI record also leaves the record before it uncommitted, because that commit needs the
+      // WFI's pc. A checked WFI commits at once with pc+4 as its next pc.
+      uint32_t expected = pc_after(harness, "wfi_point", offset ? 1 : -1);
+      const auto& rewinds = harness.core(0).rewinds();
+      part.expect(!rewinds.empty() && harness.trace().entries[rewinds.front()].pc == expected,
+                  "core 0 did not resume at the " + std::string(offset ? "load after the WFI" : "record before the WFI"));
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void top_load_err_seq(const std::string& dir, TestResult& result) {
+  for (int occurrence : {0, 2}) {
+    Scenario scenario{"poll" + std::to_string(occurrence), base_config(dir, "trap", 25)};
+    scenario.rollbacks = 1;
+    scenario.prepare = [occurrence](KslHarness& harness) {
+      harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_RD_DATA, 1, pc_after(harness, "load_error_poll", 1), occurrence));
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void top_rst_mid_traffic(const std::string& dir, TestResult& result) {
+  for (uint64_t at : {400u, 777u}) {
+    Scenario scenario{"at" + std::to_string(at), base_config(dir, "ldst", 26)};
+    scenario.config.system.read_min = 8;
+    scenario.config.system.read_max = 32;
+    scenario.config.system.write_max = 32;
+    scenario.prepare = [at](KslHarness& harness) { harness.schedule_reset(at, 3); };
+    scenario.verify = [](KslHarness& harness, TestResult& part) {
+      const auto& reads = harness.captured_reads();
+      part.expect(!reads.empty(), "no APB access after the reset");
+      if (!reads.empty()) {
+        part.expect(reads[0].setup_cycle == harness.reset_release_cycle(),
+                    "APB access did not start in the first cycle after reset");
+        part.expect(!reads[0].slverr && reads[0].data == ksl_reg::ID_VALUE, "ID read in the first cycle after reset failed");
+      }
+      part.expect(harness.reset_release_cycle() != 0, "the rst_n pulse was not applied");
+      for (const auto& text : harness.reset_errors()) part.failures.push_back(text);
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void top_core_reset_mid_traffic(const std::string& dir, TestResult& result) {
+  for (uint32_t seed : {27u, 28u}) {
+    Scenario scenario{"seed" + std::to_string(seed), base_config(dir, "ldst", seed)};
+    scenario.config.system.read_min = 8;
+    scenario.config.system.read_max = 32;
+    scenario.config.system.write_min = 8;
+    scenario.config.system.write_max = 32;
+    scenario.config.system.ready_percent = 60;
+    scenario.rollbacks = 1;
+    auto first_access = std::make_shared<int64_t>(-1);
+    auto resume_cycle = std::make_shared<int64_t>(-1);
+    scenario.prepare = [first_access, resume_cycle](KslHarness& harness) {
+      harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_RD_DATA, 2, pc_after(harness, "ld_st_order", 4)));
+      harness.on_cycle = [first_access, resume_cycle](KslHarness& h) {
+        // The core's outputs for the next cycle are visible here
+        if (*resume_cycle < 0 && !h.rollbacks().empty() && h.rollbacks().front().resume)
+          *resume_cycle = static_cast<int64_t>(h.rollbacks().front().resume);
+        if (*resume_cycle >= 0 && *first_access < 0 && h.core(0).outputs().iarvalid)
+          *first_access = static_cast<int64_t>(h.cycle());
+      };
+    };
+    scenario.verify = [first_access, resume_cycle](KslHarness& harness, TestResult& part) {
+      part.expect(harness.resets_seen(0) == 1 && harness.resets_seen(1) == 1, "core resets seen " +
+                  std::to_string(harness.resets_seen(0)) + "/" + std::to_string(harness.resets_seen(1)) + ", expected 1/1");
+      part.expect(*first_access >= 0 && *first_access == *resume_cycle + 1,
+                  "core 0's first fetch after resume was not presented in the first cycle after it");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Protocol model counterexamples
+// ----------------------------------------------------------------------------
+void top_model_answer_order(const std::string& dir, TestResult& result) {
+  for (uint32_t seed : {30u, 31u}) {
+    Scenario scenario{"seed" + std::to_string(seed), base_config(dir, "protocol", seed)};
+    scenario.config.core.rotate_data_ids = false;
+    scenario.rollbacks = 0;
+
+    // Answers toward core 0 from the error load onwards, and how long the first one waited for RREADY
+    struct Watch {
+      uint64_t presented = 0;
+      int waited = 0;
+      std::vector<std::pair<uint8_t, uint8_t>> answers;   // ID and response
+    };
+    auto watch = std::make_shared<Watch>();
+    scenario.prepare = [watch](KslHarness& harness) {
+      // Both copies agree on an 8-byte read, an illegal shape, and keep RREADY low after it
+      uint32_t load = symbol(harness, "order_error_load");
+      for (int index = 0; index < 2; index++) harness.core(index).reshape = {true, load, 3, 12};
+      harness.answer_inside(load);
+      harness.on_cycle = [watch](KslHarness& h) {
+        Vksl_dual_top* top = h.dut();
+        const CoreOutputs& out = h.core(0).outputs();
+        if (!watch->presented && out.arvalid && out.arsize == 3) watch->presented = h.cycle();
+        if (!watch->presented || watch->answers.size() >= 2 || !top->s_c0_data_rvalid) return;
+        if (!out.rready && watch->answers.empty()) watch->waited++;
+        if (out.rready) watch->answers.push_back({top->s_c0_data_rid, top->s_c0_data_rresp});
+      };
+    };
+    scenario.verify = [watch](KslHarness& harness, TestResult& part) {
+      part.expect(watch->presented != 0, "core 0 never presented the reshaped load");
+      part.expect(watch->waited > 0, "the local answer never waited for RREADY, so the case was not exercised");
+      part.expect(watch->answers.size() == 2, "fewer than two read answers reached core 0 after the error load");
+      if (watch->answers.size() == 2) {
+        part.expect(watch->answers[0].first == 0 && watch->answers[0].second == 2,
+                    "first answer after the error load is not SLVERR with ID 0");
+        part.expect(watch->answers[1].first == 0 && watch->answers[1].second == 0,
+                    "the younger ID 0 load was not answered OKAY after the error");
+      }
+      uint32_t sticky = read_register(harness, ksl_reg::SRC_INT, part);
+      part.expect(sticky == (1u << 8), "SRC_INT " + std::to_string(sticky) + ", expected the protocol source (8) only");
+      uint32_t source = read_register(harness, ksl_reg::FF_SOURCE, part);
+      uint32_t info = read_register(harness, ksl_reg::FF_INFO, part);
+      part.expect(source == 0x80000008u, "FF_SOURCE does not hold the protocol source");
+      part.expect(info == ksl_dev::BASE + ksl_dev::ERROR_FIRST, "FF_INFO does not hold the request address");
+      part.expect(harness.irq_fault(), "irq_fault_o low although the protocol source reacts with an interrupt");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void top_model_store_after_load(const std::string& dir, TestResult& result) {
+  for (uint32_t seed : {32u, 33u, 34u}) {
+    Scenario scenario{"seed" + std::to_string(seed), base_config(dir, "protocol", seed)};
+    scenario.config.core.store_retire = CoreConfig::STORE_EARLY;
+    scenario.config.core.max_delay = 0;
+    scenario.rollbacks = 1;
+    auto store_shown = std::make_shared<uint64_t>(0);
+    scenario.prepare = [store_shown](KslHarness& harness) {
+      harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_RD_DATA, 4, symbol(harness, "store_after_load")));
+      uint32_t word = symbol(harness, "slots") + 8;
+      harness.on_cycle = [store_shown, word](KslHarness& h) {
+        const CoreOutputs& out = h.core(0).outputs();
+        if (!*store_shown && out.awvalid && out.awaddr == word) *store_shown = h.cycle();
+      };
+    };
+    scenario.verify = [store_shown](KslHarness& harness, TestResult& part) {
+      uint32_t word = harness.trace().symbol("slots") + 8;
+      int writes = 0;
+      for (const auto& access : harness.system().data_log)
+        if (access.write && access.addr == word) writes++;
+      part.expect(writes == 1, "the store to the loaded word reached memory " + std::to_string(writes) + " times");
+      part.expect(!harness.mismatches().empty() && *store_shown && *store_shown < harness.mismatches().front().cycle,
+                  "the store was not presented before the mismatch, so the case was not exercised");
+      // The record before the load is confirmed by the differing record, so it may be restored as well
+      const auto& rewinds = harness.core(0).rewinds();
+      uint32_t load = harness.trace().symbol("store_after_load");
+      part.expect(!rewinds.empty() && harness.trace().entries[rewinds.front()].pc <= load &&
+                      harness.trace().entries[rewinds.front()].pc >= pc_after(harness, "store_after_load", -1),
+                  "core 0 did not resume at the load or the record before it");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void top_model_replay_store(const std::string& dir, TestResult& result) {
+  for (uint32_t seed : {35u, 36u}) {
+    Scenario scenario{"seed" + std::to_string(seed), base_config(dir, "protocol", seed)};
+    scenario.config.system.latency_rules = {slow_range(DEVICE_RANGE.low, DEVICE_RANGE.high, 4, 24)};
+    scenario.config.core.store_retire = CoreConfig::STORE_EARLY;
+    scenario.config.core.split_write_percent = 100;
+    scenario.rollbacks = 1;
+    auto shown = std::make_shared<int>(0);
+    auto released = std::make_shared<uint64_t>(0);
+    scenario.prepare = [shown, released](KslHarness& harness) {
+      // The record after the store differs, so the released store stays uncommitted and is logged
+      harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_PC, 2, symbol(harness, "replay_store_next")));
+      auto last = std::make_shared<bool>(false);
+      harness.on_cycle = [shown, last, released](KslHarness& h) {
+        Vksl_dual_top* top = h.dut();
+        if (!*released && top->m_data_awvalid && top->m_data_awaddr == ksl_dev::BASE + ksl_dev::TX_FIFO)
+          *released = h.cycle();
+        const CoreOutputs& out = h.core(0).outputs();
+        bool presenting = (out.awvalid && out.awaddr == ksl_dev::BASE + ksl_dev::TX_FIFO) ||
+                          (out.wvalid && out.wdata == 0x5A5A0001u);
+        if (presenting && !*last) (*shown)++;
+        *last = presenting;
+      };
+    };
+    scenario.verify = [shown, released](KslHarness& harness, TestResult& part) {
+      int writes = 0;
+      for (const auto& access : harness.system().data_log)
+        if (access.write && access.addr == ksl_dev::BASE + ksl_dev::TX_FIFO && access.data == 0x5A5A0001u) writes++;
+      part.expect(writes == 1, "the logged store reached the device " + std::to_string(writes) + " times");
+      part.expect(!harness.mismatches().empty() && *released && *released < harness.mismatches().front().cycle,
+                  "the store's release did not start before the mismatch, so it was never logged");
+      part.expect(*shown >= 2, "core 0 did not present the store again after the rollback");
+      const auto& rewinds = harness.core(0).rewinds();
+      part.expect(!rewinds.empty() && harness.trace().entries[rewinds.front()].pc == harness.trace().symbol("replay_store"),
+                  "core 0 did not resume at the logged store");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void top_model_replay_upset(const std::string& dir, TestResult& result) {
+  for (uint32_t seed : {37u, 38u}) {
+    Scenario scenario{"seed" + std::to_string(seed), base_config(dir, "protocol", seed)};
+    scenario.config.system.latency_rules = {slow_range(DEVICE_RANGE.low, DEVICE_RANGE.high, 8, 8)};
+    // Window 1 makes the upset address normal memory
+    scenario.config.setup_writes = {{ksl_reg::WIN_BASE0 + 8, 0xC0000001u}, {ksl_reg::WIN_MASK0 + 8, 0xFFFFF000u}};
+    scenario.rollbacks = 2;
+    scenario.prepare = [](KslHarness& harness) {
+      uint32_t load = symbol(harness, "replay_upset_load");
+      harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_PC, 2, symbol(harness, "replay_upset_next")));
+      auto armed = std::make_shared<bool>(false);
+      harness.on_cycle = [armed, load](KslHarness& h) {
+        // During the replay core 0 reads 0xC000_000C instead of the logged device register
+        if (!*armed && !h.mismatches().empty() && h.core(0).halted()) {
+          h.core(0).arm_upset(upset_at(0, UpsetTarget::DATA_ARADDR, 31, load));
+          *armed = true;
+        }
+      };
+    };
+    scenario.verify = [](KslHarness& harness, TestResult& part) {
+      uint32_t load = harness.trace().symbol("replay_upset_load");
+      const auto& rewinds = harness.core(0).rewinds();
+      part.expect(rewinds.size() == 2, "core 0 resumed " + std::to_string(rewinds.size()) + " times, expected 2");
+      for (int position : rewinds)
+        part.expect(harness.trace().entries[position].pc == load, "core 0 resumed elsewhere than the logged load");
+      part.expect(harness.mismatches().size() == 2 && harness.mismatches()[1].code == 0x42,
+                  "second mismatch is not the data read address (code 0x42)");
+      uint32_t sticky = read_register(harness, ksl_reg::SRC_INT, part);
+      part.expect(!(sticky & 0x6u), "departure or escalation raised (SRC_INT " + std::to_string(sticky) + ")");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void top_model_log_full(const std::string& dir, TestResult& result) {
+  const struct {
+    const char* label;
+    bool upset;
+  } cases[] = {{"clean", false}, {"rollback", true}};
+  for (const auto& item : cases) {
+    Scenario scenario{item.label, base_config(dir, "protocol", 39)};
+    scenario.config.system.latency_rules = {slow_range(DEVICE_RANGE.low, DEVICE_RANGE.high, 32, 32)};
+    scenario.config.core.store_retire = CoreConfig::STORE_EARLY;
+    scenario.config.core.max_delay = 0;
+    scenario.rollbacks = item.upset ? 1 : 0;
+    auto fullest = std::make_shared<uint32_t>(0);
+    bool upset = item.upset;
+    scenario.prepare = [fullest, upset](KslHarness& harness) {
+      if (upset) harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_PC, 2, symbol(harness, "log_fill_end")));
+      uint32_t start = symbol(harness, "log_fill");
+      auto polling = std::make_shared<bool>(false);
+      harness.on_cycle = [fullest, start, polling](KslHarness& h) {
+        // Log occupancy is sampled over APB for the whole fragment
+        const CoreOutputs& out = h.core(0).outputs();
+        if (out.retire_valid && out.retire_pc == start) *polling = true;
+        if (h.system().tohost_cycle) *polling = false;
+        if (*polling && h.apb_idle()) h.queue_read(ksl_reg::OCC_STATUS);
+        for (const auto& read : h.captured_reads()) *fullest = std::max(*fullest, (read.data >> 8) & 0xFu);
+      };
+    };
+    scenario.verify = [fullest](KslHarness& harness, TestResult& part) {
+      part.expect(*fullest == 8, "I/O log occupancy reached " + std::to_string(*fullest) +
+                                     " of 8 entries, so the full log was not exercised");
+      uint32_t sticky = read_register(harness, ksl_reg::SRC_INT, part);
+      part.expect(sticky == 0 || sticky == 1, "fault sources raised (SRC_INT " + std::to_string(sticky) + ")");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+}  // namespace
+
+const std::vector<TestCase>& top_tests() {
+  static const std::vector<TestCase> tests = {
+      {"top_smoke", top_smoke},
+      {"top_r1_doorbell", top_r1_doorbell},
+      {"top_r5_mstatus_irq_rollback", top_r5_mstatus_irq_rollback},
+      {"top_r6_store_commit", top_r6_store_commit},
+      {"top_r7_replay_order", top_r7_replay_order},
+      {"top_r8_multicycle", top_r8_multicycle},
+      {"top_r10_rollback_time", top_r10_rollback_time},
+      {"top_mm_during_restore", top_mm_during_restore},
+      {"top_fault_at_irq_entry", top_fault_at_irq_entry},
+      {"top_late_device_read", top_late_device_read},
+      {"top_departure", top_departure},
+      {"top_ld_st_order", top_ld_st_order},
+      {"top_store_pileup", top_store_pileup},
+      {"top_fetch_device", top_fetch_device},
+      {"top_fetch_after_store", top_fetch_after_store},
+      {"top_wfi_rollback", top_wfi_rollback},
+      {"top_load_err_seq", top_load_err_seq},
+      {"top_rst_mid_traffic", top_rst_mid_traffic},
+      {"top_core_reset_mid_traffic", top_core_reset_mid_traffic},
+      {"top_model_answer_order", top_model_answer_order},
+      {"top_model_store_after_load", top_model_store_after_load},
+      {"top_model_replay_store", top_model_replay_store},
+      {"top_model_replay_upset", top_model_replay_upset},
+      {"top_model_log_full", top_model_log_full},
+  };
+  return tests;
+}
