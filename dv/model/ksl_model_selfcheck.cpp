@@ -1,0 +1,352 @@
+// =============================================================================
+// ksl_model_selfcheck.cpp : reference model against Spike, without RTL
+// =============================================================================
+#include "ksl_device_replay.h"
+#include "ksl_ref_model.h"
+#include "ksl_scoreboard.h"
+
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <sys/wait.h>
+#include <fstream>
+#include <sstream>
+#include <string>
+#include <vector>
+
+using namespace ksl_model;
+
+namespace {
+
+struct Options {
+    std::string spike = "spike";
+    std::string objcopy = "riscv64-unknown-elf-objcopy";
+    std::string spike_flags;
+    std::string work = ".";
+    uint32_t    ram_base = 0x80000000u;
+    uint32_t    ram_size = 0x00010000u;
+    std::vector<std::string> programs;
+};
+
+struct Tally {
+    int passed = 0;
+    int failed = 0;
+    void record(bool pass, const std::string& name, const std::string& detail) {
+        std::printf("%s %s%s%s\n", pass ? "PASS" : "FAIL", name.c_str(), detail.empty() ? "" : ": ", detail.c_str());
+        (pass ? passed : failed)++;
+    }
+};
+
+std::string base_name(const std::string& path) {
+    size_t slash = path.find_last_of('/');
+    std::string name = slash == std::string::npos ? path : path.substr(slash + 1);
+    size_t dot = name.rfind('.');
+    return dot == std::string::npos ? name : name.substr(0, dot);
+}
+
+int run(const std::string& command) {
+    int status = std::system(command.c_str());
+    return status == -1 ? -1 : WEXITSTATUS(status);
+}
+
+// Spike's final memory over [base, base + size), one 32-bit word per line
+bool read_signature(const std::string& path, uint32_t base, MemoryImage& image, size_t& words) {
+    std::ifstream input(path);
+    if (!input) return false;
+    words = 0;
+    for (std::string line; std::getline(input, line);) {
+        if (line.empty()) continue;
+        uint32_t value = static_cast<uint32_t>(std::strtoul(line.c_str(), nullptr, 16));
+        image.write_lanes(base + 4 * static_cast<uint32_t>(words), value, 0xF);
+        words++;
+    }
+    return true;
+}
+
+// -----------------------------------------------------------------------------
+// One program
+// -----------------------------------------------------------------------------
+void check_program(const Options& options, const std::string& elf_path, Tally& tally) {
+    std::string name = "model_selfcheck." + base_name(elf_path);
+    std::string stem = options.work + "/" + base_name(elf_path);
+    std::string error;
+
+    ElfImage elf;
+    if (!load_elf(elf_path, elf, error)) {
+        tally.record(false, name, error);
+        return;
+    }
+
+    // Spike run with the whole RAM as its signature
+    std::string marked = stem + ".sig.elf";
+    char symbols[160];
+    std::snprintf(symbols, sizeof symbols,
+                  " --strip-symbol=begin_signature --strip-symbol=end_signature"
+                  " --add-symbol begin_signature=0x%08x,global --add-symbol end_signature=0x%08x,global ",
+                  options.ram_base, options.ram_base + options.ram_size);
+    if (run(options.objcopy + symbols + elf_path + " " + marked) != 0) {
+        tally.record(false, name, "objcopy failed");
+        return;
+    }
+    std::string log = stem + ".selfcheck.log";
+    std::string signature = stem + ".signature";
+    std::remove(signature.c_str());
+    std::string command = options.spike + " --isa=rv32imc " + options.spike_flags + " -l --log-commits --log=" + log +
+                          " +signature=" + signature + " +signature-granularity=4 " + marked + " > " + stem +
+                          ".spike.out 2>&1";
+    if (run(command) != 0) {
+        tally.record(false, name, "spike failed: " + command);
+        return;
+    }
+
+    Trace trace;
+    if (!parse_spike_log(log, elf.entry, trace, error)) {
+        tally.record(false, name, "log: " + error);
+        return;
+    }
+
+    // Prediction from the log alone
+    Config config;
+    config.windows[0].base = options.ram_base;
+    config.windows[0].mask = ~(options.ram_size - 1u);
+    config.windows[0].enable = true;
+    RefModel model(config);
+    model.set_initial_memory(elf.memory);
+    model.add_error_rule({ksl_dev::BASE + ksl_dev::ERROR_FIRST, ksl_dev::BASE + ksl_dev::SIZE, true, true});
+    Prediction prediction;
+    if (!model.predict(trace, prediction, error)) {
+        std::string detail = error;
+        for (const std::string& note : prediction.notes) detail += "; " + note;
+        tally.record(false, name + ".predict", detail);
+        return;
+    }
+    size_t device_accesses = 0;
+    for (const Access& access : prediction.traffic)
+        if (access.device) device_accesses++;
+
+    // Memory image against Spike's own memory
+    MemoryImage spike_memory;
+    size_t words = 0;
+    if (!read_signature(signature, options.ram_base, spike_memory, words) || words * 4 != options.ram_size) {
+        tally.record(false, name + ".memory", "signature dump missing or short (" + std::to_string(words) + " words)");
+    } else {
+        Observation observation;
+        observation.memory = spike_memory;
+        observation.memory_low = options.ram_base;
+        observation.memory_high = options.ram_base + options.ram_size;
+        for (const char* symbol : {"tohost", "fromhost"}) {
+            auto found = elf.symbols.find(symbol);
+            if (found != elf.symbols.end())
+                for (uint32_t byte = 0; byte < 8; byte++) observation.memory_ignore.insert(found->second + byte);
+        }
+        CheckResult memory = check_memory(prediction, elf.memory, observation, 0);
+        tally.record(memory.pass(), name + ".memory",
+                     memory.pass() ? std::to_string(trace.records.size()) + " records" : memory.summary());
+
+        // The compare must see a one-byte change
+        Prediction altered = prediction;
+        uint32_t probe = options.ram_base + options.ram_size - 64;
+        altered.memory.write(probe, static_cast<uint8_t>(altered.memory.read(probe) ^ 0x01));
+        CheckResult sensitivity = check_memory(altered, elf.memory, observation, 0);
+        tally.record(!sensitivity.pass(), name + ".memory_sensitivity", "");
+    }
+
+    // The log that the stand-ins replay must give the same prediction
+    std::string replay_log = elf_path.substr(0, elf_path.rfind('.')) + ".log";
+    if (std::ifstream(replay_log)) {
+        Trace replayed;
+        Prediction second;
+        bool same = parse_spike_log(replay_log, elf.entry, replayed, error) && model.predict(replayed, second, error);
+        if (same) {
+            Observation observation;
+            observation.memory = second.memory;
+            observation.memory_low = options.ram_base;
+            observation.memory_high = options.ram_base + options.ram_size;
+            for (const Access& access : second.traffic) {
+                ObservedAccess seen;
+                seen.write = access.write;
+                seen.addr = access.addr;
+                seen.size = access.size;
+                seen.strobe = access.strobe;
+                seen.data = access.data;
+                observation.traffic.push_back(seen);
+            }
+            CheckResult traffic = check_traffic(prediction, config, observation);
+            CheckResult memory = check_memory(prediction, elf.memory, observation, 0);
+            same = traffic.pass() && memory.pass();
+            error = traffic.summary() + memory.summary();
+        }
+        tally.record(same, name + ".replay_log", same ? replay_log : error);
+    }
+
+    // Device order: replaying the predicted traffic must give the logged reads
+    DeviceReplay replay;
+    std::string replay_error;
+    bool ordered = replay.run(prediction, elf.memory, replay_error);
+    tally.record(ordered, name + ".device_order",
+                 ordered ? std::to_string(device_accesses) + " device accesses" : replay_error);
+    bool has_reads = false;
+    for (const Access& access : prediction.traffic)
+        if (access.device && !access.write && access.data_mask && !access.error) has_reads = true;
+    if (ordered && has_reads) {
+        // Moving one access must break the replay where reads depend on order
+        bool detected = false;
+        int tried = 0;
+        for (; tried < 8 && !detected; tried++) {
+            Prediction altered = prediction;
+            if (!DeviceReplay::perturb(altered, tried)) break;
+            DeviceReplay second;
+            std::string ignored;
+            detected = !second.run(altered, elf.memory, ignored);
+        }
+        if (tried > 0)
+            tally.record(detected, name + ".device_order_sensitivity",
+                         detected ? "" : "no swapped pair changed a read");
+    }
+}
+
+// -----------------------------------------------------------------------------
+// Collector reactions on small fault plans
+// -----------------------------------------------------------------------------
+FaultEvent upset(uint64_t cycle, uint8_t code) {
+    FaultEvent fault;
+    fault.kind = FaultEvent::Kind::kUpset;
+    fault.cycle = cycle;
+    fault.first_code = code;
+    return fault;
+}
+
+void check_collector_cases(Tally& tally) {
+    auto verdict = [&](const char* name, bool pass, const CollectorExpect& expect) {
+        char detail[200];
+        std::snprintf(detail, sizeof detail, "sticky 0x%x rollbacks %u..%u fail-safe %s irq %s first-fault %zu",
+                      expect.sticky_must, expect.rollbacks_min, expect.rollbacks_max, tri_name(expect.fail_safe),
+                      tri_name(expect.irq_fault), expect.first_fault.size());
+        tally.record(pass, std::string("model_collector.") + name, pass ? "" : detail);
+    };
+    Config config;
+    RefModel model(config);
+
+    // One recovered upset
+    Prediction one;
+    model.predict_collector({upset(1000, 0x52)}, one);
+    const CollectorExpect& a = one.collector;
+    verdict("single_upset",
+            a.sticky_must == 1u && a.rollbacks_min == 1 && a.rollbacks_max == 1 && a.fail_safe == Tri::kNo &&
+                a.irq_fault == Tri::kNo && a.first_fault.size() == 1 && a.first_fault.begin()->source == 0 &&
+                a.first_fault.begin()->info == 0x52 && a.mismatch_code_known && a.mismatch_code == 0x52 &&
+                a.traffic_complete,
+            a);
+
+    // An upset that changed no compared output
+    Prediction latent;
+    FaultEvent quiet = upset(1000, 0);
+    quiet.changed_output = false;
+    model.predict_collector({quiet}, latent);
+    const CollectorExpect& b = latent.collector;
+    verdict("latent_upset", b.sticky_must == 0 && b.rollbacks_max == 0 && b.first_fault.empty(), b);
+
+    // Three rollbacks inside RB_WINDOW escalate
+    Prediction three;
+    model.predict_collector({upset(1000, 0x21), upset(40000, 0x52), upset(80000, 0x31)}, three);
+    const CollectorExpect& c = three.collector;
+    verdict("escalation",
+            c.sticky_must == 3u && c.fail_safe == Tri::kYes && !c.traffic_complete && c.multiple == Tri::kYes &&
+                c.first_fault.size() == 1 && c.first_fault.begin()->info == 0x21,
+            c);
+
+    // Three rollbacks spread wider than RB_WINDOW do not
+    Config narrow;
+    narrow.rb_window = 20000;
+    Prediction spread;
+    RefModel(narrow).predict_collector({upset(1000, 0x21), upset(40000, 0x52), upset(80000, 0x31)}, spread);
+    const CollectorExpect& d = spread.collector;
+    verdict("no_escalation",
+            d.sticky_must == 1u && d.fail_safe == Tri::kNo && d.rollbacks_min == 3 && d.rollbacks_max == 3, d);
+
+    // Write bus error: interrupt reaction, information is the address
+    Prediction bus;
+    FaultEvent error;
+    error.kind = FaultEvent::Kind::kWriteError;
+    error.cycle = 500;
+    error.info = 0x40000F00u;
+    model.predict_collector({error}, bus);
+    const CollectorExpect& e = bus.collector;
+    verdict("write_error",
+            e.sticky_must == 0x80u && e.irq_fault == Tri::kYes && e.fail_safe == Tri::kNo && e.rollbacks_max == 0 &&
+                e.first_fault.size() == 1 && e.first_fault.begin()->info == 0x40000F00u,
+            e);
+
+    // Configuration integrity goes to fail-safe, software rollback counts
+    Prediction config_flip;
+    FaultEvent flip;
+    flip.kind = FaultEvent::Kind::kConfigFlip;
+    flip.cycle = 300;
+    FaultEvent request;
+    request.kind = FaultEvent::Kind::kSoftwareRollback;
+    request.cycle = 100;
+    model.predict_collector({request, flip}, config_flip);
+    const CollectorExpect& f = config_flip.collector;
+    verdict("config_flip", f.sticky_must == (1u << 9) && f.fail_safe == Tri::kYes && f.rollbacks_min == 1, f);
+
+    // Reactions rewritten: mismatch as reset request
+    Config reset_config;
+    reset_config.react_int[0] = (reset_config.react_int[0] & ~0xFu) | 4u;
+    Prediction reset;
+    RefModel(reset_config).predict_collector({upset(1000, 0x52)}, reset);
+    const CollectorExpect& g = reset.collector;
+    verdict("reaction_table", g.reset_request == Tri::kYes && g.fail_safe == Tri::kNo && g.rollbacks_min == 1 &&
+                                  RefModel(reset_config).config().reaction(0) == kReactReset &&
+                                  config.reaction(1) == kReactFailSafe && config.reaction(12) == kReactReset &&
+                                  config.reaction(16) == kReactRollback && config.reaction(17) == kReactFailSafe &&
+                                  config.reaction(32) == kReactIrq,
+            reset.collector);
+
+    // Departure goes to fail-safe and stops the program
+    Prediction departure;
+    FaultEvent departed;
+    departed.kind = FaultEvent::Kind::kDeparture;
+    departed.cycle = 2000;
+    model.predict_collector({upset(1000, 0x52), departed}, departure);
+    const CollectorExpect& h = departure.collector;
+    verdict("departure",
+            h.sticky_must == 0x5u && h.fail_safe == Tri::kYes && !h.traffic_complete && h.multiple == Tri::kYes &&
+                h.first_fault.size() == 1 && h.first_fault.begin()->source == 0,
+            h);
+
+    // Field index to code
+    bool codes = field_code(0) == 0x10 && field_code(9) == 0x19 && field_code(10) == 0x20 && field_code(19) == 0x30 &&
+                 field_code(23) == 0x34 && field_code(24) == 0x40 && field_code(34) == 0x50 &&
+                 field_code(43) == 0x59 && field_code(44) == 0x60;
+    for (int field = 0; field < kFieldCount; field++)
+        if (code_field(field_code(field)) != field) codes = false;
+    tally.record(codes, "model_collector.field_codes", "");
+}
+
+} // namespace
+
+int main(int argc, char** argv) {
+    Options options;
+    for (int i = 1; i < argc; i++) {
+        std::string argument = argv[i];
+        auto value = [&](const char* flag) -> const char* {
+            size_t length = std::strlen(flag);
+            return argument.compare(0, length, flag) == 0 ? argv[i] + length : nullptr;
+        };
+        if (const char* text = value("--spike=")) options.spike = text;
+        else if (const char* text = value("--objcopy=")) options.objcopy = text;
+        else if (const char* text = value("--spike-flags=")) options.spike_flags = text;
+        else if (const char* text = value("--work=")) options.work = text;
+        else if (const char* text = value("--ram-base=")) options.ram_base = static_cast<uint32_t>(std::strtoul(text, nullptr, 0));
+        else if (const char* text = value("--ram-size=")) options.ram_size = static_cast<uint32_t>(std::strtoul(text, nullptr, 0));
+        else options.programs.push_back(argument);
+    }
+
+    Tally tally;
+    check_collector_cases(tally);
+    if (options.programs.empty()) tally.record(false, "model_selfcheck", "no programs given");
+    for (const std::string& program : options.programs) check_program(options, program, tally);
+    std::printf("%d passed, %d failed\n", tally.passed, tally.failed);
+    return tally.failed ? 1 : 0;
+}
