@@ -1,0 +1,99 @@
+# =============================================================================
+# Makefile : unit testbenches of the hardest units
+# =============================================================================
+BUILD      ?= build
+ROOT       ?= ../..
+VERILATOR  ?= verilator
+SEED       ?= 1
+TIMEOUT    ?= 300
+
+BUILD_ABS  := $(abspath $(BUILD))
+ROOT_ABS   := $(abspath $(ROOT))
+COMMON     := $(abspath common)
+
+# -----------------------------------------------------------------------------
+# Units, tops and tests
+# -----------------------------------------------------------------------------
+UNITS            := compare gate log shadow collector config fanout rollback
+
+TOP_compare      := ksl_compare
+TOP_gate         := ksl_commit_gate
+TOP_log          := ksl_io_log
+TOP_shadow       := ksl_shadow
+TOP_collector    := ksl_fault_collector
+TOP_config       := ksl_config
+TOP_fanout       := ksl_fanout
+TOP_rollback     := ksl_rollback
+
+TESTS_compare    := compare_basic compare_r9_inject compare_flush
+TESTS_gate       := gate_release_rules gate_r4_w_after_aw gate_ld_st_order gate_forwarding \
+                    gate_same_id_order gate_device_order gate_freeze_drain gate_fetch_window \
+                    gate_fetch_overlap gate_random
+TESTS_log        := log_fifo log_replay log_second_rollback
+TESTS_shadow     := shadow_commit shadow_restore shadow_r2_scrub_race \
+                    shadow_r2_scrub_test_words shadow_wq_watermark
+TESTS_collector  := collector_reactions collector_capture collector_watchdog collector_failsafe
+TESTS_config     := config_regs config_key config_integrity config_injection
+TESTS_fanout     := fanout_delay
+TESTS_rollback   := rollback_sequence rollback_restart rollback_escalation
+
+ALL_TESTS        := $(foreach u,$(UNITS),$(addprefix $(u):,$(TESTS_$(u))))
+
+# -----------------------------------------------------------------------------
+# Design sources, taken from the file lists of the dual build
+# -----------------------------------------------------------------------------
+LIST_FILES := $(shell cat $(ROOT_ABS)/rtl/ksl_dual.f $(ROOT_ABS)/rtl/ksl_sim.f 2>/dev/null)
+RTL_FILES  := $(addprefix $(ROOT_ABS)/,$(filter-out rtl/ksl_dual_top.v,$(filter %.v,$(LIST_FILES))))
+
+VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal \
+          +incdir+$(ROOT_ABS)/rtl/include -CFLAGS -I$(COMMON) -CFLAGS -std=c++17 \
+          -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+
+.PHONY: unit build one clean $(addprefix build-,$(UNITS))
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+build: $(addprefix build-,$(UNITS))
+
+define unit_build
+build-$(1): $(BUILD_ABS)/$(1)/tb_$(1)
+
+$(BUILD_ABS)/$(1)/tb_$(1): $(1)/tb_$(1).cpp $(COMMON)/ksl_unit.h $(RTL_FILES) $(ROOT_ABS)/rtl/sva/$(TOP_$(1))_sva.sv
+	@mkdir -p $(BUILD_ABS)/$(1)
+	$(VERILATOR) $(VFLAGS) --top-module $(TOP_$(1)) -Mdir $(BUILD_ABS)/$(1)/obj \
+	  -o $(BUILD_ABS)/$(1)/tb_$(1) $(RTL_FILES) $(ROOT_ABS)/rtl/sva/$(TOP_$(1))_sva.sv \
+	  $(abspath $(1)/tb_$(1).cpp)
+endef
+$(foreach u,$(UNITS),$(eval $(call unit_build,$(u))))
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+# A unit whose build fails counts every one of its tests as failed.
+unit:
+	@mkdir -p $(BUILD_ABS); pass=0; fail=0; \
+	for u in $(UNITS); do \
+	  if $(MAKE) --no-print-directory build-$$u > $(BUILD_ABS)/$$u.build.log 2>&1; then \
+	    echo "built $$u"; else echo "BUILD FAILED $$u (see $(BUILD_ABS)/$$u.build.log)"; fi; \
+	done; \
+	for entry in $(ALL_TESTS); do \
+	  u=$${entry%%:*}; t=$${entry#*:}; bin=$(BUILD_ABS)/$$u/tb_$$u; \
+	  if [ -x $$bin ] && timeout $(TIMEOUT) $$bin +test=$$t +seed=$(SEED) \
+	       +verilator+rand+reset+2 +verilator+seed+$(SEED) > $(BUILD_ABS)/$$t.log 2>&1; then \
+	    pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
+	  grep -E "^(PASS|FAIL) " $(BUILD_ABS)/$$t.log || echo "FAIL $$t (no result line, see $(BUILD_ABS)/$$t.log)"; \
+	done; \
+	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+# One test of one unit, used by the mutant runs.
+one:
+	@test -n "$(UNIT)" -a -n "$(TEST)" || { echo "set UNIT and TEST"; exit 2; }
+	@mkdir -p $(BUILD_ABS)
+	@$(MAKE) --no-print-directory build-$(UNIT) > $(BUILD_ABS)/$(UNIT).build.log 2>&1 || \
+	  { echo "BUILD FAILED $(UNIT)"; exit 3; }
+	@$(BUILD_ABS)/$(UNIT)/tb_$(UNIT) +test=$(TEST) +seed=$(SEED) \
+	  +verilator+rand+reset+2 +verilator+seed+$(SEED) $(ARGS)
+
+clean:
+	rm -rf $(BUILD_ABS)

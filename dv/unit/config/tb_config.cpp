@@ -1,0 +1,661 @@
+// =============================================================================
+// tb_config.cpp : configuration unit testbench with reference model
+// =============================================================================
+#include "Vksl_config.h"
+#include "ksl_unit.h"
+
+// -----------------------------------------------------------------------------
+// Register map of the specification
+// -----------------------------------------------------------------------------
+static const uint32_t kIdValue    = 0x4B534C01u;
+static const uint32_t kBuildDual  = 0x00000221u;
+static const uint32_t kKeyFirst   = 0x4B534C55u;
+static const uint32_t kKeySecond  = 0xB4ACB3AAu;
+static const uint32_t kWdgKey     = 0x5AFEC0DEu;
+static const unsigned kP2Count    = 40;
+
+struct SafetyRegister {
+    uint16_t address;
+    uint32_t mask;
+    uint32_t reset;
+};
+
+static std::vector<SafetyRegister> build_safety() {
+    std::vector<SafetyRegister> regs = {
+        {0x010, 0x0000000Fu, 0x00000003u}, {0x014, 0xFFFFFFFFu, 0x00100000u},
+        {0x018, 0x0000FFFFu, 0x00000100u}, {0x01C, 0x0000FFFFu, 0x00000040u},
+        {0x020, 0x0000FFFFu, 0x00000400u}, {0x024, 0x0000FFFFu, 0x00001000u},
+        {0x028, 0xFFFFFFFFu, 0x00000000u}, {0x02C, 0xFFFFFFFFu, 0x00100000u},
+    };
+    for (unsigned n = 0; n < 4; n++) {
+        regs.push_back({(uint16_t)(0x040 + 8 * n), 0xFFFFF001u, 0});
+        regs.push_back({(uint16_t)(0x044 + 8 * n), 0xFFFFF000u, 0});
+    }
+    const uint32_t react_int[4] = {0x11511553u, 0x11141551u, 0x00000053u, 0};
+    for (unsigned k = 0; k < 4; k++) regs.push_back({(uint16_t)(0x100 + 4 * k), 0x77777777u, react_int[k]});
+    for (unsigned k = 0; k < 16; k++) regs.push_back({(uint16_t)(0x140 + 4 * k), 0x77777777u, 0x11111111u});
+    for (unsigned k = 0; k < 4; k++) regs.push_back({(uint16_t)(0x180 + 4 * k), 0xFFFFFFFFu, 0xFFFFFFFFu});
+    return regs;
+}
+static const std::vector<SafetyRegister> kSafety = build_safety();
+
+enum class Kind { Unmapped, Id, Build, Key, Lock, Safety, WdgService, SwCmd, InjCmp, InjEcc, InjCfg,
+                  MmStatus, RbStatus, OccStatus, EccStatus, FfSource, FfInfo, FaultStatus, FaultClear,
+                  SrcInt, SrcExt };
+
+struct Decoded {
+    Kind     kind  = Kind::Unmapped;
+    unsigned index = 0;
+};
+
+static Decoded decode(uint32_t address) {
+    Decoded d;
+    if (address & 3) return d;
+    for (unsigned i = 0; i < kP2Count; i++)
+        if (kSafety[i].address == address) return Decoded{Kind::Safety, i};
+    switch (address) {
+    case 0x000: d.kind = Kind::Id; break;
+    case 0x004: d.kind = Kind::Build; break;
+    case 0x008: d.kind = Kind::Key; break;
+    case 0x00C: d.kind = Kind::Lock; break;
+    case 0x030: d.kind = Kind::WdgService; break;
+    case 0x060: d.kind = Kind::SwCmd; break;
+    case 0x064: d.kind = Kind::InjCmp; break;
+    case 0x068: d.kind = Kind::InjEcc; break;
+    case 0x06C: d.kind = Kind::InjCfg; break;
+    case 0x070: d.kind = Kind::MmStatus; break;
+    case 0x074: d.kind = Kind::RbStatus; break;
+    case 0x078: d.kind = Kind::OccStatus; break;
+    case 0x07C: d.kind = Kind::EccStatus; break;
+    case 0x080: d.kind = Kind::FfSource; break;
+    case 0x084: d.kind = Kind::FfInfo; break;
+    case 0x088: d.kind = Kind::FaultStatus; break;
+    case 0x08C: d.kind = Kind::FaultClear; break;
+    case 0x090: d.kind = Kind::SrcInt; break;
+    case 0x0A0: case 0x0A4: case 0x0A8: case 0x0AC:
+        d.kind  = Kind::SrcExt;
+        d.index = (address - 0x0A0) / 4;
+        break;
+    default: break;
+    }
+    return d;
+}
+
+// -----------------------------------------------------------------------------
+// Status inputs, random every cycle
+// -----------------------------------------------------------------------------
+struct StatusInputs {
+    uint32_t mm_first, mm_count, rb_count, rb_dur, hold_occ, log_occ, replay, busy;
+    uint32_t ce, ue, ff_valid, ff_src, ff_info, multi, fail_safe, reset_req, sticky_int;
+    uint32_t sticky_ext[4];
+
+    void randomize(Rng& rng) {
+        mm_first = rng.below(256);
+        mm_count = rng.below(65536);
+        rb_count = rng.below(65536);
+        rb_dur   = rng.below(65536);
+        hold_occ = rng.below(8);
+        log_occ  = rng.below(16);
+        replay   = rng.below(2);
+        busy     = rng.below(2);
+        ce       = rng.below(65536);
+        ue       = rng.below(65536);
+        ff_valid = rng.below(2);
+        ff_src   = rng.below(256);
+        ff_info  = rng.u32();
+        multi    = rng.below(2);
+        fail_safe = rng.below(2);
+        reset_req = rng.below(2);
+        sticky_int = rng.u32();
+        for (auto& word : sticky_ext) word = rng.u32();
+    }
+};
+
+// -----------------------------------------------------------------------------
+// Reference model
+// -----------------------------------------------------------------------------
+struct Pulses {
+    bool     sw_rollback = false, mm_clear = false, sw_alarm = false;
+    bool     wdg_service = false, wdg_bad = false, ff_clear = false, reset_req_clear = false;
+    uint32_t w1c_int = 0;
+    uint32_t w1c_ext[4] = {};
+    bool     inj_cmp = false;
+    unsigned inj_cmp_field = 0;
+    bool     inj_ecc = false;
+    unsigned inj_ecc_word = 0;
+    uint64_t inj_ecc_flip = 0;
+};
+
+struct ConfigModel {
+    uint32_t value[kP2Count];
+    bool     unlocked  = false;
+    bool     key_armed = false;
+
+    // INJ_CFG: the inverted copy differs two cycles after the access, the pulse one later
+    bool     differs[kP2Count] = {};
+    int64_t  now           = 0;
+    int64_t  inject_effect = -1;
+    unsigned inject_index  = 0;
+    int64_t  pulse_cycle   = -1;
+    unsigned pulse_index   = 0;
+
+    void reset() {
+        for (unsigned i = 0; i < kP2Count; i++) {
+            value[i]   = kSafety[i].reset;
+            differs[i] = false;
+        }
+        unlocked = key_armed = false;
+        inject_effect = pulse_cycle = -1;
+    }
+
+    uint32_t read_value(const Decoded& d, const StatusInputs& s) const {
+        switch (d.kind) {
+        case Kind::Id: return kIdValue;
+        case Kind::Build: return kBuildDual;
+        case Kind::Lock: return unlocked;
+        case Kind::Safety: return value[d.index];
+        case Kind::MmStatus: return s.mm_first | (s.mm_count << 16);
+        case Kind::RbStatus: return s.rb_count | (s.rb_dur << 16);
+        case Kind::OccStatus: return s.hold_occ | (s.log_occ << 8) | (s.replay << 16) | (s.busy << 17);
+        case Kind::EccStatus: return s.ce | (s.ue << 16);
+        case Kind::FfSource: return s.ff_src | (s.ff_valid << 31);
+        case Kind::FfInfo: return s.ff_info;
+        case Kind::FaultStatus: return s.multi | (s.fail_safe << 1) | (s.reset_req << 2);
+        case Kind::SrcInt: return s.sticky_int;
+        case Kind::SrcExt: return s.sticky_ext[d.index];
+        default: return 0;
+        }
+    }
+
+    bool read_error(const Decoded& d) const { return d.kind == Kind::Unmapped; }
+
+    bool write_error(const Decoded& d) const {
+        switch (d.kind) {
+        case Kind::Unmapped: case Kind::Id: case Kind::Build: case Kind::Lock: case Kind::MmStatus:
+        case Kind::RbStatus: case Kind::OccStatus: case Kind::EccStatus: case Kind::FfSource:
+        case Kind::FfInfo: case Kind::FaultStatus:
+            return true;
+        case Kind::Safety: case Kind::InjCmp: case Kind::InjEcc: case Kind::InjCfg:
+            return !unlocked;
+        default:
+            return false;
+        }
+    }
+
+    // Write in the access cycle; pulses appear in the next cycle.
+    void write(const Decoded& d, uint32_t data, Pulses& next) {
+        if (write_error(d)) return;
+        switch (d.kind) {
+        case Kind::Key:
+            if (data == kKeyFirst) {
+                unlocked  = false;
+                key_armed = true;
+            } else if (data == kKeySecond && key_armed) {
+                unlocked  = true;
+                key_armed = false;
+            } else {
+                unlocked  = false;
+                key_armed = false;
+            }
+            break;
+        case Kind::Safety:
+            value[d.index]   = data & kSafety[d.index].mask;
+            differs[d.index] = false;
+            break;
+        case Kind::WdgService:
+            if (data == kWdgKey) next.wdg_service = true;
+            else next.wdg_bad = true;
+            break;
+        case Kind::SwCmd:
+            next.sw_rollback = data & 1;
+            next.mm_clear    = (data >> 1) & 1;
+            next.sw_alarm    = (data >> 2) & 1;
+            break;
+        case Kind::InjCmp:
+            if (data >> 31) {
+                next.inj_cmp       = true;
+                next.inj_cmp_field = data & 63;
+            }
+            break;
+        case Kind::InjEcc:
+            if (data >> 31) {
+                unsigned a = (data >> 8) & 63, b = (data >> 16) & 63;
+                next.inj_ecc      = true;
+                next.inj_ecc_word = data & 63;
+                next.inj_ecc_flip = 0;
+                if (a < 39) next.inj_ecc_flip |= 1ull << a;
+                if (((data >> 30) & 1) && b < 39) next.inj_ecc_flip |= 1ull << b;
+            }
+            break;
+        case Kind::InjCfg:
+            if (data >> 31) {
+                unsigned index = data & 63, bit = (data >> 8) & 31;
+                if (index < kP2Count && ((kSafety[index].mask >> bit) & 1)) {
+                    inject_effect = now + 2;
+                    inject_index  = index;
+                }
+            }
+            break;
+        case Kind::FaultClear:
+            next.ff_clear        = data & 1;
+            next.reset_req_clear = (data >> 1) & 1;
+            break;
+        case Kind::SrcInt:
+            next.w1c_int = data;
+            break;
+        case Kind::SrcExt:
+            next.w1c_ext[d.index] = data;
+            break;
+        default:
+            break;
+        }
+    }
+
+    // Integrity pulse expected in the current cycle.
+    bool integrity_now(unsigned& index) {
+        if (inject_effect == now) {
+            if (!differs[inject_index]) {
+                differs[inject_index] = true;
+                pulse_cycle = now + 1;
+                pulse_index = inject_index;
+            }
+            inject_effect = -1;
+        }
+        index = pulse_index;
+        return pulse_cycle == now;
+    }
+};
+
+// -----------------------------------------------------------------------------
+// Bench
+// -----------------------------------------------------------------------------
+struct ApbResult {
+    uint32_t data  = 0;
+    bool     error = false;
+};
+
+class ConfigBench {
+public:
+    ConfigBench(VerilatedContext* context, Checker& check, uint64_t seed)
+        : check_(check), rng_(seed), dut_(new Vksl_config(context)) {
+        dut_->clk = 0;
+        dut_->eval();
+        model_.reset();
+    }
+    ~ConfigBench() { dut_->final(); }
+
+    Rng& rng() { return rng_; }
+    ConfigModel& model() { return model_; }
+    uint64_t integrity_pulses = 0;
+    uint64_t command_pulses   = 0;
+
+    void reset(unsigned cycles = 3) {
+        for (unsigned i = 0; i < cycles; i++) cycle(false, false, false, false, 0, 0);
+        model_.reset();
+        pending_ = Pulses{};
+        since_reset_ = 0;
+    }
+
+    void idle(unsigned cycles) {
+        for (unsigned i = 0; i < cycles; i++) cycle(true, false, false, false, 0, 0);
+    }
+
+    ApbResult write(uint32_t address, uint32_t data) { return transfer(true, address, data); }
+    ApbResult read(uint32_t address) { return transfer(false, address, 0); }
+
+    void unlock() {
+        write(0x008, kKeyFirst);
+        write(0x008, kKeySecond);
+    }
+
+    ApbResult transfer(bool is_write, uint32_t address, uint32_t data) {
+        cycle(true, true, false, is_write, address, data);
+        ApbResult result;
+        for (;;) {
+            cycle(true, true, true, is_write, address, data, &result);
+            if (last_ready_) break;
+        }
+        return result;
+    }
+
+private:
+    void cycle(bool rst_n, bool psel, bool penable, bool pwrite, uint32_t address, uint32_t data,
+               ApbResult* result = nullptr) {
+        status_.randomize(rng_);
+        dut_->rst_n         = rst_n;
+        dut_->s_apb_psel    = psel;
+        dut_->s_apb_penable = penable;
+        dut_->s_apb_pwrite  = pwrite;
+        dut_->s_apb_paddr   = address;
+        dut_->s_apb_pwdata  = data;
+        if (!penable) {
+            strobe_ = rng_.below(16);
+            prot_   = rng_.below(8);
+        }
+        dut_->s_apb_pstrb   = strobe_;
+        dut_->s_apb_pprot   = prot_;
+        dut_->mm_first_code_i = status_.mm_first;
+        dut_->mm_count_i    = status_.mm_count;
+        dut_->rb_count_i    = status_.rb_count;
+        dut_->rb_last_dur_i = status_.rb_dur;
+        dut_->hold_occ_i    = status_.hold_occ;
+        dut_->log_occ_i     = status_.log_occ;
+        dut_->replay_active_i = status_.replay;
+        dut_->rb_busy_i     = status_.busy;
+        dut_->ce_count_i    = status_.ce;
+        dut_->ue_count_i    = status_.ue;
+        dut_->ff_valid_i    = status_.ff_valid;
+        dut_->ff_src_i      = status_.ff_src;
+        dut_->ff_info_i     = status_.ff_info;
+        dut_->multi_i       = status_.multi;
+        dut_->fail_safe_i   = status_.fail_safe;
+        dut_->reset_req_i   = status_.reset_req;
+        dut_->sticky_int_i  = status_.sticky_int;
+        for (unsigned w = 0; w < 4; w++) dut_->sticky_ext_i[w] = status_.sticky_ext[w];
+        dut_->eval();
+
+        last_ready_ = dut_->s_apb_pready;
+        if (!rst_n) {
+            check_.eq("pready in reset", dut_->s_apb_pready, 0);
+        } else if (since_reset_ >= 0) {
+            check_outputs();
+            check_.eq("pready out of reset", dut_->s_apb_pready, 1);
+        }
+
+        if (rst_n && since_reset_ >= 0) {
+            unsigned index = 0;
+            bool pulse = model_.integrity_now(index);
+            check_.eq("src_cfg_integ_o", dut_->src_cfg_integ_o, pulse);
+            if (pulse) check_.eq("src_cfg_integ_info_o", dut_->src_cfg_integ_info_o, index);
+            if (dut_->src_cfg_integ_o) integrity_pulses++;
+        }
+
+        Pulses next;
+        if (rst_n && psel && penable && dut_->s_apb_pready) {
+            Decoded d = decode(address);
+            if (pwrite) {
+                check_.eq("pslverr on write", dut_->s_apb_pslverr, model_.write_error(d));
+                model_.write(d, data, next);
+            } else {
+                bool error = model_.read_error(d);
+                check_.eq("pslverr on read", dut_->s_apb_pslverr, error);
+                char what[48];
+                snprintf(what, sizeof what, "prdata of 0x%03x", address);
+                check_.eq(what, dut_->s_apb_prdata, model_.read_value(d, status_));
+            }
+            if (result) {
+                result->data  = dut_->s_apb_prdata;
+                result->error = dut_->s_apb_pslverr;
+            }
+        } else if (rst_n && psel && !penable) {
+            check_.eq("pslverr outside the access phase", dut_->s_apb_pslverr, 0);
+        }
+
+        dut_->clk = 1;
+        dut_->eval();
+        dut_->clk = 0;
+        dut_->eval();
+        check_.tick();
+        pending_ = rst_n ? next : Pulses{};
+        if (rst_n) since_reset_++;
+        model_.now++;
+    }
+
+    void check_outputs() {
+        const Pulses& p = pending_;
+        check_.eq("sw_rollback_o", dut_->sw_rollback_o, p.sw_rollback);
+        check_.eq("mm_clear_o", dut_->mm_clear_o, p.mm_clear);
+        check_.eq("sw_alarm_o", dut_->sw_alarm_o, p.sw_alarm);
+        check_.eq("wdg_service_o", dut_->wdg_service_o, p.wdg_service);
+        check_.eq("wdg_bad_o", dut_->wdg_bad_o, p.wdg_bad);
+        check_.eq("ff_clear_o", dut_->ff_clear_o, p.ff_clear);
+        check_.eq("reset_req_clear_o", dut_->reset_req_clear_o, p.reset_req_clear);
+        check_.eq("w1c_int_o", dut_->w1c_int_o, p.w1c_int);
+        for (unsigned w = 0; w < 4; w++) check_.eq("w1c_ext_o", dut_->w1c_ext_o[w], p.w1c_ext[w]);
+        check_.eq("inj_cmp_valid_o", dut_->inj_cmp_valid_o, p.inj_cmp);
+        if (p.inj_cmp) check_.eq("inj_cmp_field_o", dut_->inj_cmp_field_o, p.inj_cmp_field);
+        check_.eq("inj_ecc_valid_o", dut_->inj_ecc_valid_o, p.inj_ecc);
+        if (p.inj_ecc) {
+            check_.eq("inj_ecc_word_o", dut_->inj_ecc_word_o, p.inj_ecc_word);
+            check_.eq("inj_ecc_flip_o", dut_->inj_ecc_flip_o, p.inj_ecc_flip);
+        }
+        if (p.sw_rollback || p.mm_clear || p.sw_alarm || p.inj_cmp || p.inj_ecc) command_pulses++;
+
+        // safety settings, true copy
+        const uint32_t* v = model_.value;
+        check_.eq("ctrl_o", dut_->ctrl_o, v[0]);
+        check_.eq("rb_window_o", dut_->rb_window_o, v[1]);
+        check_.eq("drain_tmo_o", dut_->drain_tmo_o, v[2]);
+        check_.eq("halt_tmo_o", dut_->halt_tmo_o, v[3]);
+        check_.eq("scrub_rate_o", dut_->scrub_rate_o, v[4]);
+        check_.eq("selftest_period_o", dut_->selftest_period_o, v[5]);
+        check_.eq("wdg_open_o", dut_->wdg_open_o, v[6]);
+        check_.eq("wdg_close_o", dut_->wdg_close_o, v[7]);
+        for (unsigned n = 0; n < 4; n++) {
+            check_.eq("win_base_o", dut_->win_base_o[n], v[8 + 2 * n]);
+            check_.eq("win_mask_o", dut_->win_mask_o[n], v[9 + 2 * n]);
+        }
+        for (unsigned s = 0; s < 160; s++) {
+            uint32_t word = s < 32 ? v[16 + s / 8] : v[20 + (s - 32) / 8];
+            unsigned expected = (word >> (4 * (s % 8))) & 7;
+            if (get_bits(dut_->react_o, 3 * s, 3) != expected)
+                check_.fail("react_o of source %u seen %u expected %u", s,
+                            (unsigned)get_bits(dut_->react_o, 3 * s, 3), expected);
+        }
+        for (unsigned k = 0; k < 4; k++) check_.eq("alarm_en_o", dut_->alarm_en_o[k], v[36 + k]);
+        check_.checks++;
+    }
+
+    Checker&                     check_;
+    Rng                          rng_;
+    std::unique_ptr<Vksl_config> dut_;
+    ConfigModel                  model_;
+    StatusInputs                 status_{};
+    Pulses                       pending_;
+    bool                         last_ready_ = false;
+    unsigned                     strobe_ = 0xF, prot_ = 0;
+    int64_t                      since_reset_ = -1;
+};
+
+// -----------------------------------------------------------------------------
+// Helpers
+// -----------------------------------------------------------------------------
+static uint32_t random_address(Rng& rng) {
+    if (rng.pct(70)) {
+        static const uint16_t mapped[] = {0x000, 0x004, 0x008, 0x00C, 0x030, 0x060, 0x064, 0x068, 0x06C,
+                                          0x070, 0x074, 0x078, 0x07C, 0x080, 0x084, 0x088, 0x08C, 0x090,
+                                          0x0A0, 0x0A4, 0x0A8, 0x0AC};
+        if (rng.pct(50)) return kSafety[rng.below(kP2Count)].address;
+        return mapped[rng.below(sizeof mapped / sizeof mapped[0])];
+    }
+    return rng.below(4096);
+}
+
+// -----------------------------------------------------------------------------
+// Tests
+// -----------------------------------------------------------------------------
+KSL_TEST(config_regs, 200000) {
+    ConfigBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.reset();
+    bench.idle(2);
+
+    // reset values of every register, every address of the map
+    for (uint32_t address = 0; address < 0x200; address += 4) bench.read(address);
+    for (uint32_t address = 0x200; address < 0x1000; address += 0x3C) bench.read(address);
+    bench.read(0x011);
+    bench.read(0x002);
+
+    // locked writes refused
+    for (unsigned i = 0; i < kP2Count; i++) {
+        ApbResult r = bench.write(kSafety[i].address, rng.u32());
+        check.eq("locked P2 write refused", r.error, 1);
+        bench.read(kSafety[i].address);
+    }
+
+    // unlocked writes and read-back of stored bits
+    bench.unlock();
+    for (unsigned pass = 0; pass < 3; pass++) {
+        for (unsigned i = 0; i < kP2Count; i++) {
+            bench.write(kSafety[i].address, pass == 0 ? 0xFFFFFFFFu : rng.u32());
+            bench.read(kSafety[i].address);
+        }
+    }
+
+    // read-only, write-only and unmapped writes
+    const uint32_t read_only[] = {0x000, 0x004, 0x00C, 0x070, 0x074, 0x078, 0x07C, 0x080, 0x084, 0x088};
+    for (uint32_t address : read_only) {
+        ApbResult r = bench.write(address, rng.u32());
+        check.eq("read-only write refused", r.error, 1);
+    }
+    for (unsigned n = 0; n < 50; n++) bench.write(rng.below(4096), rng.u32());
+
+    // random traffic with status inputs, lock changes and reset in mid-traffic
+    for (unsigned n = 0; n < 6000; n++) {
+        if (n == 3000) {
+            bench.reset(2);
+        }
+        if (rng.pct(3)) bench.unlock();
+        uint32_t address = random_address(rng);
+        if (rng.pct(50)) bench.read(address);
+        else bench.write(address, rng.pct(10) ? 0x5AFEC0DEu : rng.u32());
+        if (rng.pct(30)) bench.idle(rng.below(3));
+    }
+}
+
+KSL_TEST(config_key, 50000) {
+    ConfigBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.reset();
+
+    // plain sequence, then relock by any other key write
+    bench.unlock();
+    check.eq("unlocked after the key pair", bench.read(0x00C).data, 1);
+    bench.write(0x008, 0x12345678u);
+    check.eq("relocked", bench.read(0x00C).data, 0);
+
+    // second key alone, keys in the wrong order, first key twice
+    bench.write(0x008, kKeySecond);
+    check.eq("second key alone", bench.read(0x00C).data, 0);
+    bench.write(0x008, kKeySecond);
+    bench.write(0x008, kKeyFirst);
+    check.eq("wrong order", bench.read(0x00C).data, 0);
+    bench.write(0x008, kKeyFirst);
+    bench.write(0x008, kKeyFirst);
+    bench.write(0x008, kKeySecond);
+    check.eq("first key twice then second", bench.read(0x00C).data, 1);
+
+    // other accesses between the keys, first key while unlocked
+    bench.write(0x008, kKeyFirst);
+    check.eq("first key while unlocked locks", bench.read(0x00C).data, 0);
+    bench.read(0x000);
+    bench.write(0x060, 0);
+    bench.write(0x008, kKeySecond);
+    bench.read(0x00C);
+
+    // unlock, locked write after relock refused
+    bench.unlock();
+    bench.write(0x014, 0x1234u);
+    bench.write(0x008, 0);
+    ApbResult r = bench.write(0x014, 0x5678u);
+    check.eq("write after relock refused", r.error, 1);
+    check.eq("value kept after refused write", bench.read(0x014).data, 0x1234u);
+
+    // reset locks
+    bench.unlock();
+    bench.reset(2);
+    check.eq("reset locks", bench.read(0x00C).data, 0);
+
+    // random key writes
+    for (unsigned n = 0; n < 3000; n++) {
+        unsigned choice = rng.below(5);
+        uint32_t value = choice == 0 ? kKeyFirst : choice == 1 ? kKeySecond : rng.u32();
+        if (choice < 4) bench.write(0x008, value);
+        else bench.write(random_address(rng), rng.u32());
+        if (rng.pct(40)) bench.read(0x00C);
+        if (rng.pct(20)) bench.write(kSafety[rng.below(kP2Count)].address, rng.u32());
+    }
+}
+
+KSL_TEST(config_integrity, 100000) {
+    ConfigBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.reset();
+    bench.idle(4);
+
+    // locked injection refused
+    ApbResult r = bench.write(0x06C, 0x80000000u);
+    check.eq("locked INJ_CFG refused", r.error, 1);
+    bench.idle(5);
+
+    // every register, one stored bit, then repair by a write
+    bench.unlock();
+    for (unsigned index = 0; index < kP2Count; index++) {
+        uint32_t mask = kSafety[index].mask;
+        unsigned bit;
+        do bit = rng.below(32); while (!((mask >> bit) & 1));
+        uint64_t before = bench.integrity_pulses;
+        bench.write(0x06C, 0x80000000u | (bit << 8) | index);
+        bench.idle(5);
+        check.eq("integrity pulse for an injected register", bench.integrity_pulses - before, 1);
+        // a persistent difference raises nothing more
+        bench.write(0x06C, 0x80000000u | (((bit + 1) % 32) << 8) | index);
+        bench.idle(5);
+        // repair and inject again
+        bench.write(kSafety[index].address, bench.read(kSafety[index].address).data);
+        bench.idle(3);
+        before = bench.integrity_pulses;
+        bench.write(0x06C, 0x80000000u | (bit << 8) | index);
+        bench.idle(5);
+        check.eq("integrity pulse after repair", bench.integrity_pulses - before, 1);
+        bench.write(kSafety[index].address, rng.u32());
+    }
+
+    // bits without storage, indices past the table, go bit clear
+    for (unsigned n = 0; n < 200; n++) {
+        unsigned index = rng.below(64), bit = rng.below(32);
+        uint32_t go = rng.pct(80) ? 0x80000000u : 0;
+        bench.write(0x06C, go | (bit << 8) | index);
+        bench.idle(rng.below(4));
+        if (index < kP2Count) bench.write(kSafety[index].address, rng.u32());
+    }
+}
+
+KSL_TEST(config_injection, 50000) {
+    ConfigBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.reset();
+
+    // locked injections refused
+    check.eq("locked INJ_CMP", bench.write(0x064, 0x80000003u).error, 1);
+    check.eq("locked INJ_ECC", bench.write(0x068, 0x80000003u).error, 1);
+    bench.idle(3);
+
+    bench.unlock();
+    for (unsigned field = 0; field < 64; field++) bench.write(0x064, 0x80000000u | field);
+    bench.write(0x064, 5);
+    for (unsigned n = 0; n < 300; n++) {
+        uint32_t value = rng.u32();
+        bench.write(0x068, value);
+        bench.write(0x064, rng.u32());
+    }
+    for (unsigned a = 0; a < 64; a += 7) bench.write(0x068, 0x80000000u | (a << 8) | ((a + 3) << 16) | 0x40000000u);
+
+    // commands and clears
+    for (unsigned bits = 0; bits < 8; bits++) bench.write(0x060, bits);
+    bench.write(0x030, 0x5AFEC0DEu);
+    bench.write(0x030, 0x5AFEC0DFu);
+    bench.write(0x08C, 1);
+    bench.write(0x08C, 2);
+    bench.write(0x08C, 3);
+    for (unsigned n = 0; n < 200; n++) {
+        bench.write(0x090, rng.u32());
+        bench.write(0x0A0 + 4 * rng.below(4), rng.u32());
+        bench.write(0x060, rng.u32());
+        if (rng.pct(10)) bench.write(0x008, 0);
+        if (rng.pct(10)) bench.unlock();
+    }
+    check.expect(bench.command_pulses > 100, "command pulses raised");
+}
+
+int main(int argc, char** argv) { return run_unit_main(argc, argv); }

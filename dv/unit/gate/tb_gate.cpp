@@ -1,0 +1,1555 @@
+// =============================================================================
+// tb_gate.cpp : commit gate testbench with reference model
+// =============================================================================
+#include "Vksl_commit_gate.h"
+#include "ksl_unit.h"
+
+#include <algorithm>
+#include <deque>
+#include <map>
+
+// -----------------------------------------------------------------------------
+// Address map of the bench
+// -----------------------------------------------------------------------------
+static const uint32_t kNormalBase = 0x80000000u;   // window 0, 64 KB
+static const uint32_t kCodeBase   = 0x80008000u;   // fetch area inside window 0
+static const uint32_t kDeviceBase = 0x40000000u;   // outside every window
+static const uint32_t kErrorPage  = 0x0000F000u;   // offset of the error page in each region
+static const unsigned kOkay = 0, kSlvErr = 2;
+
+static bool seq_older(unsigned a, unsigned b) {
+    unsigned distance = (b - a) & 0xFF;
+    return distance != 0 && distance < 128;
+}
+
+static uint8_t initial_byte(uint32_t address) {
+    uint32_t x = address * 0x9E3779B1u;
+    x ^= x >> 15;
+    return static_cast<uint8_t>(x * 0x85EBCA77u >> 24);
+}
+
+static bool is_error_address(uint32_t address) { return (address & 0xFFFFF000u) == ((address & 0xFFFF0000u) | kErrorPage); }
+
+// -----------------------------------------------------------------------------
+// Program of data requests, in program order
+// -----------------------------------------------------------------------------
+struct DataRequest {
+    bool     write = false;
+    uint32_t addr  = 0;
+    unsigned size  = 2;
+    unsigned len   = 0;
+    unsigned strb  = 0xF;
+    uint32_t data  = 0;
+    unsigned id    = 0;
+    unsigned burst = 1;
+    // presentation of a store: cycles from first presentation to AW and to W
+    unsigned aw_delay = 0, w_delay = 0;
+    // expected bytes of a load, from the program-order image
+    uint8_t  expected[4] = {};
+    bool     device  = false;
+    bool     illegal = false;
+    bool     error   = false;
+};
+
+struct Memory {
+    std::map<uint32_t, uint8_t> bytes;
+    uint8_t get(uint32_t address) const {
+        auto found = bytes.find(address);
+        return found == bytes.end() ? initial_byte(address) : found->second;
+    }
+    uint32_t word(uint32_t address) const {
+        uint32_t base = address & ~3u, value = 0;
+        for (unsigned i = 0; i < 4; i++) value |= uint32_t(get(base + i)) << (8 * i);
+        return value;
+    }
+    void write(uint32_t address, uint32_t data, unsigned strb) {
+        uint32_t base = address & ~3u;
+        for (unsigned i = 0; i < 4; i++)
+            if ((strb >> i) & 1) bytes[base + i] = static_cast<uint8_t>(data >> (8 * i));
+    }
+};
+
+static unsigned lane_mask(uint32_t address, unsigned size) {
+    unsigned bytes = 1u << size;
+    return ((1u << bytes) - 1) << (address & 3);
+}
+
+// Fill in the expected load bytes and the final image, in program order.
+static void annotate(std::vector<DataRequest>& program, Memory& image) {
+    for (auto& r : program) {
+        if (r.illegal || r.error) continue;
+        if (r.write) {
+            image.write(r.addr, r.data, r.strb);
+        } else {
+            for (unsigned i = 0; i < 4; i++) r.expected[i] = image.get((r.addr & ~3u) + i);
+        }
+    }
+}
+
+// -----------------------------------------------------------------------------
+// Fetch requests
+// -----------------------------------------------------------------------------
+struct FetchRequest {
+    uint32_t addr  = kCodeBase;
+    unsigned len   = 0;
+    unsigned size  = 2;
+    unsigned burst = 1;
+    unsigned id    = 0;
+    bool     legal = true;
+    bool     in_window = true;
+};
+
+static std::vector<uint32_t> burst_addresses(uint32_t addr, unsigned len, unsigned size, unsigned burst) {
+    std::vector<uint32_t> out;
+    unsigned bytes = 1u << size, beats = len + 1;
+    uint32_t aligned = addr & ~(bytes - 1);
+    uint32_t wrap_size = bytes * beats, wrap_base = addr & ~(wrap_size - 1);
+    uint32_t current = addr;
+    for (unsigned i = 0; i < beats; i++) {
+        out.push_back(current);
+        if (burst == 0) continue;
+        current = (i == 0 ? aligned : current) + bytes;
+        if (burst == 2 && current >= wrap_base + wrap_size) current = wrap_base;
+    }
+    return out;
+}
+
+// -----------------------------------------------------------------------------
+// System side: memory and devices behind the data and instruction ports
+// -----------------------------------------------------------------------------
+struct ReadJob {
+    std::vector<uint32_t> beats;
+    unsigned id = 0, resp = kOkay;
+    uint64_t due = 0;
+    unsigned sent = 0;
+};
+
+struct WriteJob {
+    uint32_t addr = 0;
+    unsigned size = 0;
+    uint32_t data = 0;
+    unsigned strb = 0;
+    uint64_t due = 0;
+    unsigned resp = kOkay;
+};
+
+struct SystemConfig {
+    unsigned ready_pct   = 100;
+    unsigned latency_min = 1, latency_max = 1;
+    unsigned reorder_pct = 0;
+};
+
+// -----------------------------------------------------------------------------
+// I/O log model seen by the gate
+// -----------------------------------------------------------------------------
+struct LogEntry {
+    unsigned seq = 0, index = 0;
+    bool     write = false;
+    uint32_t addr = 0, data = 0;
+    unsigned size = 0, strb = 0;
+    bool     done = false;
+    uint32_t rdata = 0;
+    unsigned rresp = 0;
+};
+
+// -----------------------------------------------------------------------------
+// Bench
+// -----------------------------------------------------------------------------
+struct GateOptions {
+    SystemConfig data_sys, instr_sys;
+    unsigned core_ready_pct = 100;     // rready and bready toward the gate
+    unsigned present_gap_pct = 0;      // chance of a gap before the next request
+    unsigned overlap_pct = 0;          // chance of presenting the next request while one waits
+    unsigned commit_pct = 60;          // chance per cycle that an eligible request commits
+    unsigned checked_pct = 50;         // chance per cycle that the next store record is checked
+    bool     fetch_enable = false;
+    unsigned wq_high_pct = 0;
+};
+
+class GateBench {
+public:
+    GateBench(VerilatedContext* context, Checker& check, uint64_t seed)
+        : check_(check), rng_(seed), dut_(new Vksl_commit_gate(context)) {
+        dut_->clk = 0;
+        dut_->eval();
+        set_window(0, kNormalBase, 0xFFFF0000u, true);
+    }
+    ~GateBench() { dut_->final(); }
+
+    Rng& rng() { return rng_; }
+    Vksl_commit_gate& dut() { return *dut_; }
+    GateOptions options;
+    Memory system_memory;
+
+    // statistics and observations
+    uint64_t loads_checked = 0, fetch_beats_checked = 0, protocol_pulses = 0, buserr_pulses = 0;
+    uint64_t system_writes = 0, system_device_reads = 0, replay_takes = 0, rollbacks = 0;
+    std::vector<uint32_t> protocol_info, buserr_info;
+
+    // per program request: cycles of interest
+    std::vector<int64_t> accept_cycle, checked_cycle, system_cycle, answer_cycle;
+
+    uint64_t now() const { return check_.cycle; }
+
+    void set_window(unsigned n, uint32_t base, uint32_t mask, bool enable) {
+        base_[n] = (base & 0xFFFFF000u) | (enable ? 1 : 0);
+        mask_[n] = mask & 0xFFFFF000u;
+    }
+
+    bool is_normal(uint32_t address) const {
+        for (unsigned n = 0; n < 4; n++)
+            if ((base_[n] & 1) && ((address & mask_[n]) == (base_[n] & mask_[n] & 0xFFFFF000u))) return true;
+        return false;
+    }
+
+    void load_program(std::vector<DataRequest> program) {
+        for (auto& r : program) {
+            r.device  = !is_normal(r.addr);
+            r.illegal = r.len != 0 || r.size > 2;
+            r.error   = is_error_address(r.addr);
+        }
+        Memory image = system_memory;
+        annotate(program, image);
+        final_image_ = image;
+        program_ = program;
+        accept_cycle.assign(program_.size(), -1);
+        checked_cycle.assign(program_.size(), -1);
+        system_cycle.assign(program_.size(), -1);
+        answer_cycle.assign(program_.size(), -1);
+        answered_.assign(program_.size(), false);
+        first_present_.assign(program_.size(), 0);
+        accepted_image_ = system_memory;
+        writes_answered_ = 0;
+        last_first_present_ = UINT64_MAX;
+        next_present_ = 0;
+        commit_ptr_ = 0;
+        checked_ptr_ = 0;
+        next_system_write_ = 0;
+        writes_delivered_ = 0;
+        next_system_device_read_ = 0;
+        run_base_ = 0;
+        seq_base_ = next_seq_;
+        check_.eq("previous program fully committed", commit_count_, next_seq_);
+    }
+
+    void load_fetches(std::vector<FetchRequest> fetches) {
+        fetches_ = fetches;
+        next_fetch_ = 0;
+        fetch_answered_.assign(fetches_.size(), 0);
+        fetch_accept_.assign(fetches_.size(), -1);
+        fetch_system_.assign(fetches_.size(), -1);
+    }
+
+    const std::vector<DataRequest>& program() const { return program_; }
+    size_t commit_point() const { return commit_ptr_; }
+    bool program_done() const {
+        if (next_present_ < program_.size() || !outstanding_reads_.empty() || !outstanding_writes_.empty() ||
+            ar_waiting_ >= 0 || aw_waiting_ >= 0)
+            return false;
+        if (options.fetch_enable && (next_fetch_ < fetches_.size() || !fetch_outstanding_.empty())) return false;
+        return true;
+    }
+
+    // Compare status: a lead frame marked as different gives eq = 0 three cycles later.
+    void mark_difference_from(uint64_t frame) { diff_from_ = frame; }
+
+    void reset(unsigned cycles = 3) {
+        in_reset_ = true;
+        for (unsigned i = 0; i < cycles; i++) cycle();
+        in_reset_ = false;
+        clear_core_side();
+        sys_reads_.clear();
+        instr_reads_.clear();
+        aw_queue_.clear();
+        w_queue_.clear();
+        write_jobs_.clear();
+        log_.clear();
+        replay_pos_ = replay_end_ = 0;
+        pending_err_checks_.clear();
+        expected_buserr_.clear();
+        frozen_since_ = UINT64_MAX;
+        mm_valid_ = freeze_ = core_flush_ = resume_ = core_halted_ = false;
+        next_seq_ = 0;
+        commit_count_ = 0;
+        stop_commit_ = false;
+        frozen_seq_ = false;
+        diff_from_ = UINT64_MAX;
+    }
+
+    // Run until the program (and fetches) are done and the system is quiet.
+    void run_to_completion(uint64_t limit) {
+        uint64_t start = now();
+        while ((!program_done() || commit_ptr_ < program_.size()) && now() - start < limit) cycle();
+        unsigned quiet = 0;
+        while (quiet < 80 && now() - start < limit + 400) {
+            cycle();
+            quiet = (sys_reads_.empty() && write_jobs_.empty() && aw_queue_.empty() && instr_reads_.empty()) ? quiet + 1 : 0;
+        }
+        check_.expect(program_done(), "program completed");
+    }
+
+    void final_checks() {
+        size_t legal_writes = 0;
+        for (const auto& r : program_)
+            if (r.write && !r.illegal) legal_writes++;
+        check_.eq("every legal write reached the system once", writes_delivered_, legal_writes);
+        for (const auto& entry : final_image_.bytes) {
+            if (is_error_address(entry.first)) continue;
+            if (system_memory.get(entry.first) != entry.second) {
+                check_.fail("final memory byte 0x%08x seen 0x%02x expected 0x%02x", entry.first,
+                            system_memory.get(entry.first), entry.second);
+                break;
+            }
+        }
+        check_.checks++;
+    }
+
+    // Rollback as the sequencer runs it: event, freeze, core reset, drain, resume.
+    void rollback(uint64_t diff_frame_offset = 0) {
+        uint64_t frame = now() - 3 + diff_frame_offset;
+        mark_difference_from(frame);
+        stop_commit_ = true;          // diff_any in t+3 stops the shadow
+        cycle();
+        mm_valid_ = true;             // event in t+4
+        cycle();
+        mm_valid_ = false;
+        freeze_ = true;
+        core_flush_ = true;
+        core_halted_ = true;
+        for (unsigned i = 0; i < 4; i++) cycle();
+        core_flush_ = false;
+        clear_core_side();
+        diff_from_ = UINT64_MAX;
+        unsigned guard = 0;
+        for (unsigned i = 0; i < 40 || (!dut_->drain_done_o && guard < 2000); i++, guard++) cycle();
+        check_.expect(dut_->drain_done_o, "drain completed");
+        resume_ = true;
+        cycle();
+        resume_ = false;
+        freeze_ = false;
+        stop_commit_ = false;
+        rollbacks++;
+        restart_from_commit();
+        core_halted_ = false;
+    }
+
+    void cycle();
+
+private:
+    void clear_core_side();
+    void restart_from_commit();
+    void drive_core();
+    void drive_system();
+    void drive_sequencer_and_shadow();
+    void answer_log();
+    void observe();
+    void update_models();
+
+    Checker&                          check_;
+    Rng                               rng_;
+    std::unique_ptr<Vksl_commit_gate> dut_;
+    uint32_t base_[4] = {}, mask_[4] = {};
+    bool trace_ = getenv("KSL_TRACE") != nullptr;
+
+    // program and core driver
+    std::vector<DataRequest> program_;
+    Memory                   final_image_;
+    std::vector<bool>        answered_;
+    size_t next_present_ = 0;
+    int    ar_waiting_ = -1, aw_waiting_ = -1;     // program index presented and not accepted
+    uint64_t ar_first_ = 0, aw_first_ = 0;
+    bool   aw_up_ = false, w_up_ = false;
+    std::deque<int> outstanding_reads_;            // accepted, in acceptance order
+    std::deque<int> outstanding_writes_;
+    std::map<int, unsigned> read_beats_;
+    uint64_t last_first_present_ = 0;
+    std::vector<uint64_t> first_present_;
+    bool rready_ = true, bready_ = true;
+    size_t run_base_ = 0;
+    unsigned seq_base_ = 0;
+
+    // fetch driver
+    std::vector<FetchRequest> fetches_;
+    size_t next_fetch_ = 0;
+    int    fetch_waiting_ = -1;
+    std::deque<int> fetch_outstanding_;
+    std::vector<unsigned> fetch_answered_;
+    std::vector<int64_t> fetch_accept_, fetch_system_;
+    bool   instr_rready_ = true;
+    bool   wq_high_ = false;
+    bool   instr_shown_ = false;
+
+    // sequence numbers, commit and store records
+    unsigned next_seq_ = 0, commit_count_ = 0;
+    size_t   commit_ptr_ = 0, checked_ptr_ = 0;
+    bool     stop_commit_ = false, frozen_seq_ = false;
+    bool     store_checked_ = false;
+    uint64_t diff_from_ = UINT64_MAX;
+
+    // sequencer
+    bool mm_valid_ = false, freeze_ = false, core_flush_ = false, resume_ = false, in_reset_ = false;
+    bool core_halted_ = false;
+
+    // system data port
+    std::deque<ReadJob>  sys_reads_;
+    std::deque<std::pair<uint32_t, unsigned>> aw_queue_;   // address, size
+    std::deque<std::pair<uint32_t, unsigned>> w_queue_;    // data, strobes
+    std::deque<WriteJob> write_jobs_;
+    bool sys_arready_ = true, sys_awready_ = true, sys_wready_ = true;
+    bool sys_rvalid_ = false, sys_bvalid_ = false;
+    int  sys_r_job_ = -1;
+    size_t next_system_write_ = 0, next_system_device_read_ = 0, writes_delivered_ = 0;
+
+    // system instruction port
+    std::deque<ReadJob> instr_reads_;
+    bool instr_arready_ = true;
+    int  instr_r_job_ = -1;
+
+    // checks deferred to a later cycle
+    struct ErrCheck {
+        unsigned bit;
+        bool     error;
+        uint64_t when;
+    };
+    std::vector<ErrCheck> pending_err_checks_;
+    size_t writes_answered_ = 0;
+    std::deque<uint32_t> expected_buserr_;
+    Memory accepted_image_;
+    std::map<int, std::vector<uint32_t>> fetch_snapshot_;
+    uint64_t frozen_since_ = UINT64_MAX;
+
+    // log model
+    std::deque<LogEntry> log_;
+    size_t   replay_pos_ = 0, replay_end_ = 0;
+    unsigned log_next_index_ = 0;
+    bool     log_ready_ = true;
+};
+
+// -----------------------------------------------------------------------------
+// Core side
+// -----------------------------------------------------------------------------
+void GateBench::clear_core_side() {
+    ar_waiting_ = aw_waiting_ = fetch_waiting_ = -1;
+    aw_up_ = w_up_ = false;
+    outstanding_reads_.clear();
+    outstanding_writes_.clear();
+    read_beats_.clear();
+    fetch_outstanding_.clear();
+    instr_shown_ = false;
+}
+
+// After resume the core runs again from the first uncommitted request.
+void GateBench::restart_from_commit() {
+    next_present_ = commit_ptr_;
+    // requests that never committed run again, with new store records
+    checked_ptr_  = commit_ptr_;
+    next_seq_     = commit_count_;
+    for (size_t i = commit_ptr_; i < program_.size(); i++) {
+        answered_[i]     = false;
+        accept_cycle[i]  = -1;
+        checked_cycle[i] = -1;
+    }
+    if (!fetches_.empty()) {
+        for (size_t i = 0; i < fetches_.size(); i++)
+            if (fetch_answered_[i] <= fetches_[i].len) {
+                next_fetch_ = i;
+                for (size_t k = i; k < fetches_.size(); k++) {
+                    fetch_answered_[k] = 0;
+                    fetch_accept_[k] = -1;
+                    fetch_system_[k] = -1;
+                }
+                break;
+            }
+    }
+}
+
+void GateBench::drive_core() {
+    Vksl_commit_gate& d = *dut_;
+    bool core_held = in_reset_ || core_flush_ || core_halted_;
+
+    // a new request may be first presented one cycle after the previous one
+    if (!core_held && next_present_ < program_.size() &&
+        (last_first_present_ == UINT64_MAX || now() > last_first_present_) &&
+        !rng_.pct(options.present_gap_pct)) {
+        const DataRequest& r = program_[next_present_];
+        // at most four accepted and not yet retired (a load retires with its data, a store
+        // with its checked record), plus the ones presented
+        size_t in_flight = (ar_waiting_ >= 0) + (aw_waiting_ >= 0);
+        for (size_t i = commit_ptr_; i < next_present_; i++)
+            if (accept_cycle[i] >= 0 && !(program_[i].write ? checked_cycle[i] >= 0 : answered_[i])) in_flight++;
+        bool other_waiting = ar_waiting_ >= 0 || aw_waiting_ >= 0;
+        bool channel_free = r.write ? aw_waiting_ < 0 : ar_waiting_ < 0;
+        if (channel_free && in_flight < 4 && (!other_waiting || rng_.pct(options.overlap_pct))) {
+            if (r.write) {
+                aw_waiting_ = static_cast<int>(next_present_);
+                aw_first_ = now();
+                aw_up_ = r.aw_delay == 0;
+                w_up_  = r.w_delay == 0;
+            } else {
+                ar_waiting_ = static_cast<int>(next_present_);
+                ar_first_ = now();
+            }
+            first_present_[next_present_] = now();
+            last_first_present_ = now();
+            next_present_++;
+        }
+    }
+    if (aw_waiting_ >= 0) {
+        const DataRequest& r = program_[aw_waiting_];
+        if (now() - aw_first_ >= r.aw_delay) aw_up_ = true;
+        if (now() - aw_first_ >= r.w_delay) w_up_ = true;
+    }
+
+    // AR
+    d.s_data_arvalid = ar_waiting_ >= 0 && !core_held;
+    if (ar_waiting_ >= 0) {
+        const DataRequest& r = program_[ar_waiting_];
+        d.s_data_arid = r.id;
+        d.s_data_araddr = r.addr;
+        d.s_data_arlen = r.len;
+        d.s_data_arsize = r.size;
+        d.s_data_arburst = r.burst;
+    } else {
+        d.s_data_arid = rng_.below(4);
+        d.s_data_araddr = rng_.u32();
+        d.s_data_arlen = rng_.below(256);
+        d.s_data_arsize = rng_.below(8);
+        d.s_data_arburst = rng_.below(4);
+    }
+    d.s_data_arlock = 0;
+    d.s_data_arcache = 3;
+    d.s_data_arprot = 0;
+
+    // AW and W
+    d.s_data_awvalid = aw_waiting_ >= 0 && aw_up_ && !core_held;
+    d.s_data_wvalid  = aw_waiting_ >= 0 && w_up_ && !core_held;
+    if (aw_waiting_ >= 0) {
+        const DataRequest& r = program_[aw_waiting_];
+        d.s_data_awid = r.id;
+        d.s_data_awaddr = r.addr;
+        d.s_data_awlen = r.len;
+        d.s_data_awsize = r.size;
+        d.s_data_awburst = r.burst;
+        d.s_data_wdata = r.data;
+        d.s_data_wstrb = r.strb;
+        d.s_data_wlast = 1;
+    } else {
+        d.s_data_awid = rng_.below(4);
+        d.s_data_awaddr = rng_.u32();
+        d.s_data_awlen = rng_.below(256);
+        d.s_data_awsize = rng_.below(8);
+        d.s_data_awburst = rng_.below(4);
+        d.s_data_wdata = rng_.u32();
+        d.s_data_wstrb = rng_.below(16);
+        d.s_data_wlast = rng_.below(2);
+    }
+    d.s_data_awlock = 0;
+    d.s_data_awcache = 3;
+    d.s_data_awprot = 0;
+
+    rready_ = core_held ? true : rng_.pct(options.core_ready_pct);
+    bready_ = core_held ? true : rng_.pct(options.core_ready_pct);
+    d.s_data_rready = rready_;
+    d.s_data_bready = bready_;
+
+    // instruction port
+    if (!core_held && options.fetch_enable && fetch_waiting_ < 0 && next_fetch_ < fetches_.size() &&
+        fetch_outstanding_.size() < 4 && !rng_.pct(options.present_gap_pct)) {
+        fetch_waiting_ = static_cast<int>(next_fetch_++);
+    }
+    d.s_instr_arvalid = fetch_waiting_ >= 0 && !core_held;
+    if (fetch_waiting_ >= 0) {
+        const FetchRequest& f = fetches_[fetch_waiting_];
+        d.s_instr_arid = f.id;
+        d.s_instr_araddr = f.addr;
+        d.s_instr_arlen = f.len;
+        d.s_instr_arsize = f.size;
+        d.s_instr_arburst = f.burst;
+    } else {
+        d.s_instr_arid = rng_.below(4);
+        d.s_instr_araddr = rng_.u32();
+        d.s_instr_arlen = rng_.below(256);
+        d.s_instr_arsize = rng_.below(8);
+        d.s_instr_arburst = rng_.below(4);
+    }
+    d.s_instr_arlock = 0;
+    d.s_instr_arcache = 3;
+    d.s_instr_arprot = 4;
+    instr_rready_ = core_held ? true : rng_.pct(options.core_ready_pct);
+    d.s_instr_rready = instr_rready_;
+}
+
+// -----------------------------------------------------------------------------
+// System side
+// -----------------------------------------------------------------------------
+void GateBench::drive_system() {
+    Vksl_commit_gate& d = *dut_;
+    const SystemConfig& ds = options.data_sys;
+    const SystemConfig& is = options.instr_sys;
+    sys_arready_ = rng_.pct(ds.ready_pct);
+    sys_awready_ = rng_.pct(ds.ready_pct);
+    sys_wready_  = rng_.pct(ds.ready_pct);
+    d.m_data_arready = sys_arready_;
+    d.m_data_awready = sys_awready_;
+    d.m_data_wready  = sys_wready_;
+
+    // read data: the oldest due job per ID, any ID first when reordering
+    sys_r_job_ = -1;
+    for (size_t i = 0; i < sys_reads_.size(); i++) {
+        const ReadJob& job = sys_reads_[i];
+        bool older_same_id = false;
+        for (size_t k = 0; k < i; k++)
+            if (sys_reads_[k].id == job.id) older_same_id = true;
+        if (older_same_id || job.due > now()) continue;
+        sys_r_job_ = static_cast<int>(i);
+        if (!rng_.pct(ds.reorder_pct)) break;
+    }
+    if (sys_r_job_ >= 0 && sys_r_job_ != 0 && !rng_.pct(ds.reorder_pct)) sys_r_job_ = sys_reads_.front().due <= now() ? 0 : sys_r_job_;
+    d.m_data_rvalid = sys_r_job_ >= 0;
+    if (sys_r_job_ >= 0) {
+        const ReadJob& job = sys_reads_[sys_r_job_];
+        d.m_data_rid = job.id;
+        d.m_data_rdata = job.beats[job.sent];
+        d.m_data_rresp = job.resp;
+        d.m_data_rlast = job.sent + 1 == job.beats.size();
+    } else {
+        d.m_data_rid = rng_.below(4);
+        d.m_data_rdata = rng_.u32();
+        d.m_data_rresp = rng_.below(4);
+        d.m_data_rlast = rng_.below(2);
+    }
+    sys_bvalid_ = !write_jobs_.empty() && write_jobs_.front().due <= now();
+    d.m_data_bvalid = sys_bvalid_;
+    d.m_data_bid = 0;
+    d.m_data_bresp = sys_bvalid_ ? write_jobs_.front().resp : rng_.below(4);
+
+    instr_arready_ = rng_.pct(is.ready_pct);
+    d.m_instr_arready = instr_arready_;
+    instr_r_job_ = -1;
+    for (size_t i = 0; i < instr_reads_.size(); i++) {
+        const ReadJob& job = instr_reads_[i];
+        bool older_same_id = false;
+        for (size_t k = 0; k < i; k++)
+            if (instr_reads_[k].id == job.id) older_same_id = true;
+        if (older_same_id || job.due > now()) continue;
+        instr_r_job_ = static_cast<int>(i);
+        break;
+    }
+    d.m_instr_rvalid = instr_r_job_ >= 0;
+    if (instr_r_job_ >= 0) {
+        const ReadJob& job = instr_reads_[instr_r_job_];
+        d.m_instr_rid = job.id;
+        d.m_instr_rdata = job.beats[job.sent];
+        d.m_instr_rresp = job.resp;
+        d.m_instr_rlast = job.sent + 1 == job.beats.size();
+    } else {
+        d.m_instr_rid = rng_.below(4);
+        d.m_instr_rdata = rng_.u32();
+        d.m_instr_rresp = rng_.below(4);
+        d.m_instr_rlast = rng_.below(2);
+    }
+}
+
+// -----------------------------------------------------------------------------
+// Compare status, shadow state and sequencer
+// -----------------------------------------------------------------------------
+void GateBench::drive_sequencer_and_shadow() {
+    Vksl_commit_gate& d = *dut_;
+    bool equal = !(now() >= 3 && now() - 3 >= diff_from_);
+    d.cmp_eq_instr_ar_i = equal;
+    d.cmp_eq_data_aw_i  = equal;
+    d.cmp_eq_data_w_i   = equal;
+    d.cmp_eq_data_ar_i  = equal;
+    d.mm_valid_i   = mm_valid_;
+    d.freeze_i     = freeze_;
+    d.core_flush_i = core_flush_;
+    d.resume_i     = resume_;
+    for (unsigned n = 0; n < 4; n++) {
+        d.win_base_i[n] = base_[n];
+        d.win_mask_i[n] = mask_[n];
+    }
+    wq_high_ = rng_.pct(options.wq_high_pct);
+    d.wq_high_i = wq_high_;
+
+    // store records in program order: a store is checked once every older request has retired
+    store_checked_ = false;
+    if (!stop_commit_ && !in_reset_ && checked_ptr_ < next_present_) {
+        while (checked_ptr_ < next_present_ && !program_[checked_ptr_].write) {
+            if (!answered_[checked_ptr_]) break;
+            checked_ptr_++;
+        }
+        if (checked_ptr_ < next_present_ && program_[checked_ptr_].write) {
+            // a store retires no earlier than the cycle after its acceptance; the record
+            // reaches the shadow state three cycles later
+            int64_t accepted = accept_cycle[checked_ptr_];
+            if (accepted >= 0 && (int64_t)now() >= accepted + 4 && rng_.pct(options.checked_pct)) {
+                store_checked_ = true;
+                checked_cycle[checked_ptr_] = static_cast<int64_t>(now());
+                checked_ptr_++;
+            }
+        }
+    }
+    d.store_checked_i = store_checked_;
+
+    // commits in program order, one per cycle at most
+    if (!stop_commit_ && !in_reset_ && commit_ptr_ < program_.size()) {
+        const DataRequest& r = program_[commit_ptr_];
+        // the shadow commits a store one record after its own, a load once its record follows the data
+        int64_t t = static_cast<int64_t>(now());
+        // during replay a store at or after the replay entry waits for its match
+        bool replay_hold = r.write && replay_pos_ < replay_end_ && !seq_older(commit_count_, log_[replay_pos_].seq);
+        bool eligible = !replay_hold && accept_cycle[commit_ptr_] >= 0 && seq_older(commit_count_, next_seq_) &&
+                        (r.write ? checked_cycle[commit_ptr_] >= 0 && t >= checked_cycle[commit_ptr_] + 2
+                                 : answered_[commit_ptr_] && t >= answer_cycle[commit_ptr_] + 5);
+        if (eligible && rng_.pct(options.commit_pct)) {
+            commit_ptr_++;
+            commit_count_ = (commit_count_ + 1) & 0xFF;
+        }
+    }
+    d.commit_mem_count_i = commit_count_;
+
+    // log record side
+    log_ready_ = log_.size() < 8;
+    d.log_ready_i = log_ready_;
+    d.log_push_idx_i = log_next_index_;
+    d.replay_active_i = replay_pos_ < replay_end_;
+    d.replay_seq_i = replay_pos_ < replay_end_ ? log_[replay_pos_].seq : 0;
+}
+
+void GateBench::answer_log() {
+    Vksl_commit_gate& d = *dut_;
+    bool hit = false, match = false, done = false;
+    uint32_t rdata = 0;
+    unsigned rresp = 0;
+    if (d.rq_valid_o && replay_pos_ < replay_end_) {
+        const LogEntry& e = log_[replay_pos_];
+        hit = d.rq_seq_o == e.seq;
+        match = hit && d.rq_kind_o == (unsigned)e.write && d.rq_addr_o == e.addr && d.rq_size_o == e.size &&
+                d.rq_strb_o == e.strb && (!e.write || d.rq_data_o == e.data);
+        done = e.write || e.done;
+        rdata = e.rdata;
+        rresp = e.rresp;
+    }
+    d.rq_hit_i = hit;
+    d.rq_match_i = match;
+    d.rq_done_i = done;
+    d.rq_rdata_i = rdata;
+    d.rq_rresp_i = rresp;
+}
+
+// -----------------------------------------------------------------------------
+// One clock cycle
+// -----------------------------------------------------------------------------
+void GateBench::cycle() {
+    dut_->rst_n = !in_reset_;
+    drive_core();
+    drive_system();
+    drive_sequencer_and_shadow();
+    dut_->eval();
+    answer_log();
+    dut_->eval();
+    answer_log();
+    dut_->eval();
+    if (!in_reset_) observe();
+    update_models();
+    dut_->clk = 1;
+    dut_->eval();
+    dut_->clk = 0;
+    dut_->eval();
+    check_.tick();
+}
+
+void GateBench::observe() {
+    Vksl_commit_gate& d = *dut_;
+    bool frozen = freeze_ || mm_valid_;
+
+    // frozen or core held: nothing accepted, nothing answered
+    if (frozen || core_flush_) {
+        if (d.s_data_arvalid && d.s_data_arready) check_.fail("read accepted while frozen");
+        if (d.s_data_awvalid && d.s_data_awready) check_.fail("write accepted while frozen");
+        if (d.s_instr_arvalid && d.s_instr_arready) check_.fail("fetch accepted while frozen");
+        if ((d.s_data_rvalid && d.s_data_rready) || (d.s_data_bvalid && d.s_data_bready) ||
+            (d.s_instr_rvalid && d.s_instr_rready))
+            check_.fail("response toward the core while frozen");
+        check_.checks++;
+    }
+
+    // AW and W are taken together
+    bool aw_hs = d.s_data_awvalid && d.s_data_awready;
+    bool w_hs  = d.s_data_wvalid && d.s_data_wready;
+    if (aw_hs != w_hs) check_.fail("AW and W handshakes in different cycles");
+
+    // acceptance in order of first presentation
+    bool ar_hs = d.s_data_arvalid && d.s_data_arready;
+    if (ar_hs && aw_waiting_ >= 0 && aw_waiting_ < ar_waiting_ && !aw_hs)
+        check_.fail("load accepted while an older store waits");
+    if (aw_hs && ar_waiting_ >= 0 && ar_waiting_ < aw_waiting_ && !ar_hs)
+        check_.fail("store accepted while an older load waits");
+    if (ar_hs && aw_hs) check_.fail("load and store accepted in one cycle");
+    check_.checks += 3;
+
+    // system side rules
+    if (d.m_data_awvalid) {
+        check_.eq("m_data_awid", d.m_data_awid, 0);
+        check_.eq("m_data_awlen", d.m_data_awlen, 0);
+    }
+    if (d.m_data_wvalid) check_.eq("m_data_wlast", d.m_data_wlast, 1);
+    if (d.m_data_arvalid) check_.eq("m_data_arlen", d.m_data_arlen, 0);
+
+    if (d.src_protocol_o) {
+        protocol_pulses++;
+        protocol_info.push_back(d.src_protocol_info_o);
+    }
+    if (d.src_wr_buserr_o) {
+        buserr_pulses++;
+        buserr_info.push_back(d.src_wr_buserr_info_o);
+    }
+}
+
+void GateBench::update_models() {
+    Vksl_commit_gate& d = *dut_;
+    if (in_reset_) return;
+    if (trace_) {
+        unsigned long long c = (unsigned long long)now();
+        if (d.s_data_arvalid && d.s_data_arready) printf("%llu core AR idx %d seq %u addr %08x id %u\n", c, ar_waiting_, d.next_seq_o, d.s_data_araddr, d.s_data_arid);
+        if (d.s_data_awvalid && d.s_data_awready) printf("%llu core AW idx %d seq %u addr %08x data %08x strb %x\n", c, aw_waiting_, d.next_seq_o, d.s_data_awaddr, d.s_data_wdata, d.s_data_wstrb);
+        if (d.s_data_rvalid && d.s_data_rready) printf("%llu core R id %u data %08x resp %u\n", c, d.s_data_rid, d.s_data_rdata, d.s_data_rresp);
+        if (d.s_data_bvalid && d.s_data_bready) printf("%llu core B id %u\n", c, d.s_data_bid);
+        if (d.m_data_arvalid && sys_arready_) printf("%llu sys AR addr %08x id %u\n", c, d.m_data_araddr, d.m_data_arid);
+        if (d.m_data_awvalid && sys_awready_) printf("%llu sys AW addr %08x\n", c, d.m_data_awaddr);
+        if (d.m_data_wvalid && sys_wready_) printf("%llu sys W data %08x strb %x\n", c, d.m_data_wdata, d.m_data_wstrb);
+        if (sys_r_job_ >= 0 && d.m_data_rready) printf("%llu sys R id %u data %08x\n", c, d.m_data_rid, d.m_data_rdata);
+        if (sys_bvalid_ && d.m_data_bready) printf("%llu sys B\n", c);
+        if (store_checked_) printf("%llu store_checked\n", c);
+        if (mm_valid_ || resume_ || core_flush_) printf("%llu mm %d flush %d resume %d commit %u\n", c, mm_valid_, core_flush_, resume_, commit_count_);
+        if (d.log_push_o) printf("%llu log push seq %u kind %u addr %08x size %u strb %x data %08x\n", c, d.log_seq_o, d.log_kind_o, d.log_addr_o, d.log_size_o, d.log_strb_o, d.log_data_o);
+        if (d.rq_take_o) printf("%llu rq take seq %u\n", c, d.rq_seq_o);
+        if (d.rq_valid_o) printf("%llu rq valid seq %u kind %u addr %08x size %u strb %x data %08x hit %u match %u done %u active %u\n", c, d.rq_seq_o, d.rq_kind_o, d.rq_addr_o, d.rq_size_o, d.rq_strb_o, d.rq_data_o, d.rq_hit_i, d.rq_match_i, d.rq_done_i, d.replay_active_i);
+        if (d.log_resp_valid_o) printf("%llu log resp idx %u data %08x\n", c, d.log_resp_idx_o, d.log_resp_data_o);
+        if (d.s_instr_arvalid && d.s_instr_arready) printf("%llu core fetch %d addr %08x len %u burst %u id %u\n", c, fetch_waiting_, d.s_instr_araddr, d.s_instr_arlen, d.s_instr_arburst, d.s_instr_arid);
+        if (d.s_instr_rvalid && instr_rready_) printf("%llu core fetch R id %u data %08x last %u\n", c, d.s_instr_rid, d.s_instr_rdata, d.s_instr_rlast);
+        if (d.m_instr_arvalid && instr_arready_) printf("%llu sys fetch addr %08x len %u\n", c, d.m_instr_araddr, d.m_instr_arlen);
+        if (d.nr_valid_o) printf("%llu nr seq %u\n", c, d.nr_seq_o);
+    }
+    bool core_held = core_flush_;
+
+    // ----- core data port -----
+    bool ar_hs = d.s_data_arvalid && d.s_data_arready;
+    bool aw_hs = d.s_data_awvalid && d.s_data_awready && d.s_data_wvalid && d.s_data_wready;
+    if (ar_hs || aw_hs) {
+        int index = ar_hs ? ar_waiting_ : aw_waiting_;
+        check_.eq("next_seq_o at acceptance", d.next_seq_o, next_seq_);
+        check_.eq("sequence number is the program position", next_seq_, (seq_base_ + index) & 0xFF);
+        next_seq_ = (next_seq_ + 1) & 0xFF;
+        accept_cycle[index] = static_cast<int64_t>(now());
+        if (ar_hs) {
+            outstanding_reads_.push_back(index);
+            read_beats_[index] = 0;
+            ar_waiting_ = -1;
+        } else {
+            const DataRequest& r = program_[index];
+            if (!r.illegal && !r.error) accepted_image_.write(r.addr, r.data, r.strb);
+            outstanding_writes_.push_back(index);
+            aw_waiting_ = -1;
+            aw_up_ = w_up_ = false;
+        }
+    }
+    if (!core_held && !freeze_ && !mm_valid_ && d.s_data_rvalid && rready_) {
+        // same-ID order: the oldest outstanding read with this ID
+        int index = -1;
+        for (int candidate : outstanding_reads_)
+            if (program_[candidate].id == d.s_data_rid) {
+                index = candidate;
+                break;
+            }
+        if (index < 0) {
+            check_.fail("read data with ID %u and no outstanding read", d.s_data_rid);
+        } else {
+            const DataRequest& r = program_[index];
+            unsigned beat = read_beats_[index]++;
+            unsigned beats = r.illegal ? r.len + 1 : 1;
+            check_.eq("rlast", d.s_data_rlast, beat + 1 == beats);
+            if (r.illegal) {
+                check_.eq("illegal read answered with SLVERR", d.s_data_rresp, kSlvErr);
+            } else if (r.error) {
+                check_.eq("error read answered with SLVERR", d.s_data_rresp, kSlvErr);
+            } else {
+                check_.eq("read response", d.s_data_rresp, kOkay);
+                unsigned lanes = lane_mask(r.addr, r.size);
+                for (unsigned i = 0; i < 4; i++) {
+                    if (!((lanes >> i) & 1)) continue;
+                    unsigned seen = (d.s_data_rdata >> (8 * i)) & 0xFF;
+                    if (seen != r.expected[i]) {
+                        check_.fail("load %d from 0x%08x lane %u seen 0x%02x expected 0x%02x", index, r.addr, i, seen,
+                                    r.expected[i]);
+                    }
+                }
+                check_.checks++;
+                loads_checked++;
+            }
+            if (beat + 1 == beats) {
+                answered_[index] = true;
+                answer_cycle[index] = static_cast<int64_t>(now());
+                outstanding_reads_.erase(std::find(outstanding_reads_.begin(), outstanding_reads_.end(), index));
+                // the error flag of this load, seen from the next cycle
+                pending_err_checks_.push_back({(seq_base_ + index) & 15, d.s_data_rresp != kOkay, now() + 1});
+            }
+        }
+    }
+    if (!core_held && !freeze_ && !mm_valid_ && d.s_data_bvalid && bready_) {
+        if (outstanding_writes_.empty()) {
+            check_.fail("write response with no outstanding write");
+        } else {
+            int index = outstanding_writes_.front();
+            outstanding_writes_.pop_front();
+            check_.eq("bid", d.s_data_bid, program_[index].id);
+            check_.eq("posted bresp", d.s_data_bresp, kOkay);
+            answered_[index] = true;
+            answer_cycle[index] = static_cast<int64_t>(now());
+        }
+    }
+    for (auto it = pending_err_checks_.begin(); it != pending_err_checks_.end();) {
+        if (it->when == now()) {
+            check_.eq("load_err_vec_o bit", (d.load_err_vec_o >> it->bit) & 1, it->error);
+            it = pending_err_checks_.erase(it);
+        } else {
+            ++it;
+        }
+    }
+
+    // ----- core instruction port -----
+    if (d.s_instr_arvalid && d.s_instr_arready) {
+        // a fetch held for its compare blocks every younger fetch
+        for (int other : fetch_outstanding_) {
+            const FetchRequest& o = fetches_[other];
+            if ((!o.in_window || !o.legal) && now() < (uint64_t)fetch_accept_[other] + 3)
+                check_.fail("fetch accepted while an older fetch is held");
+        }
+        check_.checks++;
+        const FetchRequest& f = fetches_[fetch_waiting_];
+        std::vector<uint32_t> words;
+        for (uint32_t address : burst_addresses(f.addr, f.len, f.size, f.burst))
+            words.push_back(accepted_image_.word(address));
+        fetch_snapshot_[fetch_waiting_] = words;
+        fetch_accept_[fetch_waiting_] = static_cast<int64_t>(now());
+        fetch_outstanding_.push_back(fetch_waiting_);
+        fetch_waiting_ = -1;
+    }
+    if (d.s_instr_rvalid && !instr_shown_ && wq_high_ && !core_held)
+        check_.fail("fetch data newly shown while the write queue is high");
+    instr_shown_ = d.s_instr_rvalid && !instr_rready_;
+    if (!core_held && !freeze_ && !mm_valid_ && d.s_instr_rvalid && instr_rready_) {
+        int index = -1;
+        for (int candidate : fetch_outstanding_)
+            if (fetches_[candidate].id == d.s_instr_rid) {
+                index = candidate;
+                break;
+            }
+        if (index < 0) {
+            check_.fail("fetch data with ID %u and no outstanding fetch", d.s_instr_rid);
+        } else {
+            const FetchRequest& f = fetches_[index];
+            unsigned beat = fetch_answered_[index]++;
+            check_.eq("fetch rlast", d.s_instr_rlast, beat == f.len);
+            if (!f.legal) {
+                check_.eq("illegal fetch answered with SLVERR", d.s_instr_rresp, kSlvErr);
+            } else {
+                uint32_t address = burst_addresses(f.addr, f.len, f.size, f.burst)[std::min(beat, f.len)];
+                check_.eq("fetch response", d.s_instr_rresp, kOkay);
+                (void)address;
+                uint32_t expected = fetch_snapshot_[index][std::min(beat, f.len)];
+                check_.eq("fetch data", d.s_instr_rdata, expected);
+                fetch_beats_checked++;
+            }
+            if (beat == f.len)
+                fetch_outstanding_.erase(std::find(fetch_outstanding_.begin(), fetch_outstanding_.end(), index));
+        }
+    }
+
+    // ----- system data port -----
+    uint64_t t = now();
+    const SystemConfig& ds = options.data_sys;
+    if (d.m_data_arvalid && sys_arready_) {
+        uint32_t address = d.m_data_araddr;
+        ReadJob job;
+        job.id = d.m_data_arid;
+        job.beats.push_back(system_memory.word(address));
+        job.resp = is_error_address(address) ? kSlvErr : kOkay;
+        job.due = t + rng_.range(ds.latency_min, ds.latency_max);
+        sys_reads_.push_back(job);
+        if (!is_normal(address)) {
+            // device reads reach the system once each, in program order
+            while (next_system_device_read_ < program_.size() &&
+                   (program_[next_system_device_read_].write || !program_[next_system_device_read_].device ||
+                    program_[next_system_device_read_].illegal))
+                next_system_device_read_++;
+            if (next_system_device_read_ >= program_.size()) {
+                check_.fail("device read 0x%08x beyond the program", address);
+            } else {
+                const DataRequest& r = program_[next_system_device_read_];
+                check_.eq("device read address in program order", address, r.addr);
+                system_cycle[next_system_device_read_] = static_cast<int64_t>(t);
+                check_.expect(accept_cycle[next_system_device_read_] >= 0 &&
+                                  t >= (uint64_t)accept_cycle[next_system_device_read_] + 3,
+                              "device read sent only after its compare");
+                // every older write has its system response
+                size_t older_writes = 0;
+                for (size_t i = 0; i < next_system_device_read_; i++)
+                    if (program_[i].write && !program_[i].illegal) older_writes++;
+                check_.expect(writes_answered_ >= older_writes, "device read waits for older write responses");
+                next_system_device_read_++;
+                system_device_reads++;
+            }
+        }
+    }
+    if (sys_r_job_ >= 0 && d.m_data_rready) {
+        ReadJob& job = sys_reads_[sys_r_job_];
+        job.sent++;
+        if (job.sent == job.beats.size()) sys_reads_.erase(sys_reads_.begin() + sys_r_job_);
+    }
+    if (d.m_data_awvalid && sys_awready_) aw_queue_.push_back({d.m_data_awaddr, d.m_data_awsize});
+    if (d.m_data_wvalid && sys_wready_) w_queue_.push_back({d.m_data_wdata, d.m_data_wstrb});
+    while (!aw_queue_.empty() && !w_queue_.empty()) {
+        WriteJob job;
+        job.addr = aw_queue_.front().first;
+        job.size = aw_queue_.front().second;
+        job.data = w_queue_.front().first;
+        job.strb = w_queue_.front().second;
+        aw_queue_.pop_front();
+        w_queue_.pop_front();
+        job.resp = is_error_address(job.addr) ? kSlvErr : kOkay;
+        job.due = t + rng_.range(ds.latency_min, ds.latency_max);
+        // writes reach the system once each, in program order
+        while (next_system_write_ < program_.size() &&
+               (!program_[next_system_write_].write || program_[next_system_write_].illegal))
+            next_system_write_++;
+        if (next_system_write_ >= program_.size()) {
+            check_.fail("system write 0x%08x beyond the program", job.addr);
+        } else {
+            size_t index = next_system_write_;
+            const DataRequest& r = program_[index];
+            if (trace_) printf("%llu system write matched to program %zu\n", (unsigned long long)t, index);
+            if (job.addr != r.addr || job.data != r.data || job.strb != r.strb) {
+                check_.fail("system write %zu 0x%08x/0x%08x/%x, program order expects 0x%08x/0x%08x/%x", index,
+                            job.addr, job.data, job.strb, r.addr, r.data, r.strb);
+            }
+            check_.checks++;
+            system_cycle[index] = static_cast<int64_t>(t);
+            check_.expect(accept_cycle[index] >= 0 && t >= (uint64_t)accept_cycle[index] + 3,
+                          "write sent only after its compare");
+            check_.expect(checked_cycle[index] >= 0 && t > (uint64_t)checked_cycle[index],
+                          "write sent only after its store record was checked");
+            if (r.device) {
+                size_t older_writes = 0;
+                for (size_t i = 0; i < index; i++)
+                    if (program_[i].write && !program_[i].illegal) older_writes++;
+                check_.expect(writes_answered_ >= older_writes, "device write waits for older write responses");
+            }
+            check_.expect(index <= commit_ptr_, "an uncommitted write leaves only as the next to commit");
+            if (frozen_since_ != UINT64_MAX && t >= frozen_since_ + 3 && options.data_sys.ready_pct == 100)
+                check_.expect(index < commit_ptr_, "only committed writes are released while frozen");
+            next_system_write_++;
+            writes_delivered_++;
+            system_writes++;
+        }
+        if (job.resp == kOkay) system_memory.write(job.addr, job.data, job.strb);
+        write_jobs_.push_back(job);
+    }
+    if (sys_bvalid_ && d.m_data_bready) {
+        if (write_jobs_.front().resp != kOkay) expected_buserr_.push_back(write_jobs_.front().addr);
+        write_jobs_.pop_front();
+        writes_answered_++;
+    }
+
+    // ----- system instruction port -----
+    const SystemConfig& is = options.instr_sys;
+    if (d.m_instr_arvalid && instr_arready_) {
+        ReadJob job;
+        job.id = d.m_instr_arid;
+        for (uint32_t address : burst_addresses(d.m_instr_araddr, d.m_instr_arlen, d.m_instr_arsize, d.m_instr_arburst))
+            job.beats.push_back(system_memory.word(address));
+        job.resp = kOkay;
+        job.due = t + rng_.range(is.latency_min, is.latency_max);
+        instr_reads_.push_back(job);
+        // match against the oldest accepted fetch not yet sent
+        for (size_t i = 0; i < fetches_.size(); i++) {
+            if (fetch_accept_[i] >= 0 && fetch_system_[i] < 0 && fetches_[i].legal) {
+                const FetchRequest& f = fetches_[i];
+                check_.eq("fetch address", d.m_instr_araddr, f.addr);
+                check_.eq("fetch length", d.m_instr_arlen, f.len);
+                fetch_system_[i] = static_cast<int64_t>(t);
+                if (!f.in_window)
+                    check_.expect(t >= (uint64_t)fetch_accept_[i] + 3, "fetch outside the windows waits for its compare");
+                break;
+            }
+        }
+    }
+    if (instr_r_job_ >= 0 && d.m_instr_rready) {
+        ReadJob& job = instr_reads_[instr_r_job_];
+        job.sent++;
+        if (job.sent == job.beats.size()) instr_reads_.erase(instr_reads_.begin() + instr_r_job_);
+    }
+
+    // ----- log model -----
+    if (d.log_push_o) {
+        check_.expect(log_ready_, "log push only while ready");
+        LogEntry e;
+        e.seq = d.log_seq_o;
+        e.index = log_next_index_;
+        e.write = d.log_kind_o;
+        e.addr = d.log_addr_o;
+        e.size = d.log_size_o;
+        e.strb = d.log_strb_o;
+        e.data = d.log_data_o;
+        log_.push_back(e);
+        log_next_index_ = (log_next_index_ + 1) & 7;
+    }
+    if (d.log_resp_valid_o) {
+        for (auto& e : log_)
+            if (e.index == d.log_resp_idx_o && !e.write) {
+                e.done = true;
+                e.rdata = d.log_resp_data_o;
+                e.rresp = d.log_resp_resp_o;
+            }
+    }
+    if (d.rq_take_o) {
+        check_.expect(d.rq_valid_o && d.rq_hit_i && d.rq_match_i && d.rq_done_i, "replay take only on hit, match, done");
+        if (replay_pos_ < replay_end_) {
+            // the access reached the system before the rollback and is not sent again
+            replay_pos_++;
+            replay_takes++;
+        }
+    }
+    if (d.nr_valid_o && replay_pos_ < replay_end_) {
+        const LogEntry& e = log_[replay_pos_];
+        if (d.nr_seq_o == e.seq || seq_older(e.seq, d.nr_seq_o))
+            check_.fail("normal read at or past a logged sequence number in a faithful replay");
+    }
+    while (!log_.empty() && seq_older(log_.front().seq, commit_count_)) {
+        log_.pop_front();
+        if (replay_pos_ > 0) replay_pos_--;
+        if (replay_end_ > 0) replay_end_--;
+    }
+    if (resume_) {
+        if (trace_) {
+            printf("%llu log at resume:", (unsigned long long)now());
+            for (const auto& e : log_) printf(" %u", e.seq);
+            printf("\n");
+        }
+        replay_pos_ = 0;
+        replay_end_ = log_.size();
+    }
+
+    if (mm_valid_ && frozen_since_ == UINT64_MAX) frozen_since_ = now();
+    if (resume_) frozen_since_ = UINT64_MAX;
+
+    // ----- collector sources -----
+    if (d.src_wr_buserr_o) {
+        if (expected_buserr_.empty()) check_.fail("write bus error without an error response");
+        else {
+            check_.eq("write bus error address", d.src_wr_buserr_info_o, expected_buserr_.front());
+            expected_buserr_.pop_front();
+        }
+    }
+    check_.expect(d.hold_occ_o <= 4, "hold occupancy within four");
+}
+
+// -----------------------------------------------------------------------------
+// Program generators
+// -----------------------------------------------------------------------------
+struct GenConfig {
+    unsigned write_pct    = 45;
+    unsigned device_pct   = 20;
+    unsigned illegal_pct  = 0;
+    unsigned error_pct    = 0;
+    unsigned normal_words = 12;
+    unsigned device_words = 6;
+    unsigned ids          = 4;
+    unsigned split_pct    = 30;
+};
+
+static DataRequest make_access(Rng& rng, bool write, uint32_t word_address, unsigned size) {
+    DataRequest r;
+    r.write = write;
+    r.size  = size;
+    unsigned offset = size == 2 ? 0 : size == 1 ? 2 * rng.below(2) : rng.below(4);
+    r.addr  = word_address + offset;
+    r.strb  = lane_mask(r.addr, size);
+    r.data  = rng.u32();
+    r.id    = rng.below(4);
+    return r;
+}
+
+static std::vector<DataRequest> generate(Rng& rng, size_t count, const GenConfig& config) {
+    std::vector<DataRequest> program;
+    for (size_t n = 0; n < count; n++) {
+        bool write  = rng.pct(config.write_pct);
+        bool device = rng.pct(config.device_pct);
+        uint32_t base = device ? kDeviceBase : kNormalBase;
+        uint32_t word = base + 4 * rng.below(device ? config.device_words : config.normal_words);
+        if (rng.pct(config.error_pct)) word = base + kErrorPage + 4 * rng.below(4);
+        DataRequest r = make_access(rng, write, word, rng.below(3));
+        r.id = rng.below(config.ids);
+        if (rng.pct(config.illegal_pct)) {
+            r.addr &= ~3u;
+            r.strb = 0xF;
+            if (write || rng.pct(50)) r.size = 3 + rng.below(2) * (write ? 0 : 1);
+            else r.len = rng.range(1, 3);
+            if (write) r.len = 0;
+        }
+        if (write && rng.pct(config.split_pct)) {
+            if (rng.pct(50)) r.aw_delay = rng.range(1, 4);
+            else r.w_delay = rng.range(1, 4);
+        }
+        program.push_back(r);
+    }
+    return program;
+}
+
+static FetchRequest make_fetch(Rng& rng, bool in_window, bool legal) {
+    FetchRequest f;
+    uint32_t base = in_window ? kCodeBase : kDeviceBase + 0x8000u;
+    f.id = rng.below(4);
+    f.in_window = in_window;
+    f.legal = legal;
+    if (rng.pct(50)) {
+        f.burst = 1;
+        f.len = rng.below(16);
+        f.addr = base + 4 * rng.below(64);
+    } else {
+        static const unsigned lens[] = {1, 3, 7, 15};
+        f.burst = 2;
+        f.len = lens[rng.below(4)];
+        f.addr = base + 4 * rng.below(256);
+    }
+    if (!legal) {
+        switch (rng.below(4)) {
+        case 0: f.size = 1; break;
+        case 1: f.burst = 1; f.len = 16 + rng.below(8); break;
+        case 2: f.burst = 2; f.len = 2; break;
+        default: f.burst = 0; break;
+        }
+    }
+    return f;
+}
+
+static void expect_protocol(Checker& check, GateBench& bench, uint64_t before, uint64_t count, const char* what) {
+    check.eq(what, bench.protocol_pulses - before, count);
+}
+
+// -----------------------------------------------------------------------------
+// Tests
+// -----------------------------------------------------------------------------
+KSL_TEST(gate_release_rules, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 4;
+    bench.options.checked_pct = 100;
+    bench.reset();
+    bench.options.fetch_enable = true;
+
+    for (unsigned round = 0; round < 40; round++) {
+        // one request of each class, alone
+        std::vector<DataRequest> program;
+        program.push_back(make_access(rng, false, kNormalBase + 4 * rng.below(8), 2));
+        program.push_back(make_access(rng, false, kDeviceBase + 4 * rng.below(8), rng.below(3)));
+        program.push_back(make_access(rng, true, kNormalBase + 4 * rng.below(8), rng.below(3)));
+        program.push_back(make_access(rng, true, kDeviceBase + 4 * rng.below(8), rng.below(3)));
+        DataRequest illegal = make_access(rng, false, kNormalBase, 2);
+        illegal.len = rng.range(1, 3);
+        program.push_back(illegal);
+        DataRequest wide = make_access(rng, false, kNormalBase + 16, 2);
+        wide.size = 3;
+        program.push_back(wide);
+        bench.options.present_gap_pct = 0;
+        bench.load_program(program);
+        std::vector<FetchRequest> fetches = {make_fetch(rng, true, true), make_fetch(rng, false, true),
+                                             make_fetch(rng, true, false)};
+        bench.load_fetches(fetches);
+        uint64_t protocol = bench.protocol_pulses;
+        // requests one at a time: wait for each to finish
+        bench.run_to_completion(3000);
+        bench.final_checks();
+        expect_protocol(check, bench, protocol, 3, "protocol source for two illegal reads and one illegal fetch");
+
+        const auto& a = bench.accept_cycle;
+        const auto& s = bench.system_cycle;
+        if (a[1] >= 0 && s[1] >= 0) check.expect(s[1] >= a[1] + 3, "device read waits for its compare");
+        if (a[2] >= 0 && s[2] >= 0) {
+            check.expect(s[2] >= a[2] + 3, "write waits for its compare");
+            check.expect(s[2] > bench.checked_cycle[2], "write waits for its store record");
+        }
+        check.expect(s[4] < 0 && s[5] < 0, "illegal reads never reach the system");
+    }
+
+    // normal reads and fetches in a window leave at once
+    for (unsigned round = 0; round < 30; round++) {
+        std::vector<DataRequest> program = {make_access(rng, false, kNormalBase + 4 * rng.below(8), 2)};
+        bench.load_program(program);
+        bench.load_fetches({make_fetch(rng, true, true)});
+        bench.run_to_completion(500);
+    }
+}
+
+KSL_TEST(gate_r4_w_after_aw, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.overlap_pct = 100;
+    bench.options.data_sys.latency_min = 8;
+    bench.options.data_sys.latency_max = 32;
+    bench.reset();
+    for (unsigned round = 0; round < 200; round++) {
+        uint32_t word = (rng.pct(70) ? kNormalBase : kDeviceBase) + 4 * rng.below(4);
+        DataRequest store = make_access(rng, true, word, rng.below(3));
+        if (round % 3 == 0) store.w_delay = rng.range(1, 4);       // W after AW
+        else if (round % 3 == 1) store.aw_delay = rng.range(1, 4); // AW after W
+        DataRequest load = make_access(rng, false, word, rng.below(3));
+        bench.load_program({store, load});
+        bench.run_to_completion(2000);
+        bench.final_checks();
+    }
+    check.expect(bench.loads_checked >= 200, "loads checked");
+}
+
+KSL_TEST(gate_ld_st_order, 300000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.overlap_pct = 100;
+    bench.options.core_ready_pct = 70;
+    bench.options.data_sys.ready_pct = 40;
+    bench.options.data_sys.latency_min = 1;
+    bench.options.data_sys.latency_max = 32;
+    bench.options.checked_pct = 30;
+    bench.reset();
+    GenConfig config;
+    config.normal_words = 4;
+    config.device_words = 3;
+    config.split_pct = 60;
+    for (unsigned round = 0; round < 10; round++) {
+        bench.load_program(generate(rng, 150, config));
+        bench.run_to_completion(20000);
+        bench.final_checks();
+    }
+}
+
+KSL_TEST(gate_forwarding, 300000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = 16;
+    bench.options.data_sys.latency_max = 32;
+    bench.options.checked_pct = 15;
+    bench.options.present_gap_pct = 20;
+    bench.reset();
+    GenConfig config;
+    config.device_pct = 0;
+    config.normal_words = 3;
+    config.write_pct = 55;
+    for (unsigned round = 0; round < 12; round++) {
+        bench.load_program(generate(rng, 150, config));
+        bench.run_to_completion(20000);
+        bench.final_checks();
+    }
+    check.expect(bench.loads_checked > 500, "loads checked");
+}
+
+KSL_TEST(gate_same_id_order, 300000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = 1;
+    bench.options.data_sys.latency_max = 32;
+    bench.options.data_sys.reorder_pct = 60;
+    bench.options.core_ready_pct = 60;
+    bench.reset();
+    GenConfig config;
+    config.write_pct = 15;
+    config.device_pct = 35;
+    config.illegal_pct = 12;
+    config.error_pct = 8;
+    config.ids = 2;
+    for (unsigned round = 0; round < 12; round++) {
+        uint64_t protocol = bench.protocol_pulses;
+        auto program = generate(rng, 120, config);
+        size_t illegal = 0;
+        for (const auto& r : program) illegal += r.len != 0 || r.size > 2;
+        bench.load_program(program);
+        bench.run_to_completion(20000);
+        bench.final_checks();
+        expect_protocol(check, bench, protocol, illegal, "one protocol pulse per illegal request");
+    }
+}
+
+KSL_TEST(gate_device_order, 300000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = 20;
+    bench.options.data_sys.latency_max = 32;
+    bench.options.checked_pct = 100;
+    bench.reset();
+    for (unsigned round = 0; round < 60; round++) {
+        // descriptor writes to slow memory, then a doorbell write or a device read
+        std::vector<DataRequest> program;
+        unsigned writes = rng.range(1, 3);
+        for (unsigned k = 0; k < writes; k++)
+            program.push_back(make_access(rng, true, kNormalBase + 4 * rng.below(8), 2));
+        program.push_back(make_access(rng, rng.pct(50), kDeviceBase + 4 * rng.below(4), 2));
+        program.push_back(make_access(rng, false, kNormalBase + 4 * rng.below(8), 2));
+        bench.load_program(program);
+        bench.run_to_completion(3000);
+        bench.final_checks();
+    }
+    check.expect(bench.system_device_reads > 10, "device reads seen");
+}
+
+KSL_TEST(gate_freeze_drain, 400000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = 4;
+    bench.options.data_sys.latency_max = 32;
+    bench.options.checked_pct = 40;
+    bench.options.commit_pct = 40;
+    bench.reset();
+    GenConfig config;
+    config.device_pct = 35;
+    config.normal_words = 6;
+    for (unsigned round = 0; round < 12; round++) {
+        bench.load_program(generate(rng, 120, config));
+        uint64_t start = bench.now();
+        unsigned rollbacks = 0;
+        while (!bench.program_done() && bench.now() - start < 30000) {
+            bench.cycle();
+            if (rollbacks < 4 && rng.pct(1) && bench.commit_point() + 2 < bench.program().size()) {
+                bench.rollback();
+                rollbacks++;
+            }
+        }
+        bench.run_to_completion(10000);
+        bench.final_checks();
+    }
+    check.expect(bench.rollbacks >= 10, "rollbacks exercised");
+}
+
+KSL_TEST(gate_fetch_window, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.fetch_enable = true;
+    bench.options.instr_sys.latency_min = 1;
+    bench.options.instr_sys.latency_max = 20;
+    bench.options.instr_sys.ready_pct = 70;
+    bench.options.core_ready_pct = 70;
+    bench.reset();
+    for (unsigned round = 0; round < 20; round++) {
+        std::vector<FetchRequest> fetches;
+        size_t illegal = 0;
+        for (unsigned n = 0; n < 40; n++) {
+            bool legal = !rng.pct(10);
+            illegal += !legal;
+            fetches.push_back(make_fetch(rng, rng.pct(60), legal));
+        }
+        uint64_t protocol = bench.protocol_pulses;
+        bench.load_program({});
+        bench.load_fetches(fetches);
+        bench.run_to_completion(20000);
+        expect_protocol(check, bench, protocol, illegal, "one protocol pulse per illegal fetch");
+    }
+    check.expect(bench.fetch_beats_checked > 1000, "fetch beats checked");
+
+    // the first fetch after a reset is held or illegal, presented in the first cycle
+    bench.options.present_gap_pct = 0;
+    for (unsigned round = 0; round < 12; round++) {
+        bench.reset(1 + round % 3);
+        std::vector<FetchRequest> fetches = {make_fetch(rng, round % 2 == 0, round % 2 == 0 ? false : true)};
+        for (unsigned n = 0; n < 4; n++) fetches.push_back(make_fetch(rng, rng.pct(50), !rng.pct(30)));
+        size_t illegal = 0;
+        for (const auto& f : fetches) illegal += !f.legal;
+        uint64_t protocol = bench.protocol_pulses;
+        bench.load_program({});
+        bench.load_fetches(fetches);
+        bench.run_to_completion(5000);
+        expect_protocol(check, bench, protocol, illegal, "protocol pulses after reset");
+    }
+}
+
+KSL_TEST(gate_fetch_overlap, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.fetch_enable = true;
+    bench.options.checked_pct = 100;
+    bench.options.data_sys.latency_min = 24;
+    bench.options.data_sys.latency_max = 32;
+    bench.reset();
+    for (unsigned round = 0; round < 60; round++) {
+        // code copied by stores, then fetched while the writes await their responses
+        // the burst starts inside the page, so it never crosses 4 KB
+        uint32_t target = kCodeBase + 32 + 4 * rng.below(64);
+        std::vector<DataRequest> program;
+        for (unsigned k = 0; k < 3; k++) program.push_back(make_access(rng, true, target + 4 * k, 2));
+        FetchRequest fetch = make_fetch(rng, true, true);
+        fetch.burst = 1;
+        fetch.len = rng.below(8);
+        fetch.addr = target - 4 * rng.below(fetch.len + 1);
+        bench.load_program(program);
+        bench.load_fetches({});
+        // let the stores be accepted before the fetch is presented
+        while (bench.accept_cycle[2] < 0) bench.cycle();
+        bench.load_fetches({fetch});
+        bench.run_to_completion(3000);
+        bench.final_checks();
+    }
+    check.expect(bench.fetch_beats_checked > 60, "fetch beats checked");
+}
+
+KSL_TEST(gate_random, 2000000) {
+    static const uint64_t seeds[] = {1, 2, 3, 4};
+    for (uint64_t extra : seeds) {
+        GateBench bench(context, check, seed * 131 + extra);
+        Rng& rng = bench.rng();
+        bench.options.fetch_enable = true;
+        bench.options.data_sys.ready_pct = rng.range(40, 100);
+        bench.options.data_sys.latency_min = 1;
+        bench.options.data_sys.latency_max = 32;
+        bench.options.data_sys.reorder_pct = 30;
+        bench.options.instr_sys.ready_pct = rng.range(50, 100);
+        bench.options.instr_sys.latency_max = 32;
+        bench.options.core_ready_pct = rng.range(50, 100);
+        bench.options.overlap_pct = 50;
+        bench.options.present_gap_pct = 20;
+        bench.options.checked_pct = 40;
+        bench.options.wq_high_pct = 10;
+        bench.reset();
+        GenConfig config;
+        config.illegal_pct = 3;
+        config.error_pct = 4;
+        config.device_pct = 30;
+        for (unsigned round = 0; round < 6; round++) {
+            auto program = generate(rng, 200, config);
+            std::vector<FetchRequest> fetches;
+            for (unsigned n = 0; n < 40; n++) fetches.push_back(make_fetch(rng, rng.pct(80), !rng.pct(5)));
+            bench.load_program(program);
+            bench.load_fetches(fetches);
+            uint64_t start = bench.now();
+            unsigned rollbacks = 0;
+            bool reset_now = false;
+            uint64_t reset_at = start + rng.range(50, 400);
+            while (!bench.program_done() && bench.now() - start < 60000) {
+                bench.cycle();
+                if (rollbacks < 3 && rng.pct(1) && rng.pct(30) && bench.commit_point() + 2 < bench.program().size()) {
+                    bench.rollback();
+                    rollbacks++;
+                }
+                // reset in mid-traffic; the next program starts in the first cycle after it
+                if (round == 3 && bench.now() >= reset_at) {
+                    reset_now = true;
+                    break;
+                }
+            }
+            if (reset_now) {
+                bench.reset(rng.range(1, 3));
+                continue;
+            }
+            bench.run_to_completion(20000);
+            bench.final_checks();
+        }
+    }
+}
+
+int main(int argc, char** argv) { return run_unit_main(argc, argv); }

@@ -1,0 +1,922 @@
+// =============================================================================
+// tb_shadow.cpp : shadow state testbench with reference model
+// =============================================================================
+#include "Vksl_shadow.h"
+#include "ksl_unit.h"
+
+#include <deque>
+
+// -----------------------------------------------------------------------------
+// Constants of the specification
+// -----------------------------------------------------------------------------
+static const uint32_t kNmiVector   = 0x00000100u;
+static const unsigned kCauseHalt   = 0x3F;
+static const unsigned kCauseNmi    = 0xFF;
+static const unsigned kCauseLoadAf = 0x05;
+static const uint32_t kInsnWfi     = 0x10500073u;
+static const uint32_t kInsnMret    = 0x30200073u;
+static const uint32_t kMstatusMask = (1u << 3) | (1u << 7) | (3u << 11);
+static const uint16_t kCsrTable[9] = {0x300, 0x304, 0x305, 0x340, 0x341, 0x342, 0x343, 0x7C0, 0x7C1};
+static const unsigned kRsGpr = 0, kRsCsr = 1, kRsPc = 2;
+
+static bool seq_older(unsigned a, unsigned b) {
+    unsigned distance = (b - a) & 0xFF;
+    return distance != 0 && distance < 128;
+}
+
+static int csr_index(unsigned address) {
+    for (int i = 0; i < 9; i++)
+        if (kCsrTable[i] == address) return i;
+    return -1;
+}
+
+// -----------------------------------------------------------------------------
+// Retire records
+// -----------------------------------------------------------------------------
+struct Record {
+    uint32_t pc = 0, insn = 0x13;
+    unsigned rd = 0;
+    uint32_t rd_data = 0;
+    bool     csr_we = false;
+    unsigned csr_addr = 0;
+    uint32_t csr_data = 0;
+    bool     trap = false;
+    unsigned cause = 0;
+
+    bool is_halt() const { return trap && cause == kCauseHalt; }
+    bool is_trap_entry() const { return trap && cause != kCauseHalt; }
+    bool compressed() const { return (insn & 3) != 3; }
+    bool is_load() const {
+        if (trap) return false;
+        if (!compressed()) return (insn & 0x7F) == 0x03;
+        unsigned quadrant = insn & 3, funct3 = (insn >> 13) & 7;
+        return funct3 == 2 && (quadrant == 0 || quadrant == 2);
+    }
+    bool is_store() const {
+        if (trap) return false;
+        if (!compressed()) return (insn & 0x7F) == 0x23;
+        unsigned quadrant = insn & 3, funct3 = (insn >> 13) & 7;
+        return funct3 == 6 && (quadrant == 0 || quadrant == 2);
+    }
+};
+
+struct Pending {
+    Record   record;
+    bool     confirmed = false;
+    uint32_t next_pc   = 0;
+};
+
+// -----------------------------------------------------------------------------
+// Reference model of the commit rules and the architectural state
+// -----------------------------------------------------------------------------
+struct ShadowModel {
+    uint32_t gpr[32] = {};
+    uint32_t csr[9]  = {};
+    uint32_t pc      = 0;
+    unsigned mem_count = 0;
+    std::deque<Pending> pending;
+    bool     stopped = false;
+    uint64_t nmi_commits = 0;
+    uint64_t unshadowed_commits = 0;
+    std::vector<unsigned> unshadowed_addresses;
+
+    uint32_t mstatus() const { return csr[0] & kMstatusMask; }
+
+    void commit(const Pending& p, uint16_t load_err_vec) {
+        const Record& r = p.record;
+        if (r.is_trap_entry()) {
+            uint32_t status = csr[0];
+            bool mie = (status >> 3) & 1;
+            status &= ~kMstatusMask;
+            status |= (mie << 7) | (3u << 11);
+            csr[0] = status;
+            csr[4] = r.pc;
+            csr[5] = ((r.cause >> 7) << 31) | (r.cause & 0x7F);
+            csr[6] = r.csr_data;
+            if (r.cause == kCauseNmi) nmi_commits++;
+            if (r.cause == kCauseLoadAf && ((load_err_vec >> (mem_count & 15)) & 1))
+                mem_count = (mem_count + 1) & 0xFF;
+        } else {
+            if (r.rd) gpr[r.rd] = r.rd_data;
+            if (r.csr_we) {
+                int index = csr_index(r.csr_addr);
+                if (index < 0) {
+                    unshadowed_commits++;
+                    unshadowed_addresses.push_back(r.csr_addr);
+                } else {
+                    csr[index] = index == 0 ? (r.csr_data & kMstatusMask) : r.csr_data;
+                }
+            }
+            if (r.insn == kInsnMret && !r.compressed()) {
+                uint32_t status = csr[0];
+                bool mpie = (status >> 7) & 1;
+                status &= ~kMstatusMask;
+                status |= (mpie << 3) | (1u << 7) | (3u << 11);
+                csr[0] = status;
+            }
+            if (r.is_load() || r.is_store()) mem_count = (mem_count + 1) & 0xFF;
+        }
+        pc = p.next_pc;
+    }
+
+    uint32_t trap_vector(const Record& r) const {
+        if (r.cause == kCauseNmi) return kNmiVector;
+        uint32_t base = csr[2] & ~3u;
+        if ((csr[2] & 3) == 1 && (r.cause >> 7)) return base + 4 * (r.cause & 0x7F);
+        return base;
+    }
+};
+
+// -----------------------------------------------------------------------------
+// Inputs of one cycle
+// -----------------------------------------------------------------------------
+struct ShadowInput {
+    bool     rst_n = true;
+    bool     valid = false;
+    Record   record;
+    bool     checked = true;
+    bool     pc_eq   = true;
+    bool     diff_any = false;
+    bool     mm_valid = false;
+    bool     freeze   = false;
+    bool     commit_enable = true;
+    bool     rs_start = false;
+    bool     inj = false;
+    unsigned inj_word = 0;
+    uint64_t inj_flip = 0;
+};
+
+struct RestoreItem {
+    unsigned kind, addr;
+    uint32_t data;
+    bool     last, ue;
+};
+
+// -----------------------------------------------------------------------------
+// Bench
+// -----------------------------------------------------------------------------
+class ShadowBench {
+public:
+    ShadowBench(VerilatedContext* context, Checker& check, uint64_t seed)
+        : check_(check), rng_(seed), dut_(new Vksl_shadow(context)) {
+        dut_->clk = 0;
+        dut_->eval();
+    }
+    ~ShadowBench() { dut_->final(); }
+
+    Rng& rng() { return rng_; }
+    ShadowModel& model() { return model_; }
+    Vksl_shadow& dut() { return *dut_; }
+
+    // gate side, held by the test
+    unsigned next_seq_ahead = 8;   // next_seq = committed count + this, unless pinned
+    bool     pin_next_seq = false;
+    unsigned pinned_next_seq = 0;
+    uint16_t load_err_vec = 0;
+    bool     replay_active = false;
+    unsigned replay_seq = 0;
+    bool     scrub_en = false;
+    unsigned scrub_rate = 0x400;
+
+    uint64_t ce_pulses = 0, ue_pulses = 0, ovf_pulses = 0, rs_ue_pulses = 0;
+    std::vector<unsigned> ce_words, ue_words;
+    std::vector<RestoreItem> stream;
+    uint64_t wq_high_cycles = 0;
+
+    void reset(unsigned cycles = 3) {
+        ShadowInput in;
+        in.rst_n = false;
+        for (unsigned i = 0; i < cycles; i++) step(in);
+        model_.pending.clear();
+        model_.stopped = false;
+        model_.mem_count = 0;
+        history_.clear();
+    }
+
+    void step(const ShadowInput& in) {
+        unsigned next_seq = pin_next_seq ? pinned_next_seq : (model_.mem_count + next_seq_ahead) & 0xFF;
+        drive(in, next_seq);
+        dut_->eval();
+        if (in.valid && in.checked && in.record.csr_we && csr_index(in.record.csr_addr) < 0)
+            unsh_arrived_addresses_.push_back(in.record.csr_addr);
+        if (in.rst_n && since_reset_ > 0) observe(in);
+
+        // model of this cycle's commits
+        if (in.rst_n) {
+            if (in.valid && in.commit_enable && in.checked && in.record.is_store()) stores_arrived_++;
+            if (in.valid && in.commit_enable && in.checked && in.record.csr_we && csr_index(in.record.csr_addr) < 0) {
+                unsh_arrived_++;
+            }
+            apply(in, next_seq);
+        }
+        history_.push_back(model_.mem_count);
+        if (history_.size() > 8) history_.pop_front();
+        committed_nmi_hist_.push_back(model_.nmi_commits);
+        if (committed_nmi_hist_.size() > 8) committed_nmi_hist_.pop_front();
+        committed_unsh_hist_.push_back(model_.unshadowed_commits);
+        if (committed_unsh_hist_.size() > 8) committed_unsh_hist_.pop_front();
+
+        dut_->clk = 1;
+        dut_->eval();
+        dut_->clk = 0;
+        dut_->eval();
+        check_.tick();
+        since_reset_ = in.rst_n ? since_reset_ + 1 : 0;
+        prev_commit_enable_ = in.commit_enable;
+        if (!in.rst_n) {
+            stores_arrived_ = stores_seen_ = 0;
+            unsh_arrived_ = 0;
+            nmi_seen_ = unsh_seen_ = 0;
+            model_.nmi_commits = model_.unshadowed_commits = 0;
+            model_.unshadowed_addresses.clear();
+            committed_nmi_hist_.clear();
+            committed_unsh_hist_.clear();
+        }
+    }
+
+    void idle(unsigned cycles, bool commit_enable = true, bool freeze = false) {
+        ShadowInput in;
+        in.commit_enable = commit_enable;
+        in.freeze = freeze;
+        for (unsigned i = 0; i < cycles; i++) step(in);
+    }
+
+    // The gate withholds fetch responses above the watermark, so the cores stop retiring.
+    bool obey_watermark = true;
+
+    void send(const Record& record, bool checked = true, bool pc_eq = true) {
+        unsigned guard = 0;
+        while (obey_watermark && dut_->wq_high_o && guard++ < 1000) idle(1);
+        ShadowInput in;
+        in.valid   = true;
+        in.record  = record;
+        in.checked = checked;
+        in.pc_eq   = pc_eq && checked ? true : pc_eq;
+        in.diff_any = !checked;
+        step(in);
+    }
+
+    void inject(unsigned word, uint64_t flip) {
+        ShadowInput in;
+        in.inj = true;
+        in.inj_word = word;
+        in.inj_flip = flip;
+        step(in);
+    }
+
+    // Rollback: stop, restore, check the stream against the model, resume.
+    void rollback_and_check(bool expect_ue = false) {
+        ShadowInput frozen;
+        frozen.freeze = true;
+        frozen.commit_enable = false;
+        step(frozen);
+        step(frozen);
+        ShadowModel expected = model_;
+        stream.clear();
+        ShadowInput start = frozen;
+        start.rs_start = true;
+        step(start);
+        unsigned guard = 0;
+        while ((stream.empty() || !stream.back().last) && guard++ < 400) step(frozen);
+        check_.expect(!stream.empty() && stream.back().last, "restore stream completed");
+
+        size_t position = 0;
+        unsigned ue_items = 0;
+        auto expect_item = [&](unsigned kind, unsigned addr, uint32_t data, bool last) {
+            if (position >= stream.size()) {
+                check_.fail("restore item %zu missing", position);
+                position++;
+                return;
+            }
+            const RestoreItem& item = stream[position++];
+            if (getenv("KSL_TRACE"))
+                printf("    item %zu kind %u addr 0x%x data 0x%08x%s expected kind %u addr 0x%x data 0x%08x\n",
+                       position - 1, item.kind, item.addr, item.data, item.ue ? " UE" : "", kind, addr, data);
+            check_.eq("restore kind", item.kind, kind);
+            check_.eq("restore addr", item.addr, addr);
+            check_.eq("restore last", item.last, last);
+            // Only MIE, MPIE and MPP of mstatus are shadowed.
+            uint32_t mask = kind == kRsCsr && addr == 0x300 ? kMstatusMask : 0xFFFFFFFFu;
+            if (item.ue) ue_items++;
+            else check_.eq("restore data", item.data & mask, data & mask);
+        };
+        for (unsigned r = 1; r < 32; r++) expect_item(kRsGpr, r, expected.gpr[r], false);
+        for (unsigned i = 0; i < 9; i++)
+            expect_item(kRsCsr, kCsrTable[i], i == 0 ? expected.mstatus() : expected.csr[i], false);
+        expect_item(kRsPc, 0, expected.pc, true);
+        check_.eq("restore item count", stream.size(), 41);
+        check_.eq("uncorrectable restore items", ue_items, expect_ue ? 1 : 0);
+        check_.eq("commit_mem_count_o frozen", dut_->commit_mem_count_o, expected.mem_count);
+
+        idle(2, false, true);
+        idle(1, true, false);
+    }
+
+    // Restore stream alone, without comparing it.
+    void rollback_stream_only() {
+        ShadowInput frozen;
+        frozen.freeze = true;
+        frozen.commit_enable = false;
+        step(frozen);
+        step(frozen);
+        stream.clear();
+        ShadowInput start = frozen;
+        start.rs_start = true;
+        step(start);
+        unsigned guard = 0;
+        while ((stream.empty() || !stream.back().last) && guard++ < 400) step(frozen);
+        idle(2, false, true);
+        idle(1, true, false);
+    }
+
+    void check_count_exact(const char* what) {
+        check_.eq(what, dut_->commit_mem_count_o, model_.mem_count);
+    }
+
+private:
+    void drive(const ShadowInput& in, unsigned next_seq) {
+        dut_->rst_n = in.rst_n;
+        for (unsigned w = 0; w < 5; w++) dut_->rec_i[w] = 0;
+        const Record& r = in.record;
+        put_bits(dut_->rec_i, 0, 1, in.valid);
+        put_bits(dut_->rec_i, 1, 32, r.pc);
+        put_bits(dut_->rec_i, 33, 32, r.insn);
+        put_bits(dut_->rec_i, 65, 5, r.rd);
+        put_bits(dut_->rec_i, 70, 32, r.rd_data);
+        put_bits(dut_->rec_i, 102, 1, r.csr_we);
+        put_bits(dut_->rec_i, 103, 12, r.csr_addr);
+        put_bits(dut_->rec_i, 115, 32, r.csr_data);
+        put_bits(dut_->rec_i, 147, 1, r.trap);
+        put_bits(dut_->rec_i, 148, 8, r.cause);
+        dut_->rec_valid_i    = in.valid;
+        dut_->rec_checked_i  = in.valid && in.checked;
+        dut_->rec_pc_eq_i    = in.valid && in.pc_eq;
+        dut_->diff_any_i     = in.diff_any;
+        dut_->mm_valid_i     = in.mm_valid;
+        dut_->freeze_i       = in.freeze;
+        dut_->commit_enable_i = in.commit_enable;
+        dut_->next_seq_i     = next_seq;
+        dut_->load_err_vec_i = load_err_vec;
+        dut_->replay_active_i = replay_active;
+        dut_->replay_seq_i   = replay_seq;
+        dut_->rs_start_i     = in.rs_start;
+        dut_->scrub_en_i     = scrub_en;
+        dut_->scrub_rate_i   = scrub_rate;
+        dut_->inj_valid_i    = in.inj;
+        dut_->inj_word_i     = in.inj_word;
+        dut_->inj_flip_i     = in.inj_flip;
+    }
+
+    void apply(const ShadowInput& in, unsigned next_seq) {
+        ShadowModel& m = model_;
+        if (in.commit_enable && !prev_commit_enable_) {
+            m.stopped = false;
+            m.pending.clear();
+        }
+        if (!in.commit_enable) {
+            m.pending.clear();
+            return;
+        }
+        if (in.diff_any || in.mm_valid || in.freeze) {
+            m.stopped = true;
+            m.pending.clear();
+        }
+        if (m.stopped) return;
+
+        if (in.valid) {
+            const Record& r = in.record;
+            if (!m.pending.empty() && !m.pending.back().confirmed) {
+                if (in.pc_eq) {
+                    m.pending.back().confirmed = true;
+                    m.pending.back().next_pc   = r.pc;
+                } else {
+                    m.pending.pop_back();
+                }
+            }
+            if (!in.checked) {
+                m.stopped = true;
+            } else if (!r.is_halt()) {
+                Pending p;
+                p.record = r;
+                if (r.is_trap_entry()) p.confirmed = true;
+                if (r.insn == kInsnWfi && !r.trap) {
+                    p.confirmed = true;
+                    p.next_pc   = r.pc + 4;
+                }
+                m.pending.push_back(p);
+            }
+        }
+
+        while (!m.pending.empty() && m.pending.front().confirmed) {
+            Pending& p = m.pending.front();
+            if (p.record.is_store() && !seq_older(m.mem_count, next_seq)) break;
+            // during replay a store at or after the replay entry waits for its match
+            if (p.record.is_store() && replay_active && !seq_older(m.mem_count, replay_seq)) break;
+            if (p.record.is_trap_entry()) p.next_pc = m.trap_vector(p.record);
+            m.commit(p, load_err_vec);
+            m.pending.pop_front();
+        }
+    }
+
+    void observe(const ShadowInput& in) {
+        // committed count within the commit pipeline delay
+        bool near = false;
+        for (size_t i = history_.size() >= 3 ? history_.size() - 3 : 0; i < history_.size(); i++)
+            if (history_[i] == dut_->commit_mem_count_o) near = true;
+        if (history_.empty()) near = true;
+        if (!near)
+            check_.fail("commit_mem_count_o 0x%x not among the last committed counts (now 0x%x)",
+                        dut_->commit_mem_count_o, history_.back());
+        check_.checks++;
+
+        // store records checked, zero or one cycle late
+        if (dut_->store_checked_o) stores_seen_++;
+        unsigned arrived_now = stores_arrived_ + (in.valid && in.commit_enable && in.checked &&
+                                                  in.record.is_store());
+        if (stores_seen_ > arrived_now || stores_seen_ < stores_arrived_)
+            check_.fail("store_checked_o pulses %llu against %u checked store records",
+                        (unsigned long long)stores_seen_, arrived_now);
+        check_.checks++;
+
+        // NMI commits and unshadowed CSR writes, up to three cycles late
+        if (dut_->nmi_taken_o) nmi_seen_++;
+        if (dut_->src_csr_unsh_o) {
+            unsh_seen_++;
+            bool known = false;
+            for (unsigned address : unsh_arrived_addresses_)
+                if (address == dut_->src_csr_unsh_info_o) known = true;
+            check_.expect(known, "unshadowed CSR info names a committed write");
+        }
+        if (!committed_nmi_hist_.empty()) {
+            uint64_t newest = committed_nmi_hist_.back();
+            uint64_t oldest = committed_nmi_hist_.size() >= 4 ? committed_nmi_hist_[committed_nmi_hist_.size() - 4]
+                                                              : committed_nmi_hist_.front();
+            if (nmi_seen_ > newest || nmi_seen_ < oldest)
+                check_.fail("nmi_taken_o pulses %llu against %llu NMI commits", (unsigned long long)nmi_seen_,
+                            (unsigned long long)newest);
+            uint64_t u_new = committed_unsh_hist_.back();
+            uint64_t u_old = committed_unsh_hist_.size() >= 4 ? committed_unsh_hist_[committed_unsh_hist_.size() - 4]
+                                                              : committed_unsh_hist_.front();
+            if (unsh_seen_ > unsh_arrived_ + (in.valid && in.checked && in.record.csr_we && csr_index(in.record.csr_addr) < 0) || unsh_seen_ < u_old)
+                check_.fail("unshadowed CSR pulses %llu against %llu commits", (unsigned long long)unsh_seen_,
+                            (unsigned long long)u_new);
+            check_.checks += 2;
+        }
+
+        if (getenv("KSL_TRACE") && (dut_->src_ce_o || dut_->src_ue_o || in.inj))
+            printf("    cycle %llu: inj %u word %u, ce %u ue %u info %u\n", (unsigned long long)check_.cycle,
+                   in.inj, in.inj_word, dut_->src_ce_o, dut_->src_ue_o, dut_->src_ecc_info_o);
+        if (dut_->src_ce_o) {
+            ce_pulses++;
+            ce_words.push_back(dut_->src_ecc_info_o);
+        }
+        if (dut_->src_ue_o) {
+            ue_pulses++;
+            ue_words.push_back(dut_->src_ecc_info_o);
+        }
+        if (dut_->src_wq_ovf_o) ovf_pulses++;
+        if (dut_->rs_ue_o) rs_ue_pulses++;
+        if (dut_->wq_high_o) wq_high_cycles++;
+        if (dut_->rs_valid_o)
+            stream.push_back(RestoreItem{dut_->rs_kind_o, dut_->rs_addr_o, dut_->rs_data_o,
+                                         (bool)dut_->rs_last_o, (bool)dut_->rs_ue_o});
+    }
+
+    Checker&                     check_;
+    Rng                          rng_;
+    std::unique_ptr<Vksl_shadow> dut_;
+    ShadowModel                  model_;
+    std::deque<unsigned>         history_;
+    std::deque<uint64_t>         committed_nmi_hist_, committed_unsh_hist_;
+    uint64_t                     since_reset_ = 0;
+    bool                         prev_commit_enable_ = true;
+    unsigned                     stores_arrived_ = 0;
+    uint64_t                     unsh_arrived_ = 0;
+    std::vector<unsigned>        unsh_arrived_addresses_;
+    uint64_t                     stores_seen_ = 0, nmi_seen_ = 0, unsh_seen_ = 0;
+};
+
+// -----------------------------------------------------------------------------
+// Record generator
+// -----------------------------------------------------------------------------
+class Program {
+public:
+    explicit Program(Rng& rng) : rng_(rng) {}
+    uint32_t pc = 0x80000000u;
+
+    Record alu(unsigned rd, uint32_t value) {
+        Record r = base();
+        r.insn = (rng_.below(4096) << 20) | (rng_.below(32) << 15) | (rd << 7) | 0x13;
+        r.rd = rd;
+        r.rd_data = value;
+        return advance(r, 4);
+    }
+    Record compressed_alu(unsigned rd, uint32_t value) {
+        Record r = base();
+        r.insn = 0x0001 | (rd << 7) | (rng_.below(32) << 2);
+        r.rd = rd;
+        r.rd_data = value;
+        return advance(r, 2);
+    }
+    Record load(unsigned rd, uint32_t value, bool compressed = false) {
+        Record r = base();
+        if (compressed) r.insn = (rng_.pct(50) ? 0x4000u : 0x4002u) | (rng_.below(64) << 2);
+        else r.insn = (rng_.below(4096) << 20) | (rng_.below(32) << 15) | (2u << 12) | (rd << 7) | 0x03;
+        r.rd = rd;
+        r.rd_data = value;
+        return advance(r, compressed ? 2 : 4);
+    }
+    Record store(bool compressed = false) {
+        Record r = base();
+        if (compressed) r.insn = (rng_.pct(50) ? 0xC000u : 0xC002u) | (rng_.below(2048) << 2);
+        else r.insn = (rng_.below(128) << 25) | (rng_.below(1024) << 15) | (2u << 12) | (rng_.below(32) << 7) | 0x23;
+        return advance(r, compressed ? 2 : 4);
+    }
+    Record csr_write(unsigned address, uint32_t value, unsigned rd = 0) {
+        Record r = base();
+        r.insn = (address << 20) | (rng_.below(32) << 15) | (1u << 12) | (rd << 7) | 0x73;
+        r.rd = rd;
+        r.rd_data = rng_.u32();
+        r.csr_we = true;
+        r.csr_addr = address;
+        r.csr_data = value;
+        return advance(r, 4);
+    }
+    Record mret(uint32_t target) {
+        Record r = base();
+        r.insn = kInsnMret;
+        pc = target;
+        return r;
+    }
+    Record wfi() {
+        Record r = base();
+        r.insn = kInsnWfi;
+        return advance(r, 4);
+    }
+    // Trap entry; the next pc is the vector the model computes.
+    Record trap(unsigned cause, uint32_t vector) {
+        Record r = base();
+        r.trap = true;
+        r.cause = cause;
+        r.insn = rng_.u32();
+        r.csr_data = rng_.u32();
+        pc = vector;
+        return r;
+    }
+    Record halt() {
+        Record r = base();
+        r.trap = true;
+        r.cause = kCauseHalt;
+        return r;
+    }
+    Record random_plain() {
+        unsigned rd = rng_.below(32);
+        switch (rng_.below(7)) {
+        case 0: return compressed_alu(rd ? rd : 1, rng_.u32());
+        case 1: return load(rd, rng_.u32(), rng_.pct(30));
+        case 2: return store(rng_.pct(30));
+        case 3: return csr_write(kCsrTable[1 + rng_.below(8)] , rng_.u32(), rd);
+        default: return alu(rd, rng_.u32());
+        }
+    }
+
+private:
+    Record base() {
+        Record r;
+        r.pc = pc;
+        return r;
+    }
+    Record advance(Record r, unsigned size) {
+        pc += size;
+        return r;
+    }
+    Rng& rng_;
+};
+
+// Write every register and table CSR once, so the restore has known values.
+static void initialize_state(ShadowBench& bench, Program& program) {
+    Rng& rng = bench.rng();
+    for (unsigned r = 1; r < 32; r++) bench.send(program.alu(r, rng.u32()));
+    for (unsigned i = 0; i < 9; i++) {
+        uint32_t value = rng.u32();
+        if (kCsrTable[i] == 0x305) value = (value & ~3u) | (rng.below(2));
+        bench.send(program.csr_write(kCsrTable[i], value));
+    }
+    bench.send(program.alu(1, rng.u32()));
+    bench.idle(6);
+}
+
+// -----------------------------------------------------------------------------
+// Tests
+// -----------------------------------------------------------------------------
+KSL_TEST(shadow_commit, 100000) {
+    ShadowBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    Program program(rng);
+    bench.reset();
+
+    // records from the first cycle after reset, one per cycle
+    for (unsigned n = 0; n < 120; n++) bench.send(program.alu(1 + rng.below(31), rng.u32()));
+    bench.idle(40);
+    check.eq("no overflow at full commit rate", bench.ovf_pulses, 0);
+    initialize_state(bench, program);
+    bench.rollback_and_check();
+
+    // traps: exception, interrupt vectored and direct, NMI, with mret
+    for (unsigned n = 0; n < 40; n++) {
+        bench.send(program.csr_write(0x305, (rng.u32() & ~3u) | rng.below(2)));
+        bench.send(program.csr_write(0x300, rng.u32()));
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        unsigned kind = rng.below(4);
+        unsigned cause = kind == 0 ? rng.range(0, 11) : kind == 1 ? 0x80 | (16 + rng.below(64))
+                       : kind == 2 ? kCauseNmi : 0x80 | 3;
+        if (cause == kCauseHalt) cause = 2;
+        Record trap = program.trap(cause, 0);
+        bench.send(trap);
+        bench.idle(1);
+        program.pc = bench.model().pc;
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        if (rng.pct(50)) bench.send(program.mret(bench.model().csr[4]));
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        bench.idle(4);
+        if (n % 8 == 7) bench.rollback_and_check();
+    }
+
+    // WFI commits alone, a halt record confirms the record before it
+    for (unsigned n = 0; n < 20; n++) {
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        bench.send(program.wfi());
+        bench.idle(5);
+        bench.rollback_and_check();
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        bench.send(program.halt());
+        bench.idle(4);
+        bench.rollback_and_check();
+    }
+
+    // unchecked record, pc not confirmed, difference in the commit cycle and after it
+    for (unsigned n = 0; n < 30; n++) {
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        switch (n % 4) {
+        case 0: bench.send(program.alu(1 + rng.below(31), rng.u32()), false, true); break;
+        case 1: bench.send(program.alu(1 + rng.below(31), rng.u32()), false, false); break;
+        case 2: {
+            ShadowInput in;
+            in.diff_any = true;
+            bench.step(in);
+            break;
+        }
+        default: {
+            bench.idle(1);
+            ShadowInput in;
+            in.mm_valid = true;
+            bench.step(in);
+            break;
+        }
+        }
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        bench.idle(4);
+        bench.rollback_and_check();
+    }
+
+    // stores wait for the gate's next sequence number
+    for (unsigned n = 0; n < 30; n++) {
+        bench.pin_next_seq = true;
+        bench.pinned_next_seq = bench.model().mem_count;
+        bench.send(program.load(1 + rng.below(31), rng.u32()));
+        bench.pinned_next_seq = (bench.model().mem_count + 1) & 0xFF;
+        bench.send(program.store(rng.pct(50)));
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        bench.idle(rng.range(1, 6));
+        if (rng.pct(30)) {
+            bench.rollback_and_check();
+        } else {
+            bench.pinned_next_seq = (bench.pinned_next_seq + 1) & 0xFF;
+            bench.idle(4);
+            bench.check_count_exact("store committed after acceptance");
+        }
+        bench.pin_next_seq = false;
+        bench.idle(2);
+    }
+
+    // during replay a store at or after the replay entry waits until the pointer passes it
+    for (unsigned n = 0; n < 20; n++) {
+        bench.replay_active = true;
+        bench.replay_seq = (bench.model().mem_count + (n % 3 == 0 ? 1 : 0)) & 0xFF;
+        bench.send(program.store(rng.pct(50)));
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        bench.idle(4);
+        bench.check_count_exact("store against the replay entry");
+        bench.replay_seq = (bench.model().mem_count + 1) & 0xFF;
+        bench.idle(4);
+        bench.check_count_exact("store after the replay pointer passed it");
+        bench.replay_active = false;
+        bench.idle(2);
+        if (n % 5 == 4) bench.rollback_and_check();
+    }
+
+    // load-access-fault traps count when the gate answered the load with an error
+    for (unsigned n = 0; n < 40; n++) {
+        bench.load_err_vec = rng.u32() & 0xFFFF;
+        bench.idle(2);
+        bench.send(program.trap(kCauseLoadAf, 0));
+        program.pc = bench.model().pc;
+        bench.send(program.load(1 + rng.below(31), rng.u32(), rng.pct(30)));
+        bench.send(program.trap(7, 0));
+        program.pc = bench.model().pc;
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        bench.idle(4);
+        bench.check_count_exact("commit_mem_count_o after load faults");
+    }
+
+    // unshadowed CSR writes and random records, rollbacks in between
+    for (unsigned n = 0; n < 3000; n++) {
+        if (rng.pct(3)) bench.send(program.csr_write(0x7C2 + rng.below(16), rng.u32()));
+        else if (rng.pct(60)) bench.send(program.random_plain());
+        else bench.idle(1);
+        if (rng.pct(1)) {
+            bench.idle(4);
+            bench.rollback_and_check();
+        }
+        if (n == 1500) {
+            bench.reset(2);
+            initialize_state(bench, program);
+        }
+    }
+    bench.idle(6);
+    bench.rollback_and_check();
+}
+
+KSL_TEST(shadow_restore, 100000) {
+    ShadowBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    Program program(rng);
+    bench.reset();
+    bench.idle(100);
+
+    // a rollback before the first commit restores the state at reset
+    bench.rollback_stream_only();
+    check.eq("restore items after reset", bench.stream.size(), 41);
+    for (const auto& item : bench.stream) {
+        if (item.kind == kRsCsr && item.addr == 0x300) continue;
+        check.eq("restore value after reset", item.data, 0);
+        check.eq("no uncorrectable item after reset", item.ue, 0);
+    }
+
+    initialize_state(bench, program);
+    bench.rollback_and_check();
+
+    // single-bit errors corrected on the fly
+    const unsigned words[] = {1, 2, 3, 7, 15, 16, 31, 33, 35, 36, 37, 38, 39, 40};
+    for (unsigned n = 0; n < 30; n++) {
+        unsigned word = words[rng.below(sizeof words / sizeof words[0])];
+        bench.inject(word, 1ull << rng.below(39));
+        bench.idle(10);
+        bench.rollback_and_check(false);
+        initialize_state(bench, program);
+    }
+
+    // double errors reported on exactly one item, the stream completes
+    for (unsigned n = 0; n < 20; n++) {
+        unsigned word = words[rng.below(sizeof words / sizeof words[0])];
+        unsigned a = rng.below(39), b = (a + 1 + rng.below(38)) % 39;
+        uint64_t before = bench.rs_ue_pulses;
+        bench.inject(word, (1ull << a) | (1ull << b));
+        bench.idle(10);
+        bench.rollback_and_check(true);
+        check.eq("rs_ue_o pulses", bench.rs_ue_pulses - before, 1);
+        initialize_state(bench, program);
+        bench.rollback_and_check(false);
+    }
+
+    // every ECC report carries the word address as its information word
+    for (unsigned info : bench.ce_words) check.expect(info < 256, "correctable report information is a word and an origin");
+    for (unsigned info : bench.ue_words) check.expect(info < 256, "uncorrectable report information is a word and an origin");
+    check.expect(!bench.ue_words.empty(), "uncorrectable words reported");
+
+    // restore right after heavy traffic drains the write queue first
+    for (unsigned n = 0; n < 20; n++) {
+        for (unsigned k = 0; k < 6; k++) bench.send(program.random_plain());
+        bench.rollback_and_check();
+    }
+}
+
+KSL_TEST(shadow_r2_scrub_race, 400000) {
+    ShadowBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    Program program(rng);
+    bench.reset();
+    bench.idle(100);
+    initialize_state(bench, program);
+    bench.scrub_en = true;
+    bench.scrub_rate = 1;
+
+    for (unsigned round = 0; round < 60; round++) {
+        // fresh values first, so that no word collects a second flipped bit
+        initialize_state(bench, program);
+        // correctable errors in every register word, then commits to one register with gaps
+        for (unsigned word = 1; word < 32; word++) bench.inject(word, 1ull << rng.below(39));
+        unsigned target = 1 + rng.below(31);
+        for (unsigned n = 0; n < 120; n++) {
+            if (rng.pct(45)) bench.send(program.alu(target, rng.u32()));
+            else if (rng.pct(20)) bench.send(program.alu(1 + rng.below(31), rng.u32()));
+            else bench.idle(1);
+        }
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        bench.idle(4);
+        bench.rollback_and_check();
+    }
+    check.expect(bench.ce_pulses > 0, "scrub corrected errors");
+    check.eq("no uncorrectable error from single flips", bench.ue_pulses, 0);
+
+    // a corrected word is written back once; reports in the cycles of the injection are not counted
+    bench.scrub_rate = 2;
+    bench.idle(400);
+    unsigned word = 1 + rng.below(31);
+    bench.inject(word, 1ull << rng.below(39));
+    bench.idle(20);
+    uint64_t before = bench.ce_pulses;
+    bench.idle(600);
+    check.eq("one scrub correction per planted error", bench.ce_pulses - before, 1);
+    if (bench.ce_pulses > before) {
+        check.eq("correction names the word", bench.ce_words.back() & 63, word);
+        check.eq("correction comes from the scrub", bench.ce_words.back() >> 6, 0);
+    }
+}
+
+KSL_TEST(shadow_r2_scrub_test_words, 200000) {
+    ShadowBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    Program program(rng);
+    bench.reset();
+    bench.idle(100);
+    initialize_state(bench, program);
+    // double errors planted in both test words; reports in the cycles of the injection are not counted
+    bench.scrub_en = true;
+    bench.scrub_rate = 1;
+    for (unsigned word = 62; word < 64; word++) bench.inject(word, 3ull << (2 * word - 120));
+    bench.idle(20);
+    uint64_t ce = bench.ce_pulses, ue = bench.ue_pulses;
+    unsigned ue_count = bench.dut().ue_count_o;
+    for (unsigned n = 0; n < 4000; n++) {
+        if (rng.pct(20)) bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        else bench.idle(1);
+    }
+    check.eq("no uncorrectable report from the test words", bench.ue_pulses - ue, 0);
+    check.eq("no correctable report from the test words", bench.ce_pulses - ce, 0);
+    check.eq("ue_count_o unchanged", bench.dut().ue_count_o, ue_count);
+    for (unsigned info : bench.ue_words)
+        check.expect(!(((info >> 6) & 3) == 0 && (info & 63) >= 62), "scrub never reports a test word");
+    for (unsigned info : bench.ce_words)
+        check.expect(!(((info >> 6) & 3) == 0 && (info & 63) >= 62), "scrub never reports a test word");
+
+    // the scrub still reports a double error in a register word, on every pass
+    unsigned word = 1 + rng.below(31);
+    bench.inject(word, 3);
+    bench.idle(20);
+    ue = bench.ue_pulses;
+    bench.idle(400);
+    check.expect(bench.ue_pulses > ue, "scrub reports a double error in a register word");
+    if (bench.ue_pulses > ue) check.eq("uncorrectable error names the word", bench.ue_words.back() & 63, word);
+    check.expect(bench.dut().ue_count_o > ue_count, "ue_count_o counts");
+}
+
+KSL_TEST(shadow_wq_watermark, 100000) {
+    ShadowBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    Program program(rng);
+    bench.reset();
+    bench.idle(100);
+    initialize_state(bench, program);
+
+    // trap bursts fill the queue; the producer stops within four records of the watermark
+    bench.obey_watermark = false;
+    for (unsigned round = 0; round < 20; round++) {
+        unsigned after_high = 0;
+        uint64_t high_before = bench.wq_high_cycles;
+        for (unsigned n = 0; n < 40 && after_high < 4; n++) {
+            if (bench.dut().wq_high_o) after_high++;
+            bench.send(program.trap(rng.range(0, 11), 0));
+            program.pc = bench.model().pc;
+        }
+        check.expect(bench.wq_high_cycles > high_before || after_high > 0, "watermark reached by a trap burst");
+        unsigned guard = 0;
+        while (bench.dut().wq_high_o && guard++ < 200) bench.idle(1);
+        check.eq("watermark clears once drained", bench.dut().wq_high_o, 0);
+        bench.idle(rng.below(4));
+        if (round % 5 == 4) bench.rollback_and_check();
+    }
+    check.eq("no overflow while the producer obeys the watermark", bench.ovf_pulses, 0);
+
+    // a producer that ignores the watermark overflows the queue
+    for (unsigned n = 0; n < 200 && bench.ovf_pulses == 0; n++) {
+        bench.send(program.trap(2, 0));
+        program.pc = bench.model().pc;
+    }
+    check.expect(bench.ovf_pulses > 0, "overflow reported");
+}
+
+int main(int argc, char** argv) { return run_unit_main(argc, argv); }
