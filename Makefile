@@ -8,7 +8,7 @@ SVA_F      := rtl/ksl_sva.f
 SIM_F      := rtl/ksl_sim.f
 WAIVERS    := rtl/lint/ksl_waivers.vlt
 
-.PHONY: all lint elab test test-unit test-top model synth clean
+.PHONY: all lint elab test test-unit test-top mutants model synth clean
 
 all: lint elab test
 
@@ -36,7 +36,13 @@ test:
 	scripts/run_tests.sh $(BUILD_ABS)
 
 test-unit:
-	$(MAKE) -C dv unit BUILD=$(BUILD_ABS)/dv
+	$(MAKE) -C dv/unit unit BUILD=$(BUILD_ABS)/unit
+
+# -----------------------------------------------------------------------------
+# Mutants: deliberate one-line faults applied to copies of the design
+# -----------------------------------------------------------------------------
+mutants:
+	scripts/run_mutants.sh $(BUILD_ABS)/mutants
 
 test-top:
 	$(MAKE) -C dv test-top BUILD=$(BUILD_ABS)/dv
