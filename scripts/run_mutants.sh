@@ -1,0 +1,141 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_mutants.sh : run every mutant row against its tests
+# =============================================================================
+# Usage: scripts/run_mutants.sh [BUILD_DIR]   (ROWS="3 10" runs only those data rows)
+# Each row of dv/mutants/table.csv is applied to a copy of rtl/ under BUILD_DIR.
+# A mutant is killed only when a testbench reports FAIL (a check, its cycle
+# watchdog or a bound assertion). A build error or a wall-clock time-out is
+# reported as such and never counts as a kill.
+set -uo pipefail
+
+ROOT=$(cd "$(dirname "$0")/.." && pwd)
+TABLE=$ROOT/dv/mutants/table.csv
+BUILD=$(mkdir -p "${1:-$ROOT/build/mutants}" && cd "${1:-$ROOT/build/mutants}" && pwd)
+SEED=${SEED:-1}
+TIMEOUT=${TIMEOUT:-900}
+SURVIVORS=$ROOT/dv/mutants/survivors.txt
+survivor_rows=""
+
+# Field n of data row i, parsed as CSV.
+field() {
+    python3 - "$TABLE" "$1" "$2" <<'PYEOF'
+import csv, sys
+rows = [r for r in csv.reader(l for l in open(sys.argv[1]) if not l.startswith('#'))][1:]
+print(rows[int(sys.argv[2])][int(sys.argv[3])], end='')
+PYEOF
+}
+
+rows=$(grep -v '^#' "$TABLE" | tail -n +2 | python3 -c 'import csv,sys; print(sum(1 for _ in csv.reader(sys.stdin)))')
+
+# Copy of the design and the unit testbenches.
+make_copy() {
+    rm -rf "$1"
+    mkdir -p "$1/dv"
+    cp -r "$ROOT/rtl" "$1/rtl"
+    cp -r "$ROOT/dv/unit" "$1/dv/unit"
+}
+
+# Run one test in a copy; prints PASS, FAIL <reason>, BUILD or TIMEOUT.
+run_test() {
+    local copy=$1 test=$2 unit=${2%%_*} args=${3:-} out rc
+    out=$(timeout "$TIMEOUT" make -s -C "$copy/dv/unit" one UNIT="$unit" TEST="$test" \
+          BUILD="$copy/build" SEED="$SEED" ARGS="$args" 2>&1)
+    rc=$?
+    if [ $rc -eq 124 ]; then echo "TIMEOUT"; return; fi
+    if grep -q "^BUILD FAILED" <<< "$out"; then echo "BUILD"; return; fi
+    if grep -q "^PASS $test" <<< "$out"; then echo "PASS"; return; fi
+    if grep -q "^FAIL $test" <<< "$out"; then
+        echo "FAIL $(grep "^FAIL $test" <<< "$out" | head -1 | sed "s/^FAIL $test //")"
+        return
+    fi
+    echo "ERROR (exit $rc, no result line)"
+}
+
+# -----------------------------------------------------------------------------
+# Baseline: every test named in the table must pass on the unmutated design
+# -----------------------------------------------------------------------------
+declare -A BASELINE
+baseline_copy=$BUILD/baseline
+make_copy "$baseline_copy"
+for ((i = 0; i < rows; i++)); do
+    IFS=';' read -ra tests <<< "$(field "$i" 4)"
+    for test in "${tests[@]}"; do
+        [ -n "${BASELINE[$test]:-}" ] && continue
+        BASELINE[$test]=$(run_test "$baseline_copy" "$test")
+        echo "baseline $test: ${BASELINE[$test]}"
+    done
+done
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+killed=0; survived=0; broken=0; stale=0
+selected=${ROWS:-$(seq 0 $((rows - 1)))}
+for i in $selected; do
+    file=$(field "$i" 0); line=$(field "$i" 1); old=$(field "$i" 2); new=$(field "$i" 3)
+    copy=$BUILD/m$i
+    make_copy "$copy"
+    if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
+        echo "mutant $i $file:$line STALE (line changed, the row leaves the table)"
+        stale=$((stale + 1))
+        continue
+    fi
+    NEW="$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { print }' "$ROOT/$file" > "$copy/$file"
+
+    result="SURVIVED"
+    IFS=';' read -ra tests <<< "$(field "$i" 4)"
+    for test in "${tests[@]}"; do
+        if [ "${BASELINE[$test]}" != "PASS" ]; then
+            echo "mutant $i: $test skipped, it fails without the mutant"
+            continue
+        fi
+        verdict=$(run_test "$copy" "$test")
+        case "$verdict" in
+            PASS) ;;
+            FAIL*)
+                result="KILLED by $test: ${verdict#FAIL }"
+                # a kill by a bound assertion is checked again with the checkers off
+                if grep -q "assertion" <<< "$verdict"; then
+                    alone=$(run_test "$copy" "$test" +noassert)
+                    result+="; bench alone: ${alone%% *}"
+                fi
+                break ;;
+            BUILD) result="BUILD ERROR (no kill, the row leaves the table)"; break ;;
+            TIMEOUT) result="TIME-OUT in $test (no kill)"; break ;;
+            *) result="ERROR in $test: $verdict (no kill)"; break ;;
+        esac
+    done
+    case "$result" in
+        KILLED*) killed=$((killed + 1)) ;;
+        SURVIVED) survived=$((survived + 1)); survivor_rows+=" $i" ;;
+        *) broken=$((broken + 1)) ;;
+    esac
+    echo "mutant $i $file:$line $result"
+    rm -rf "$copy"
+done
+
+echo "$(wc -w <<< "$selected") mutants: $killed killed, $survived survived, $broken not run to a verdict, $stale stale"
+
+# -----------------------------------------------------------------------------
+# Verdict
+# -----------------------------------------------------------------------------
+# A survivor listed in dv/mutants/survivors.txt is printed with its reason and
+# does not fail the run. At most two rows may be waived there; the others are
+# open survivors that the known-issues list of the README carries.
+listed_fail=0
+waived=$(grep -cE '^[0-9]+ waived ' "$SURVIVORS" 2>/dev/null || true)
+if [ "${waived:-0}" -gt 2 ]; then
+    echo "FAIL more than two waived survivors in $SURVIVORS"
+    listed_fail=1
+fi
+for i in $survivor_rows; do
+    entry=$(grep -E "^$i (waived|open) " "$SURVIVORS" 2>/dev/null | head -1)
+    if [ -n "$entry" ]; then
+        echo "mutant $i survived, listed: ${entry#* }"
+    else
+        echo "FAIL mutant $i survived and is not listed"
+        listed_fail=1
+    fi
+done
+[ "$broken" -eq 0 ] && [ "$listed_fail" -eq 0 ]
