@@ -244,6 +244,9 @@ equal, or it is computed: for a trap entry from ``mtvec`` or
 record confirms the record before it and is not an instruction. A store
 commits only once its write has been accepted into the hold buffer. Commit
 stops at the first compared difference and resumes after the next restore.
+Commit can lag confirmation while the shadow state's write queue is full, and
+a record that has not committed when the first difference is seen runs again
+after the rollback.
 
 Compare and Mismatch Codes
 ==========================
