@@ -576,7 +576,7 @@ bool RefModel::predict(const Trace& trace, Prediction& prediction, std::string& 
     for (size_t index = 0; index < trace.records.size(); index++) {
         const Retired& record = trace.records[index];
 
-        // Trapped load with a request (P8)
+        // Trapped load that was answered with an error
         if (record.trap) {
             if (record.cause == kCauseLoadFault) {
                 MemKind kind;
