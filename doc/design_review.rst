@@ -14,8 +14,10 @@ Findings
 
 The plan of record was reviewed before design work by reviewers who had only
 the requirements and the plan, and it was read again later for the cases
-R12 to R17. Each finding below was worked through the plan with a concrete
-case, and the plan now carries the fix. The last column names the test or
+R12 to R17. The rows M1 to M7 come from the protocol models of ``make model``
+and from working the errored-load case through the rules. Each finding below
+was worked through the plan with a concrete case, and the plan now carries
+the fix. The last column names the test or
 run that would fail without the fix. The state of each test is in the
 known-issues list of the README.
 
@@ -171,3 +173,58 @@ The findings are listed in the table below.
      - The gate flags loads it answered with an error, and their
        access-fault trap records count as committed memory instructions.
      - ``top_load_err_seq``
+   * - M1
+     - An illegal-shape read with ARID 0 is answered locally while the core
+       holds RREADY low, and a younger normal load with ARID 0 goes out and
+       returns first, so both cores pair the answers wrongly.
+     - high
+     - No read is issued while an older same-ID read is held or has an
+       undelivered answer made inside the gate. The data port answers in
+       acceptance order.
+     - ``make model`` (answer-order variants), ``top_model_answer_order``
+   * - M2
+     - ``lw A`` then ``sw A``. The load's record differs, the store is
+       released before the freeze, and the re-executed load reads the new
+       value, because normal loads are not logged.
+     - high
+     - An uncommitted write is released only when every older memory
+       instruction has committed.
+     - ``make model`` (write-commit variant), ``top_model_store_after_load``
+   * - M3
+     - During a replay a logged store commits before its match, the log frees
+       its entry, and the held write is sent a second time.
+     - high
+     - A store at or after the replay entry commits only after its match.
+     - ``make model`` (commit-replay variant), ``top_model_replay_store``
+   * - M4
+     - During a replay an upset turns a logged device read of core 0 into a
+       normal read, and the departure check on core 0's request alone sends a
+       single upset to fail-safe.
+     - medium
+     - Every data read is held for the compare during a replay, and a
+       departure is declared only for an access on which both copies agree.
+     - ``make model`` (normal-read variant), ``top_model_replay_upset``
+   * - M5
+     - A committed store is still held at a freeze behind a slow older write.
+       Discarding all unreleased entries loses it.
+     - high
+     - Committed entries are kept and released in order at a freeze.
+     - ``make model`` (committed-store variants), ``top_r6_store_commit``
+   * - M6
+     - A log of one entry deadlocks under backpressure on a store followed by
+       a device read, and without backpressure the needed depth equals the
+       number of uncommitted releases.
+     - medium
+     - Eight entries with backpressure. Under the contract at most six
+       releases are uncommitted at once, by argument rather than proof.
+     - ``make model`` (log-depth variants), ``top_model_log_full``
+   * - M7
+     - A load is answered with an error while younger data requests are
+       already accepted. Their instructions never retire, so the numbering
+       shifts and a squashed device access can still be sent.
+     - high
+     - Contract rule: every accepted data request belongs to an instruction
+       that retires, and at most four are accepted and not yet retired.
+     - Contract rule kept by the stand-ins, no test (a conforming core cannot
+       produce the case)
+
