@@ -7,447 +7,447 @@ module ksl_dual_top #(
     parameter [31:0] NMI_VECTOR   = 32'h0000_0100,
     parameter [31:0] RESET_VECTOR = 32'h0000_0000
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // -------------------------------------------------------------------------
     // Core 0
     // -------------------------------------------------------------------------
-    input  wire                         s_c0_instr_arvalid,
-    output wire                         s_c0_instr_arready,
-    input  wire [    `KSL_ID_W-1:0]     s_c0_instr_arid,
-    input  wire [  `KSL_ADDR_W-1:0]     s_c0_instr_araddr,
-    input  wire [   `KSL_LEN_W-1:0]     s_c0_instr_arlen,
-    input  wire [  `KSL_SIZE_W-1:0]     s_c0_instr_arsize,
-    input  wire [ `KSL_BURST_W-1:0]     s_c0_instr_arburst,
-    input  wire                         s_c0_instr_arlock,
-    input  wire [ `KSL_CACHE_W-1:0]     s_c0_instr_arcache,
-    input  wire [  `KSL_PROT_W-1:0]     s_c0_instr_arprot,
-    output wire                         s_c0_instr_rvalid,
-    input  wire                         s_c0_instr_rready,
-    output wire [    `KSL_ID_W-1:0]     s_c0_instr_rid,
-    output wire [  `KSL_DATA_W-1:0]     s_c0_instr_rdata,
-    output wire [  `KSL_RESP_W-1:0]     s_c0_instr_rresp,
-    output wire                         s_c0_instr_rlast,
+    input  wire                    s_c0_instr_arvalid,
+    output wire                    s_c0_instr_arready,
+    input  wire [   `KSL_ID_W-1:0] s_c0_instr_arid,
+    input  wire [ `KSL_ADDR_W-1:0] s_c0_instr_araddr,
+    input  wire [  `KSL_LEN_W-1:0] s_c0_instr_arlen,
+    input  wire [ `KSL_SIZE_W-1:0] s_c0_instr_arsize,
+    input  wire [`KSL_BURST_W-1:0] s_c0_instr_arburst,
+    input  wire                    s_c0_instr_arlock,
+    input  wire [`KSL_CACHE_W-1:0] s_c0_instr_arcache,
+    input  wire [ `KSL_PROT_W-1:0] s_c0_instr_arprot,
+    output wire                    s_c0_instr_rvalid,
+    input  wire                    s_c0_instr_rready,
+    output wire [   `KSL_ID_W-1:0] s_c0_instr_rid,
+    output wire [ `KSL_DATA_W-1:0] s_c0_instr_rdata,
+    output wire [ `KSL_RESP_W-1:0] s_c0_instr_rresp,
+    output wire                    s_c0_instr_rlast,
 
-    input  wire                         s_c0_data_awvalid,
-    output wire                         s_c0_data_awready,
-    input  wire [    `KSL_ID_W-1:0]     s_c0_data_awid,
-    input  wire [  `KSL_ADDR_W-1:0]     s_c0_data_awaddr,
-    input  wire [   `KSL_LEN_W-1:0]     s_c0_data_awlen,
-    input  wire [  `KSL_SIZE_W-1:0]     s_c0_data_awsize,
-    input  wire [ `KSL_BURST_W-1:0]     s_c0_data_awburst,
-    input  wire                         s_c0_data_awlock,
-    input  wire [ `KSL_CACHE_W-1:0]     s_c0_data_awcache,
-    input  wire [  `KSL_PROT_W-1:0]     s_c0_data_awprot,
-    input  wire                         s_c0_data_wvalid,
-    output wire                         s_c0_data_wready,
-    input  wire [  `KSL_DATA_W-1:0]     s_c0_data_wdata,
-    input  wire [  `KSL_STRB_W-1:0]     s_c0_data_wstrb,
-    input  wire                         s_c0_data_wlast,
-    output wire                         s_c0_data_bvalid,
-    input  wire                         s_c0_data_bready,
-    output wire [    `KSL_ID_W-1:0]     s_c0_data_bid,
-    output wire [  `KSL_RESP_W-1:0]     s_c0_data_bresp,
-    input  wire                         s_c0_data_arvalid,
-    output wire                         s_c0_data_arready,
-    input  wire [    `KSL_ID_W-1:0]     s_c0_data_arid,
-    input  wire [  `KSL_ADDR_W-1:0]     s_c0_data_araddr,
-    input  wire [   `KSL_LEN_W-1:0]     s_c0_data_arlen,
-    input  wire [  `KSL_SIZE_W-1:0]     s_c0_data_arsize,
-    input  wire [ `KSL_BURST_W-1:0]     s_c0_data_arburst,
-    input  wire                         s_c0_data_arlock,
-    input  wire [ `KSL_CACHE_W-1:0]     s_c0_data_arcache,
-    input  wire [  `KSL_PROT_W-1:0]     s_c0_data_arprot,
-    output wire                         s_c0_data_rvalid,
-    input  wire                         s_c0_data_rready,
-    output wire [    `KSL_ID_W-1:0]     s_c0_data_rid,
-    output wire [  `KSL_DATA_W-1:0]     s_c0_data_rdata,
-    output wire [  `KSL_RESP_W-1:0]     s_c0_data_rresp,
-    output wire                         s_c0_data_rlast,
+    input  wire                    s_c0_data_awvalid,
+    output wire                    s_c0_data_awready,
+    input  wire [   `KSL_ID_W-1:0] s_c0_data_awid,
+    input  wire [ `KSL_ADDR_W-1:0] s_c0_data_awaddr,
+    input  wire [  `KSL_LEN_W-1:0] s_c0_data_awlen,
+    input  wire [ `KSL_SIZE_W-1:0] s_c0_data_awsize,
+    input  wire [`KSL_BURST_W-1:0] s_c0_data_awburst,
+    input  wire                    s_c0_data_awlock,
+    input  wire [`KSL_CACHE_W-1:0] s_c0_data_awcache,
+    input  wire [ `KSL_PROT_W-1:0] s_c0_data_awprot,
+    input  wire                    s_c0_data_wvalid,
+    output wire                    s_c0_data_wready,
+    input  wire [ `KSL_DATA_W-1:0] s_c0_data_wdata,
+    input  wire [ `KSL_STRB_W-1:0] s_c0_data_wstrb,
+    input  wire                    s_c0_data_wlast,
+    output wire                    s_c0_data_bvalid,
+    input  wire                    s_c0_data_bready,
+    output wire [   `KSL_ID_W-1:0] s_c0_data_bid,
+    output wire [ `KSL_RESP_W-1:0] s_c0_data_bresp,
+    input  wire                    s_c0_data_arvalid,
+    output wire                    s_c0_data_arready,
+    input  wire [   `KSL_ID_W-1:0] s_c0_data_arid,
+    input  wire [ `KSL_ADDR_W-1:0] s_c0_data_araddr,
+    input  wire [  `KSL_LEN_W-1:0] s_c0_data_arlen,
+    input  wire [ `KSL_SIZE_W-1:0] s_c0_data_arsize,
+    input  wire [`KSL_BURST_W-1:0] s_c0_data_arburst,
+    input  wire                    s_c0_data_arlock,
+    input  wire [`KSL_CACHE_W-1:0] s_c0_data_arcache,
+    input  wire [ `KSL_PROT_W-1:0] s_c0_data_arprot,
+    output wire                    s_c0_data_rvalid,
+    input  wire                    s_c0_data_rready,
+    output wire [   `KSL_ID_W-1:0] s_c0_data_rid,
+    output wire [ `KSL_DATA_W-1:0] s_c0_data_rdata,
+    output wire [ `KSL_RESP_W-1:0] s_c0_data_rresp,
+    output wire                    s_c0_data_rlast,
 
-    input  wire                         c0_retire_valid_i,
-    input  wire [  `KSL_ADDR_W-1:0]     c0_retire_pc_i,
-    input  wire [             31:0]     c0_retire_insn_i,
-    input  wire [`KSL_REG_ADDR_W-1:0]   c0_retire_rd_addr_i,
-    input  wire [  `KSL_DATA_W-1:0]     c0_retire_rd_data_i,
-    input  wire                         c0_retire_csr_we_i,
-    input  wire [`KSL_CSR_ADDR_W-1:0]   c0_retire_csr_addr_i,
-    input  wire [  `KSL_DATA_W-1:0]     c0_retire_csr_data_i,
-    input  wire                         c0_retire_trap_i,
-    input  wire [ `KSL_CAUSE_W-1:0]     c0_retire_cause_i,
+    input wire                       c0_retire_valid_i,
+    input wire [    `KSL_ADDR_W-1:0] c0_retire_pc_i,
+    input wire [               31:0] c0_retire_insn_i,
+    input wire [`KSL_REG_ADDR_W-1:0] c0_retire_rd_addr_i,
+    input wire [    `KSL_DATA_W-1:0] c0_retire_rd_data_i,
+    input wire                       c0_retire_csr_we_i,
+    input wire [`KSL_CSR_ADDR_W-1:0] c0_retire_csr_addr_i,
+    input wire [    `KSL_DATA_W-1:0] c0_retire_csr_data_i,
+    input wire                       c0_retire_trap_i,
+    input wire [   `KSL_CAUSE_W-1:0] c0_retire_cause_i,
 
-    output wire [   `KSL_IRQ_N-1:0]     c0_irq_o,
-    output wire                         c0_nmi_o,
-    output wire                         c0_rst_n_o,
-    output wire                         c0_halt_req_o,
-    input  wire                         c0_halt_ack_i,
-    output wire                         c0_restore_reg_we_o,
-    output wire [`KSL_REG_ADDR_W-1:0]   c0_restore_reg_addr_o,
-    output wire [  `KSL_DATA_W-1:0]     c0_restore_reg_data_o,
-    output wire                         c0_restore_csr_we_o,
-    output wire [`KSL_CSR_ADDR_W-1:0]   c0_restore_csr_addr_o,
-    output wire [  `KSL_DATA_W-1:0]     c0_restore_csr_data_o,
-    output wire                         c0_restore_pc_we_o,
-    output wire [  `KSL_ADDR_W-1:0]     c0_restore_pc_o,
-    output wire                         c0_resume_o,
+    output wire [     `KSL_IRQ_N-1:0] c0_irq_o,
+    output wire                       c0_nmi_o,
+    output wire                       c0_rst_n_o,
+    output wire                       c0_halt_req_o,
+    input  wire                       c0_halt_ack_i,
+    output wire                       c0_restore_reg_we_o,
+    output wire [`KSL_REG_ADDR_W-1:0] c0_restore_reg_addr_o,
+    output wire [    `KSL_DATA_W-1:0] c0_restore_reg_data_o,
+    output wire                       c0_restore_csr_we_o,
+    output wire [`KSL_CSR_ADDR_W-1:0] c0_restore_csr_addr_o,
+    output wire [    `KSL_DATA_W-1:0] c0_restore_csr_data_o,
+    output wire                       c0_restore_pc_we_o,
+    output wire [    `KSL_ADDR_W-1:0] c0_restore_pc_o,
+    output wire                       c0_resume_o,
 
     // -------------------------------------------------------------------------
     // Core 1
     // -------------------------------------------------------------------------
-    input  wire                         s_c1_instr_arvalid,
-    output wire                         s_c1_instr_arready,
-    input  wire [    `KSL_ID_W-1:0]     s_c1_instr_arid,
-    input  wire [  `KSL_ADDR_W-1:0]     s_c1_instr_araddr,
-    input  wire [   `KSL_LEN_W-1:0]     s_c1_instr_arlen,
-    input  wire [  `KSL_SIZE_W-1:0]     s_c1_instr_arsize,
-    input  wire [ `KSL_BURST_W-1:0]     s_c1_instr_arburst,
-    input  wire                         s_c1_instr_arlock,
-    input  wire [ `KSL_CACHE_W-1:0]     s_c1_instr_arcache,
-    input  wire [  `KSL_PROT_W-1:0]     s_c1_instr_arprot,
-    output wire                         s_c1_instr_rvalid,
-    input  wire                         s_c1_instr_rready,
-    output wire [    `KSL_ID_W-1:0]     s_c1_instr_rid,
-    output wire [  `KSL_DATA_W-1:0]     s_c1_instr_rdata,
-    output wire [  `KSL_RESP_W-1:0]     s_c1_instr_rresp,
-    output wire                         s_c1_instr_rlast,
+    input  wire                    s_c1_instr_arvalid,
+    output wire                    s_c1_instr_arready,
+    input  wire [   `KSL_ID_W-1:0] s_c1_instr_arid,
+    input  wire [ `KSL_ADDR_W-1:0] s_c1_instr_araddr,
+    input  wire [  `KSL_LEN_W-1:0] s_c1_instr_arlen,
+    input  wire [ `KSL_SIZE_W-1:0] s_c1_instr_arsize,
+    input  wire [`KSL_BURST_W-1:0] s_c1_instr_arburst,
+    input  wire                    s_c1_instr_arlock,
+    input  wire [`KSL_CACHE_W-1:0] s_c1_instr_arcache,
+    input  wire [ `KSL_PROT_W-1:0] s_c1_instr_arprot,
+    output wire                    s_c1_instr_rvalid,
+    input  wire                    s_c1_instr_rready,
+    output wire [   `KSL_ID_W-1:0] s_c1_instr_rid,
+    output wire [ `KSL_DATA_W-1:0] s_c1_instr_rdata,
+    output wire [ `KSL_RESP_W-1:0] s_c1_instr_rresp,
+    output wire                    s_c1_instr_rlast,
 
-    input  wire                         s_c1_data_awvalid,
-    output wire                         s_c1_data_awready,
-    input  wire [    `KSL_ID_W-1:0]     s_c1_data_awid,
-    input  wire [  `KSL_ADDR_W-1:0]     s_c1_data_awaddr,
-    input  wire [   `KSL_LEN_W-1:0]     s_c1_data_awlen,
-    input  wire [  `KSL_SIZE_W-1:0]     s_c1_data_awsize,
-    input  wire [ `KSL_BURST_W-1:0]     s_c1_data_awburst,
-    input  wire                         s_c1_data_awlock,
-    input  wire [ `KSL_CACHE_W-1:0]     s_c1_data_awcache,
-    input  wire [  `KSL_PROT_W-1:0]     s_c1_data_awprot,
-    input  wire                         s_c1_data_wvalid,
-    output wire                         s_c1_data_wready,
-    input  wire [  `KSL_DATA_W-1:0]     s_c1_data_wdata,
-    input  wire [  `KSL_STRB_W-1:0]     s_c1_data_wstrb,
-    input  wire                         s_c1_data_wlast,
-    output wire                         s_c1_data_bvalid,
-    input  wire                         s_c1_data_bready,
-    output wire [    `KSL_ID_W-1:0]     s_c1_data_bid,
-    output wire [  `KSL_RESP_W-1:0]     s_c1_data_bresp,
-    input  wire                         s_c1_data_arvalid,
-    output wire                         s_c1_data_arready,
-    input  wire [    `KSL_ID_W-1:0]     s_c1_data_arid,
-    input  wire [  `KSL_ADDR_W-1:0]     s_c1_data_araddr,
-    input  wire [   `KSL_LEN_W-1:0]     s_c1_data_arlen,
-    input  wire [  `KSL_SIZE_W-1:0]     s_c1_data_arsize,
-    input  wire [ `KSL_BURST_W-1:0]     s_c1_data_arburst,
-    input  wire                         s_c1_data_arlock,
-    input  wire [ `KSL_CACHE_W-1:0]     s_c1_data_arcache,
-    input  wire [  `KSL_PROT_W-1:0]     s_c1_data_arprot,
-    output wire                         s_c1_data_rvalid,
-    input  wire                         s_c1_data_rready,
-    output wire [    `KSL_ID_W-1:0]     s_c1_data_rid,
-    output wire [  `KSL_DATA_W-1:0]     s_c1_data_rdata,
-    output wire [  `KSL_RESP_W-1:0]     s_c1_data_rresp,
-    output wire                         s_c1_data_rlast,
+    input  wire                    s_c1_data_awvalid,
+    output wire                    s_c1_data_awready,
+    input  wire [   `KSL_ID_W-1:0] s_c1_data_awid,
+    input  wire [ `KSL_ADDR_W-1:0] s_c1_data_awaddr,
+    input  wire [  `KSL_LEN_W-1:0] s_c1_data_awlen,
+    input  wire [ `KSL_SIZE_W-1:0] s_c1_data_awsize,
+    input  wire [`KSL_BURST_W-1:0] s_c1_data_awburst,
+    input  wire                    s_c1_data_awlock,
+    input  wire [`KSL_CACHE_W-1:0] s_c1_data_awcache,
+    input  wire [ `KSL_PROT_W-1:0] s_c1_data_awprot,
+    input  wire                    s_c1_data_wvalid,
+    output wire                    s_c1_data_wready,
+    input  wire [ `KSL_DATA_W-1:0] s_c1_data_wdata,
+    input  wire [ `KSL_STRB_W-1:0] s_c1_data_wstrb,
+    input  wire                    s_c1_data_wlast,
+    output wire                    s_c1_data_bvalid,
+    input  wire                    s_c1_data_bready,
+    output wire [   `KSL_ID_W-1:0] s_c1_data_bid,
+    output wire [ `KSL_RESP_W-1:0] s_c1_data_bresp,
+    input  wire                    s_c1_data_arvalid,
+    output wire                    s_c1_data_arready,
+    input  wire [   `KSL_ID_W-1:0] s_c1_data_arid,
+    input  wire [ `KSL_ADDR_W-1:0] s_c1_data_araddr,
+    input  wire [  `KSL_LEN_W-1:0] s_c1_data_arlen,
+    input  wire [ `KSL_SIZE_W-1:0] s_c1_data_arsize,
+    input  wire [`KSL_BURST_W-1:0] s_c1_data_arburst,
+    input  wire                    s_c1_data_arlock,
+    input  wire [`KSL_CACHE_W-1:0] s_c1_data_arcache,
+    input  wire [ `KSL_PROT_W-1:0] s_c1_data_arprot,
+    output wire                    s_c1_data_rvalid,
+    input  wire                    s_c1_data_rready,
+    output wire [   `KSL_ID_W-1:0] s_c1_data_rid,
+    output wire [ `KSL_DATA_W-1:0] s_c1_data_rdata,
+    output wire [ `KSL_RESP_W-1:0] s_c1_data_rresp,
+    output wire                    s_c1_data_rlast,
 
-    input  wire                         c1_retire_valid_i,
-    input  wire [  `KSL_ADDR_W-1:0]     c1_retire_pc_i,
-    input  wire [             31:0]     c1_retire_insn_i,
-    input  wire [`KSL_REG_ADDR_W-1:0]   c1_retire_rd_addr_i,
-    input  wire [  `KSL_DATA_W-1:0]     c1_retire_rd_data_i,
-    input  wire                         c1_retire_csr_we_i,
-    input  wire [`KSL_CSR_ADDR_W-1:0]   c1_retire_csr_addr_i,
-    input  wire [  `KSL_DATA_W-1:0]     c1_retire_csr_data_i,
-    input  wire                         c1_retire_trap_i,
-    input  wire [ `KSL_CAUSE_W-1:0]     c1_retire_cause_i,
+    input wire                       c1_retire_valid_i,
+    input wire [    `KSL_ADDR_W-1:0] c1_retire_pc_i,
+    input wire [               31:0] c1_retire_insn_i,
+    input wire [`KSL_REG_ADDR_W-1:0] c1_retire_rd_addr_i,
+    input wire [    `KSL_DATA_W-1:0] c1_retire_rd_data_i,
+    input wire                       c1_retire_csr_we_i,
+    input wire [`KSL_CSR_ADDR_W-1:0] c1_retire_csr_addr_i,
+    input wire [    `KSL_DATA_W-1:0] c1_retire_csr_data_i,
+    input wire                       c1_retire_trap_i,
+    input wire [   `KSL_CAUSE_W-1:0] c1_retire_cause_i,
 
-    output wire [   `KSL_IRQ_N-1:0]     c1_irq_o,
-    output wire                         c1_nmi_o,
-    output wire                         c1_rst_n_o,
-    output wire                         c1_halt_req_o,
-    input  wire                         c1_halt_ack_i,
-    output wire                         c1_restore_reg_we_o,
-    output wire [`KSL_REG_ADDR_W-1:0]   c1_restore_reg_addr_o,
-    output wire [  `KSL_DATA_W-1:0]     c1_restore_reg_data_o,
-    output wire                         c1_restore_csr_we_o,
-    output wire [`KSL_CSR_ADDR_W-1:0]   c1_restore_csr_addr_o,
-    output wire [  `KSL_DATA_W-1:0]     c1_restore_csr_data_o,
-    output wire                         c1_restore_pc_we_o,
-    output wire [  `KSL_ADDR_W-1:0]     c1_restore_pc_o,
-    output wire                         c1_resume_o,
+    output wire [     `KSL_IRQ_N-1:0] c1_irq_o,
+    output wire                       c1_nmi_o,
+    output wire                       c1_rst_n_o,
+    output wire                       c1_halt_req_o,
+    input  wire                       c1_halt_ack_i,
+    output wire                       c1_restore_reg_we_o,
+    output wire [`KSL_REG_ADDR_W-1:0] c1_restore_reg_addr_o,
+    output wire [    `KSL_DATA_W-1:0] c1_restore_reg_data_o,
+    output wire                       c1_restore_csr_we_o,
+    output wire [`KSL_CSR_ADDR_W-1:0] c1_restore_csr_addr_o,
+    output wire [    `KSL_DATA_W-1:0] c1_restore_csr_data_o,
+    output wire                       c1_restore_pc_we_o,
+    output wire [    `KSL_ADDR_W-1:0] c1_restore_pc_o,
+    output wire                       c1_resume_o,
 
     // -------------------------------------------------------------------------
     // System instruction port
     // -------------------------------------------------------------------------
-    output wire                         m_instr_arvalid,
-    input  wire                         m_instr_arready,
-    output wire [    `KSL_ID_W-1:0]     m_instr_arid,
-    output wire [  `KSL_ADDR_W-1:0]     m_instr_araddr,
-    output wire [   `KSL_LEN_W-1:0]     m_instr_arlen,
-    output wire [  `KSL_SIZE_W-1:0]     m_instr_arsize,
-    output wire [ `KSL_BURST_W-1:0]     m_instr_arburst,
-    output wire                         m_instr_arlock,
-    output wire [ `KSL_CACHE_W-1:0]     m_instr_arcache,
-    output wire [  `KSL_PROT_W-1:0]     m_instr_arprot,
-    input  wire                         m_instr_rvalid,
-    output wire                         m_instr_rready,
-    input  wire [    `KSL_ID_W-1:0]     m_instr_rid,
-    input  wire [  `KSL_DATA_W-1:0]     m_instr_rdata,
-    input  wire [  `KSL_RESP_W-1:0]     m_instr_rresp,
-    input  wire                         m_instr_rlast,
+    output wire                    m_instr_arvalid,
+    input  wire                    m_instr_arready,
+    output wire [   `KSL_ID_W-1:0] m_instr_arid,
+    output wire [ `KSL_ADDR_W-1:0] m_instr_araddr,
+    output wire [  `KSL_LEN_W-1:0] m_instr_arlen,
+    output wire [ `KSL_SIZE_W-1:0] m_instr_arsize,
+    output wire [`KSL_BURST_W-1:0] m_instr_arburst,
+    output wire                    m_instr_arlock,
+    output wire [`KSL_CACHE_W-1:0] m_instr_arcache,
+    output wire [ `KSL_PROT_W-1:0] m_instr_arprot,
+    input  wire                    m_instr_rvalid,
+    output wire                    m_instr_rready,
+    input  wire [   `KSL_ID_W-1:0] m_instr_rid,
+    input  wire [ `KSL_DATA_W-1:0] m_instr_rdata,
+    input  wire [ `KSL_RESP_W-1:0] m_instr_rresp,
+    input  wire                    m_instr_rlast,
 
     // -------------------------------------------------------------------------
     // System data port
     // -------------------------------------------------------------------------
-    output wire                         m_data_awvalid,
-    input  wire                         m_data_awready,
-    output wire [    `KSL_ID_W-1:0]     m_data_awid,
-    output wire [  `KSL_ADDR_W-1:0]     m_data_awaddr,
-    output wire [   `KSL_LEN_W-1:0]     m_data_awlen,
-    output wire [  `KSL_SIZE_W-1:0]     m_data_awsize,
-    output wire [ `KSL_BURST_W-1:0]     m_data_awburst,
-    output wire                         m_data_awlock,
-    output wire [ `KSL_CACHE_W-1:0]     m_data_awcache,
-    output wire [  `KSL_PROT_W-1:0]     m_data_awprot,
-    output wire                         m_data_wvalid,
-    input  wire                         m_data_wready,
-    output wire [  `KSL_DATA_W-1:0]     m_data_wdata,
-    output wire [  `KSL_STRB_W-1:0]     m_data_wstrb,
-    output wire                         m_data_wlast,
-    input  wire                         m_data_bvalid,
-    output wire                         m_data_bready,
-    input  wire [    `KSL_ID_W-1:0]     m_data_bid,
-    input  wire [  `KSL_RESP_W-1:0]     m_data_bresp,
-    output wire                         m_data_arvalid,
-    input  wire                         m_data_arready,
-    output wire [    `KSL_ID_W-1:0]     m_data_arid,
-    output wire [  `KSL_ADDR_W-1:0]     m_data_araddr,
-    output wire [   `KSL_LEN_W-1:0]     m_data_arlen,
-    output wire [  `KSL_SIZE_W-1:0]     m_data_arsize,
-    output wire [ `KSL_BURST_W-1:0]     m_data_arburst,
-    output wire                         m_data_arlock,
-    output wire [ `KSL_CACHE_W-1:0]     m_data_arcache,
-    output wire [  `KSL_PROT_W-1:0]     m_data_arprot,
-    input  wire                         m_data_rvalid,
-    output wire                         m_data_rready,
-    input  wire [    `KSL_ID_W-1:0]     m_data_rid,
-    input  wire [  `KSL_DATA_W-1:0]     m_data_rdata,
-    input  wire [  `KSL_RESP_W-1:0]     m_data_rresp,
-    input  wire                         m_data_rlast,
+    output wire                    m_data_awvalid,
+    input  wire                    m_data_awready,
+    output wire [   `KSL_ID_W-1:0] m_data_awid,
+    output wire [ `KSL_ADDR_W-1:0] m_data_awaddr,
+    output wire [  `KSL_LEN_W-1:0] m_data_awlen,
+    output wire [ `KSL_SIZE_W-1:0] m_data_awsize,
+    output wire [`KSL_BURST_W-1:0] m_data_awburst,
+    output wire                    m_data_awlock,
+    output wire [`KSL_CACHE_W-1:0] m_data_awcache,
+    output wire [ `KSL_PROT_W-1:0] m_data_awprot,
+    output wire                    m_data_wvalid,
+    input  wire                    m_data_wready,
+    output wire [ `KSL_DATA_W-1:0] m_data_wdata,
+    output wire [ `KSL_STRB_W-1:0] m_data_wstrb,
+    output wire                    m_data_wlast,
+    input  wire                    m_data_bvalid,
+    output wire                    m_data_bready,
+    input  wire [   `KSL_ID_W-1:0] m_data_bid,
+    input  wire [ `KSL_RESP_W-1:0] m_data_bresp,
+    output wire                    m_data_arvalid,
+    input  wire                    m_data_arready,
+    output wire [   `KSL_ID_W-1:0] m_data_arid,
+    output wire [ `KSL_ADDR_W-1:0] m_data_araddr,
+    output wire [  `KSL_LEN_W-1:0] m_data_arlen,
+    output wire [ `KSL_SIZE_W-1:0] m_data_arsize,
+    output wire [`KSL_BURST_W-1:0] m_data_arburst,
+    output wire                    m_data_arlock,
+    output wire [`KSL_CACHE_W-1:0] m_data_arcache,
+    output wire [ `KSL_PROT_W-1:0] m_data_arprot,
+    input  wire                    m_data_rvalid,
+    output wire                    m_data_rready,
+    input  wire [   `KSL_ID_W-1:0] m_data_rid,
+    input  wire [ `KSL_DATA_W-1:0] m_data_rdata,
+    input  wire [ `KSL_RESP_W-1:0] m_data_rresp,
+    input  wire                    m_data_rlast,
 
     // -------------------------------------------------------------------------
     // Configuration
     // -------------------------------------------------------------------------
-    input  wire                         s_apb_psel,
-    input  wire                         s_apb_penable,
-    input  wire                         s_apb_pwrite,
-    input  wire [`KSL_APB_ADDR_W-1:0]   s_apb_paddr,
-    input  wire [             31:0]     s_apb_pwdata,
-    input  wire [              3:0]     s_apb_pstrb,
-    input  wire [              2:0]     s_apb_pprot,
-    output wire [             31:0]     s_apb_prdata,
-    output wire                         s_apb_pready,
-    output wire                         s_apb_pslverr,
+    input  wire                       s_apb_psel,
+    input  wire                       s_apb_penable,
+    input  wire                       s_apb_pwrite,
+    input  wire [`KSL_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [               31:0] s_apb_pwdata,
+    input  wire [                3:0] s_apb_pstrb,
+    input  wire [                2:0] s_apb_pprot,
+    output wire [               31:0] s_apb_prdata,
+    output wire                       s_apb_pready,
+    output wire                       s_apb_pslverr,
 
     // -------------------------------------------------------------------------
     // Interrupts, alarms and safety outputs
     // -------------------------------------------------------------------------
-    input  wire [   `KSL_IRQ_N-1:0]     irq_i,
-    input  wire                         nmi_i,
-    input  wire [ `KSL_ALARM_N-1:0]     alarm_i,
-    output wire [              1:0]     fail_safe_o,
-    output wire                         irq_fault_o,
-    output wire                         reset_req_o
+    input  wire [  `KSL_IRQ_N-1:0] irq_i,
+    input  wire                    nmi_i,
+    input  wire [`KSL_ALARM_N-1:0] alarm_i,
+    output wire [             1:0] fail_safe_o,
+    output wire                    irq_fault_o,
+    output wire                    reset_req_o
 );
 
   // ===========================================================================
   // Observation points
   // ===========================================================================
-  wire                        mismatch_valid  /*verilator public_flat_rd*/;
-  wire [`KSL_MM_CODE_W-1:0]   mismatch_code   /*verilator public_flat_rd*/;
-  wire                        rollback_busy   /*verilator public_flat_rd*/;
+  wire                                  mismatch_valid  /*verilator public_flat_rd*/;
+  wire [            `KSL_MM_CODE_W-1:0] mismatch_code  /*verilator public_flat_rd*/;
+  wire                                  rollback_busy  /*verilator public_flat_rd*/;
 
   // ===========================================================================
   // Internal nets
   // ===========================================================================
   // core bundles
-  wire [        `KSL_CO_W-1:0] core0_out;
-  wire [        `KSL_CO_W-1:0] core1_out;
-  wire [        `KSL_CI_W-1:0] lead_in;
-  wire [      2*`KSL_CI_W-1:0] copies_in;
-  wire [        `KSL_CI_W-1:0] core0_in;
-  wire [        `KSL_CI_W-1:0] core1_in;
-  wire                         fan_nmi_pending;
+  wire [                 `KSL_CO_W-1:0] core0_out;
+  wire [                 `KSL_CO_W-1:0] core1_out;
+  wire [                 `KSL_CI_W-1:0] lead_in;
+  wire [               2*`KSL_CI_W-1:0] copies_in;
+  wire [                 `KSL_CI_W-1:0] core0_in;
+  wire [                 `KSL_CI_W-1:0] core1_in;
+  wire                                  fan_nmi_pending;
 
   // gate toward core 0
-  wire                         gate_instr_arready;
-  wire                         gate_instr_rvalid;
-  wire [        `KSL_ID_W-1:0] gate_instr_rid;
-  wire [      `KSL_DATA_W-1:0] gate_instr_rdata;
-  wire [      `KSL_RESP_W-1:0] gate_instr_rresp;
-  wire                         gate_instr_rlast;
-  wire                         gate_data_awready;
-  wire                         gate_data_wready;
-  wire                         gate_data_bvalid;
-  wire [        `KSL_ID_W-1:0] gate_data_bid;
-  wire [      `KSL_RESP_W-1:0] gate_data_bresp;
-  wire                         gate_data_arready;
-  wire                         gate_data_rvalid;
-  wire [        `KSL_ID_W-1:0] gate_data_rid;
-  wire [      `KSL_DATA_W-1:0] gate_data_rdata;
-  wire [      `KSL_RESP_W-1:0] gate_data_rresp;
-  wire                         gate_data_rlast;
+  wire                                  gate_instr_arready;
+  wire                                  gate_instr_rvalid;
+  wire [                 `KSL_ID_W-1:0] gate_instr_rid;
+  wire [               `KSL_DATA_W-1:0] gate_instr_rdata;
+  wire [               `KSL_RESP_W-1:0] gate_instr_rresp;
+  wire                                  gate_instr_rlast;
+  wire                                  gate_data_awready;
+  wire                                  gate_data_wready;
+  wire                                  gate_data_bvalid;
+  wire [                 `KSL_ID_W-1:0] gate_data_bid;
+  wire [               `KSL_RESP_W-1:0] gate_data_bresp;
+  wire                                  gate_data_arready;
+  wire                                  gate_data_rvalid;
+  wire [                 `KSL_ID_W-1:0] gate_data_rid;
+  wire [               `KSL_DATA_W-1:0] gate_data_rdata;
+  wire [               `KSL_RESP_W-1:0] gate_data_rresp;
+  wire                                  gate_data_rlast;
 
   // compare
-  wire                         cmp_eq_instr_ar;
-  wire                         cmp_eq_data_aw;
-  wire                         cmp_eq_data_w;
-  wire                         cmp_eq_data_ar;
-  wire                         cmp_diff_any;
-  wire [       `KSL_REC_W-1:0] cmp_rec;
-  wire                         cmp_rec_valid;
-  wire                         cmp_rec_checked;
-  wire                         cmp_rec_pc_eq;
-  wire                         cmp_mm_multi;
-  wire                         cmp_st_hit;
-  wire [   `KSL_MM_CODE_W-1:0] cmp_first_code;
-  wire [                 15:0] cmp_event_count;
+  wire                                  cmp_eq_instr_ar;
+  wire                                  cmp_eq_data_aw;
+  wire                                  cmp_eq_data_w;
+  wire                                  cmp_eq_data_ar;
+  wire                                  cmp_diff_any;
+  wire [                `KSL_REC_W-1:0] cmp_rec;
+  wire                                  cmp_rec_valid;
+  wire                                  cmp_rec_checked;
+  wire                                  cmp_rec_pc_eq;
+  wire                                  cmp_mm_multi;
+  wire                                  cmp_st_hit;
+  wire [            `KSL_MM_CODE_W-1:0] cmp_first_code;
+  wire [                          15:0] cmp_event_count;
 
   // sequencer
-  wire                         seq_freeze;
-  wire                         seq_core_flush;
-  wire                         seq_cmp_flush;
-  wire                         seq_commit_enable;
-  wire                         seq_resume;
-  wire                         seq_core_rst;
-  wire                         seq_halt_req;
-  wire                         seq_reg_we;
-  wire [  `KSL_REG_ADDR_W-1:0] seq_reg_addr;
-  wire [      `KSL_DATA_W-1:0] seq_reg_data;
-  wire                         seq_csr_we;
-  wire [  `KSL_CSR_ADDR_W-1:0] seq_csr_addr;
-  wire [      `KSL_DATA_W-1:0] seq_csr_data;
-  wire                         seq_pc_we;
-  wire [      `KSL_ADDR_W-1:0] seq_pc;
-  wire                         seq_rs_start;
-  wire                         seq_escalate;
-  wire [      `KSL_INFO_W-1:0] seq_escalate_info;
-  wire                         seq_drain_tmo;
-  wire                         seq_halt_tmo;
-  wire [                 15:0] seq_rb_count;
-  wire [                 15:0] seq_rb_last_dur;
+  wire                                  seq_freeze;
+  wire                                  seq_core_flush;
+  wire                                  seq_cmp_flush;
+  wire                                  seq_commit_enable;
+  wire                                  seq_resume;
+  wire                                  seq_core_rst;
+  wire                                  seq_halt_req;
+  wire                                  seq_reg_we;
+  wire [           `KSL_REG_ADDR_W-1:0] seq_reg_addr;
+  wire [               `KSL_DATA_W-1:0] seq_reg_data;
+  wire                                  seq_csr_we;
+  wire [           `KSL_CSR_ADDR_W-1:0] seq_csr_addr;
+  wire [               `KSL_DATA_W-1:0] seq_csr_data;
+  wire                                  seq_pc_we;
+  wire [               `KSL_ADDR_W-1:0] seq_pc;
+  wire                                  seq_rs_start;
+  wire                                  seq_escalate;
+  wire [               `KSL_INFO_W-1:0] seq_escalate_info;
+  wire                                  seq_drain_tmo;
+  wire                                  seq_halt_tmo;
+  wire [                          15:0] seq_rb_count;
+  wire [                          15:0] seq_rb_last_dur;
 
   // gate to neighbours
-  wire                         gate_drain_done;
-  wire [       `KSL_SEQ_W-1:0] gate_next_seq;
-  wire [   `KSL_ERR_VEC_W-1:0] gate_load_err_vec;
-  wire                         gate_src_wr_buserr;
-  wire [      `KSL_ADDR_W-1:0] gate_src_wr_buserr_info;
-  wire                         gate_src_protocol;
-  wire [      `KSL_ADDR_W-1:0] gate_src_protocol_info;
-  wire [                  2:0] gate_hold_occ;
+  wire                                  gate_drain_done;
+  wire [                `KSL_SEQ_W-1:0] gate_next_seq;
+  wire [            `KSL_ERR_VEC_W-1:0] gate_load_err_vec;
+  wire                                  gate_src_wr_buserr;
+  wire [               `KSL_ADDR_W-1:0] gate_src_wr_buserr_info;
+  wire                                  gate_src_protocol;
+  wire [               `KSL_ADDR_W-1:0] gate_src_protocol_info;
+  wire [                           2:0] gate_hold_occ;
 
   // I/O log
-  wire                         log_push;
-  wire                         log_ready;
-  wire [   `KSL_LOG_IDX_W-1:0] log_push_idx;
-  wire [       `KSL_SEQ_W-1:0] log_seq;
-  wire [      `KSL_KIND_W-1:0] log_kind;
-  wire [      `KSL_ADDR_W-1:0] log_addr;
-  wire [      `KSL_SIZE_W-1:0] log_size;
-  wire [      `KSL_STRB_W-1:0] log_strb;
-  wire [      `KSL_DATA_W-1:0] log_data;
-  wire [        `KSL_ID_W-1:0] log_id;
-  wire                         log_resp_valid;
-  wire [   `KSL_LOG_IDX_W-1:0] log_resp_idx;
-  wire [      `KSL_DATA_W-1:0] log_resp_data;
-  wire [      `KSL_RESP_W-1:0] log_resp_resp;
-  wire                         log_replay_active;
-  wire [       `KSL_SEQ_W-1:0] log_replay_seq;
-  wire                         rq_valid;
-  wire [       `KSL_SEQ_W-1:0] rq_seq;
-  wire [      `KSL_KIND_W-1:0] rq_kind;
-  wire [      `KSL_ADDR_W-1:0] rq_addr;
-  wire [      `KSL_SIZE_W-1:0] rq_size;
-  wire [      `KSL_STRB_W-1:0] rq_strb;
-  wire [      `KSL_DATA_W-1:0] rq_data;
-  wire                         rq_hit;
-  wire                         rq_match;
-  wire                         rq_done;
-  wire [      `KSL_DATA_W-1:0] rq_rdata;
-  wire [      `KSL_RESP_W-1:0] rq_rresp;
-  wire                         rq_take;
-  wire                         nr_valid;
-  wire [       `KSL_SEQ_W-1:0] nr_seq;
-  wire                         log_departure;
-  wire [      `KSL_INFO_W-1:0] log_departure_info;
-  wire [     `KSL_LOG_IDX_W:0] log_occupancy;
+  wire                                  log_push;
+  wire                                  log_ready;
+  wire [            `KSL_LOG_IDX_W-1:0] log_push_idx;
+  wire [                `KSL_SEQ_W-1:0] log_seq;
+  wire [               `KSL_KIND_W-1:0] log_kind;
+  wire [               `KSL_ADDR_W-1:0] log_addr;
+  wire [               `KSL_SIZE_W-1:0] log_size;
+  wire [               `KSL_STRB_W-1:0] log_strb;
+  wire [               `KSL_DATA_W-1:0] log_data;
+  wire [                 `KSL_ID_W-1:0] log_id;
+  wire                                  log_resp_valid;
+  wire [            `KSL_LOG_IDX_W-1:0] log_resp_idx;
+  wire [               `KSL_DATA_W-1:0] log_resp_data;
+  wire [               `KSL_RESP_W-1:0] log_resp_resp;
+  wire                                  log_replay_active;
+  wire [                `KSL_SEQ_W-1:0] log_replay_seq;
+  wire                                  rq_valid;
+  wire [                `KSL_SEQ_W-1:0] rq_seq;
+  wire [               `KSL_KIND_W-1:0] rq_kind;
+  wire [               `KSL_ADDR_W-1:0] rq_addr;
+  wire [               `KSL_SIZE_W-1:0] rq_size;
+  wire [               `KSL_STRB_W-1:0] rq_strb;
+  wire [               `KSL_DATA_W-1:0] rq_data;
+  wire                                  rq_hit;
+  wire                                  rq_match;
+  wire                                  rq_done;
+  wire [               `KSL_DATA_W-1:0] rq_rdata;
+  wire [               `KSL_RESP_W-1:0] rq_rresp;
+  wire                                  rq_take;
+  wire                                  nr_valid;
+  wire [                `KSL_SEQ_W-1:0] nr_seq;
+  wire                                  log_departure;
+  wire [               `KSL_INFO_W-1:0] log_departure_info;
+  wire [              `KSL_LOG_IDX_W:0] log_occupancy;
 
   // shadow state
-  wire                         sh_store_checked;
-  wire [       `KSL_SEQ_W-1:0] sh_commit_mem_count;
-  wire                         sh_wq_high;
-  wire                         sh_nmi_taken;
-  wire                         sh_rs_valid;
-  wire [                  1:0] sh_rs_kind;
-  wire [  `KSL_CSR_ADDR_W-1:0] sh_rs_addr;
-  wire [      `KSL_DATA_W-1:0] sh_rs_data;
-  wire                         sh_rs_last;
-  wire                         sh_rs_ue;
-  wire                         sh_src_ce;
-  wire                         sh_src_ue;
-  wire [      `KSL_INFO_W-1:0] sh_src_ecc_info;
-  wire                         sh_src_wq_ovf;
-  wire                         sh_src_csr_unsh;
-  wire [      `KSL_INFO_W-1:0] sh_src_csr_unsh_info;
-  wire [      `KSL_ADDR_W-1:0] sh_commit_pc;
-  wire [                 31:0] sh_commit_count;
-  wire [                 15:0] sh_ce_count;
-  wire [                 15:0] sh_ue_count;
+  wire                                  sh_store_checked;
+  wire [                `KSL_SEQ_W-1:0] sh_commit_mem_count;
+  wire                                  sh_wq_high;
+  wire                                  sh_nmi_taken;
+  wire                                  sh_rs_valid;
+  wire [                           1:0] sh_rs_kind;
+  wire [           `KSL_CSR_ADDR_W-1:0] sh_rs_addr;
+  wire [               `KSL_DATA_W-1:0] sh_rs_data;
+  wire                                  sh_rs_last;
+  wire                                  sh_rs_ue;
+  wire                                  sh_src_ce;
+  wire                                  sh_src_ue;
+  wire [               `KSL_INFO_W-1:0] sh_src_ecc_info;
+  wire                                  sh_src_wq_ovf;
+  wire                                  sh_src_csr_unsh;
+  wire [               `KSL_INFO_W-1:0] sh_src_csr_unsh_info;
+  wire [               `KSL_ADDR_W-1:0] sh_commit_pc;
+  wire [                          31:0] sh_commit_count;
+  wire [                          15:0] sh_ce_count;
+  wire [                          15:0] sh_ue_count;
 
   // configuration
-  wire [                 31:0] cfg_ctrl;
-  wire [                 31:0] cfg_rb_window;
-  wire [                 15:0] cfg_drain_tmo;
-  wire [                 15:0] cfg_halt_tmo;
-  wire [                 15:0] cfg_scrub_rate;
-  wire [                 15:0] cfg_selftest_period;
-  wire [                 31:0] cfg_wdg_open;
-  wire [                 31:0] cfg_wdg_close;
-  wire [    `KSL_WIN_N*32-1:0] cfg_win_base;
-  wire [    `KSL_WIN_N*32-1:0] cfg_win_mask;
-  wire [`KSL_SRC_N*`KSL_REACT_W-1:0] cfg_react;
-  wire [     `KSL_ALARM_N-1:0] cfg_alarm_en;
-  wire                         cfg_src_integ;
-  wire [      `KSL_INFO_W-1:0] cfg_src_integ_info;
-  wire                         cfg_sw_rollback;
-  wire                         cfg_mm_clear;
-  wire                         cfg_sw_alarm;
-  wire                         cfg_wdg_service;
-  wire                         cfg_wdg_bad;
-  wire                         cfg_ff_clear;
-  wire                         cfg_reset_req_clear;
-  wire [   `KSL_SRC_INT_N-1:0] cfg_w1c_int;
-  wire [     `KSL_ALARM_N-1:0] cfg_w1c_ext;
-  wire                         cfg_inj_cmp_valid;
-  wire [ `KSL_FIELD_IDX_W-1:0] cfg_inj_cmp_field;
-  wire                         cfg_inj_ecc_valid;
-  wire [ `KSL_SRAM_ADDR_W-1:0] cfg_inj_ecc_word;
-  wire [   `KSL_ECC_CODE_W-1:0] cfg_inj_ecc_flip;
+  wire [                          31:0] cfg_ctrl;
+  wire [                          31:0] cfg_rb_window;
+  wire [                          15:0] cfg_drain_tmo;
+  wire [                          15:0] cfg_halt_tmo;
+  wire [                          15:0] cfg_scrub_rate;
+  wire [                          15:0] cfg_selftest_period;
+  wire [                          31:0] cfg_wdg_open;
+  wire [                          31:0] cfg_wdg_close;
+  wire [             `KSL_WIN_N*32-1:0] cfg_win_base;
+  wire [             `KSL_WIN_N*32-1:0] cfg_win_mask;
+  wire [   `KSL_SRC_N*`KSL_REACT_W-1:0] cfg_react;
+  wire [              `KSL_ALARM_N-1:0] cfg_alarm_en;
+  wire                                  cfg_src_integ;
+  wire [               `KSL_INFO_W-1:0] cfg_src_integ_info;
+  wire                                  cfg_sw_rollback;
+  wire                                  cfg_mm_clear;
+  wire                                  cfg_sw_alarm;
+  wire                                  cfg_wdg_service;
+  wire                                  cfg_wdg_bad;
+  wire                                  cfg_ff_clear;
+  wire                                  cfg_reset_req_clear;
+  wire [            `KSL_SRC_INT_N-1:0] cfg_w1c_int;
+  wire [              `KSL_ALARM_N-1:0] cfg_w1c_ext;
+  wire                                  cfg_inj_cmp_valid;
+  wire [          `KSL_FIELD_IDX_W-1:0] cfg_inj_cmp_field;
+  wire                                  cfg_inj_ecc_valid;
+  wire [          `KSL_SRAM_ADDR_W-1:0] cfg_inj_ecc_word;
+  wire [           `KSL_ECC_CODE_W-1:0] cfg_inj_ecc_flip;
 
   // fault collector
-  wire [   `KSL_SRC_INT_N-1:0] src_int;
+  wire [            `KSL_SRC_INT_N-1:0] src_int;
   wire [`KSL_SRC_INT_N*`KSL_INFO_W-1:0] src_info;
-  wire                         fc_alarm_ack;
-  wire                         fc_loopback_valid;
-  wire [                  6:0] fc_loopback_src;
-  wire                         fc_nmi_req;
-  wire                         fc_rollback_req;
-  wire                         fc_fail_safe_active;
-  wire                         fc_ff_valid;
-  wire [       `KSL_SRC_W-1:0] fc_ff_src;
-  wire [      `KSL_INFO_W-1:0] fc_ff_info;
-  wire                         fc_multi;
-  wire [   `KSL_SRC_INT_N-1:0] fc_sticky_int;
-  wire [     `KSL_ALARM_N-1:0] fc_sticky_ext;
+  wire                                  fc_alarm_ack;
+  wire                                  fc_loopback_valid;
+  wire [                           6:0] fc_loopback_src;
+  wire                                  fc_nmi_req;
+  wire                                  fc_rollback_req;
+  wire                                  fc_fail_safe_active;
+  wire                                  fc_ff_valid;
+  wire [                `KSL_SRC_W-1:0] fc_ff_src;
+  wire [               `KSL_INFO_W-1:0] fc_ff_info;
+  wire                                  fc_multi;
+  wire [            `KSL_SRC_INT_N-1:0] fc_sticky_int;
+  wire [              `KSL_ALARM_N-1:0] fc_sticky_ext;
 
   // ===========================================================================
   // Core output bundles
@@ -604,8 +604,8 @@ module ksl_dual_top #(
       .nmi_pending_o(fan_nmi_pending)
   );
 
-  assign core0_in = copies_in[`KSL_CI_W-1:0];
-  assign core1_in = copies_in[2*`KSL_CI_W-1:`KSL_CI_W];
+  assign core0_in              = copies_in[`KSL_CI_W-1:0];
+  assign core1_in              = copies_in[2*`KSL_CI_W-1:`KSL_CI_W];
 
   // ===========================================================================
   // Core input unpacking

@@ -145,58 +145,58 @@ module ksl_gate_hold (
   // ---------------------------------------------------------------------------
   // Entry state
   // ---------------------------------------------------------------------------
-  reg     [       DEPTH-1:0] valid_reg;
-  reg     [       DEPTH-1:0] released_reg;
-  reg     [       DEPTH-1:0] done_reg;
-  reg     [       DEPTH-1:0] cmp_ok_reg;
-  reg     [       DEPTH-1:0] cmp_bad_reg;
-  reg     [       DEPTH-1:0] checked_reg;
-  reg     [       DEPTH-1:0] committed_reg;
-  reg     [       DEPTH-1:0] write_reg;
-  reg     [       DEPTH-1:0] device_reg;
-  reg     [       DEPTH-1:0] illegal_reg;
+  reg  [       DEPTH-1:0] valid_reg;
+  reg  [       DEPTH-1:0] released_reg;
+  reg  [       DEPTH-1:0] done_reg;
+  reg  [       DEPTH-1:0] cmp_ok_reg;
+  reg  [       DEPTH-1:0] cmp_bad_reg;
+  reg  [       DEPTH-1:0] checked_reg;
+  reg  [       DEPTH-1:0] committed_reg;
+  reg  [       DEPTH-1:0] write_reg;
+  reg  [       DEPTH-1:0] device_reg;
+  reg  [       DEPTH-1:0] illegal_reg;
 
   // entry payload, no reset
-  wire    [  `KSL_SEQ_W-1:0] entry_seq       [0:DEPTH-1];
-  wire    [       ORD_W-1:0] entry_order     [0:DEPTH-1];
-  wire    [ `KSL_ADDR_W-1:0] entry_addr      [0:DEPTH-1];
-  wire    [ `KSL_SIZE_W-1:0] entry_size      [0:DEPTH-1];
-  wire    [`KSL_BURST_W-1:0] entry_burst     [0:DEPTH-1];
-  wire    [       DEPTH-1:0] entry_lock;
-  wire    [`KSL_CACHE_W-1:0] entry_cache     [0:DEPTH-1];
-  wire    [ `KSL_PROT_W-1:0] entry_prot      [0:DEPTH-1];
-  wire    [   `KSL_ID_W-1:0] entry_id        [0:DEPTH-1];
-  wire    [ `KSL_DATA_W-1:0] entry_data      [0:DEPTH-1];
-  wire    [ `KSL_STRB_W-1:0] entry_strb      [0:DEPTH-1];
-  wire    [       IDX_W-1:0] entry_slot      [0:DEPTH-1];
+  wire [  `KSL_SEQ_W-1:0] entry_seq       [0:DEPTH-1];
+  wire [       ORD_W-1:0] entry_order     [0:DEPTH-1];
+  wire [ `KSL_ADDR_W-1:0] entry_addr      [0:DEPTH-1];
+  wire [ `KSL_SIZE_W-1:0] entry_size      [0:DEPTH-1];
+  wire [`KSL_BURST_W-1:0] entry_burst     [0:DEPTH-1];
+  wire [       DEPTH-1:0] entry_lock;
+  wire [`KSL_CACHE_W-1:0] entry_cache     [0:DEPTH-1];
+  wire [ `KSL_PROT_W-1:0] entry_prot      [0:DEPTH-1];
+  wire [   `KSL_ID_W-1:0] entry_id        [0:DEPTH-1];
+  wire [ `KSL_DATA_W-1:0] entry_data      [0:DEPTH-1];
+  wire [ `KSL_STRB_W-1:0] entry_strb      [0:DEPTH-1];
+  wire [       IDX_W-1:0] entry_slot      [0:DEPTH-1];
 
-  reg     [       IDX_W-1:0] head_reg;
-  reg     [       IDX_W-1:0] release_reg;
-  reg     [       IDX_W-1:0] tail_reg;
-  reg     [         IDX_W:0] count_reg;
-  reg     [       ORD_W-1:0] write_count_reg;
-  reg     [       ORD_W-1:0] check_count_reg;
+  reg  [       IDX_W-1:0] head_reg;
+  reg  [       IDX_W-1:0] release_reg;
+  reg  [       IDX_W-1:0] tail_reg;
+  reg  [         IDX_W:0] count_reg;
+  reg  [       ORD_W-1:0] write_count_reg;
+  reg  [       ORD_W-1:0] check_count_reg;
 
   // compare delay line, lead cycle t to t+3
-  reg     [             2:0] pipe_valid_reg;
-  reg     [             2:0] pipe_write_reg;
-  reg     [     IDX_W*3-1:0] pipe_idx_reg;
+  reg  [             2:0] pipe_valid_reg;
+  reg  [             2:0] pipe_write_reg;
+  reg  [     IDX_W*3-1:0] pipe_idx_reg;
 
   // log record of the one logged request in flight
-  reg                        log_pend_reg;
-  reg     [  `KSL_SEQ_W-1:0] log_seq_reg;
-  reg                        log_write_reg;
-  reg     [ `KSL_ADDR_W-1:0] log_addr_reg;
-  reg     [ `KSL_SIZE_W-1:0] log_size_reg;
-  reg     [ `KSL_STRB_W-1:0] log_strb_reg;
-  reg     [ `KSL_DATA_W-1:0] log_data_reg;
-  reg     [   `KSL_ID_W-1:0] log_id_reg;
+  reg                     log_pend_reg;
+  reg  [  `KSL_SEQ_W-1:0] log_seq_reg;
+  reg                     log_write_reg;
+  reg  [ `KSL_ADDR_W-1:0] log_addr_reg;
+  reg  [ `KSL_SIZE_W-1:0] log_size_reg;
+  reg  [ `KSL_STRB_W-1:0] log_strb_reg;
+  reg  [ `KSL_DATA_W-1:0] log_data_reg;
+  reg  [   `KSL_ID_W-1:0] log_id_reg;
 
 
   // ---------------------------------------------------------------------------
   // Age ranks relative to the head
   // ---------------------------------------------------------------------------
-  reg     [       IDX_W-1:0] rank            [0:DEPTH-1];
+  reg  [       IDX_W-1:0] rank            [0:DEPTH-1];
   always @(*) begin : age_rank
     integer k;
     for (k = 0; k < DEPTH; k = k + 1) begin

@@ -94,24 +94,24 @@ module ksl_gate_reads (
   // ---------------------------------------------------------------------------
   // Slot state
   // ---------------------------------------------------------------------------
-  reg     [         SLOTS-1:0] valid_reg;
-  reg     [         SLOTS-1:0] issued_reg;
-  reg     [         SLOTS-1:0] arrived_reg;
-  reg     [         SLOTS-1:0] logged_reg;
+  reg  [         SLOTS-1:0] valid_reg;
+  reg  [         SLOTS-1:0] issued_reg;
+  reg  [         SLOTS-1:0] arrived_reg;
+  reg  [         SLOTS-1:0] logged_reg;
 
   // slot payload, no reset
-  wire    [     `KSL_ID_W-1:0] slot_id     [0:SLOTS-1];
-  wire    [               3:0] slot_seq    [0:SLOTS-1];
-  wire    [    `KSL_LEN_W-1:0] slot_len    [0:SLOTS-1];
-  wire    [   `KSL_STRB_W-1:0] slot_mask   [0:SLOTS-1];
-  reg     [   `KSL_DATA_W-1:0] data_reg    [0:SLOTS-1];
-  reg     [   `KSL_RESP_W-1:0] resp_reg    [0:SLOTS-1];
-  reg     [`KSL_LOG_IDX_W-1:0] log_idx_reg [0:SLOTS-1];
+  wire [     `KSL_ID_W-1:0] slot_id     [0:SLOTS-1];
+  wire [               3:0] slot_seq    [0:SLOTS-1];
+  wire [    `KSL_LEN_W-1:0] slot_len    [0:SLOTS-1];
+  wire [   `KSL_STRB_W-1:0] slot_mask   [0:SLOTS-1];
+  reg  [   `KSL_DATA_W-1:0] data_reg    [0:SLOTS-1];
+  reg  [   `KSL_RESP_W-1:0] resp_reg    [0:SLOTS-1];
+  reg  [`KSL_LOG_IDX_W-1:0] log_idx_reg [0:SLOTS-1];
 
-  reg     [         IDX_W-1:0] head_reg;
-  reg     [         IDX_W-1:0] tail_reg;
-  reg     [           IDX_W:0] count_reg;
-  reg     [    `KSL_LEN_W-1:0] beat_reg;
+  reg  [         IDX_W-1:0] head_reg;
+  reg  [         IDX_W-1:0] tail_reg;
+  reg  [           IDX_W:0] count_reg;
+  reg  [    `KSL_LEN_W-1:0] beat_reg;
 
 
   assign alloc_slot_o = tail_reg;

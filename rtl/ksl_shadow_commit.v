@@ -335,7 +335,7 @@ module ksl_shadow_commit #(
   // registered to keep the log's entry multiplexer off the commit path. The
   // copy lags by one cycle and the replay pointer only moves forward, so it
   // can only hold a store one cycle longer.
-  reg             replay_active_reg;
+  reg replay_active_reg;
   reg [SEQ_W-1:0] replay_seq_reg;
 
   always @(posedge clk) begin
@@ -604,9 +604,9 @@ module ksl_shadow_commit #(
       end
 
       // An uncorrectable word is reported once, until it is checked clean.
-      ue_seen_reg[3]  <= mstatus_ue;
-      ue_seen_reg[2]  <= mtvec_ue;
-      ue_seen_reg[1]  <= count_ue;
+      ue_seen_reg[3] <= mstatus_ue;
+      ue_seen_reg[2] <= mtvec_ue;
+      ue_seen_reg[1] <= count_ue;
       ue_seen_reg[0] <= 1'b0;
     end
   end
