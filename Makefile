@@ -15,10 +15,10 @@ all: lint elab test
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
+# Checkers bind to whole port lists, so they may leave inputs unread.
 lint:
 	verilator --lint-only -Wall --top-module ksl_dual_top \
 	  $(WAIVERS) -f $(DUAL_F) -f $(SIM_F)
-	# Checkers bind to whole port lists, so they may leave inputs unread.
 	verilator --lint-only -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL --assert --top-module ksl_dual_top \
 	  $(WAIVERS) -f $(DUAL_F) -f $(SIM_F) -f $(SVA_F)
 	slang --quiet --top ksl_dual_top -f $(DUAL_F) -f $(SIM_F)
@@ -27,6 +27,7 @@ lint:
 # Structural elaboration
 # -----------------------------------------------------------------------------
 elab:
+	mkdir -p $(BUILD_ABS)
 	yosys -q -l $(BUILD_ABS)/elab.log -s syn/elab.ys
 
 # -----------------------------------------------------------------------------
