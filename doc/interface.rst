@@ -477,7 +477,8 @@ settings: a write needs the unlock sequence, each is held twice with the
 second copy inverted, and both copies are compared every cycle. A write to
 an unmapped address, to a read-only register, or to a P2 or injection
 register while locked is answered with PSLVERR and changes nothing. A read
-of an unmapped address returns 0 with PSLVERR. PREADY is high except while
+of an unmapped address returns 0 with PSLVERR. An address whose bits 1 and 0
+are not zero is unmapped. PREADY is high except while
 ``rst_n`` is low.
 
 Writing ``0x4B53_4C55`` and then ``0xB4AC_B3AA`` to KEY, in two consecutive
