@@ -333,7 +333,8 @@ module ksl_shadow_commit #(
   // has taken its re-executed write, so that the entry never leaves the log
   // while the gate can still release the write. The replay position is
   // registered to keep the log's entry multiplexer off the commit path. The
-  // copy lags by one cycle and the replay pointer only moves forward, so it
+  // copy lags by one cycle. Within a replay the pointer only moves forward,
+  // and a new replay starts at a resume, when no record is queued, so the lag
   // can only hold a store one cycle longer.
   reg replay_active_reg;
   reg [SEQ_W-1:0] replay_seq_reg;
