@@ -253,6 +253,9 @@
 `define KSL_SRC_SW_ALARM    15
 `define KSL_SRC_VOTE_DIS    16
 `define KSL_SRC_VOTE_UE     17
+`define KSL_SRC_ALARM_PAR   18
+`define KSL_SRC_RESTORE_TMO 19
+`define KSL_SRC_VOTE_RST    20
 `define KSL_SRC_EXT_BASE    32
 
 `define KSL_REACT_W         3
@@ -279,6 +282,9 @@
 `define KSL_REG_WDG_OPEN      12'h028
 `define KSL_REG_WDG_CLOSE     12'h02C
 `define KSL_REG_WDG_SERVICE   12'h030
+`define KSL_REG_RESTORE_TMO   12'h034
+`define KSL_REG_HB_PERIOD     12'h038
+`define KSL_REG_INJ_ALARM     12'h03C
 `define KSL_REG_WIN_BASE0     12'h040
 `define KSL_REG_SW_CMD        12'h060
 `define KSL_REG_INJ_CMP       12'h064
@@ -294,6 +300,8 @@
 `define KSL_REG_FAULT_CLEAR   12'h08C
 `define KSL_REG_SRC_INT       12'h090
 `define KSL_REG_SRC_EXT0      12'h0A0
+`define KSL_REG_ST_STATUS     12'h0B0
+`define KSL_REG_VOTE_STATUS   12'h0B4
 `define KSL_REG_REACT_INT0    12'h100
 `define KSL_REG_REACT_EXT0    12'h140
 `define KSL_REG_ALARM_EN0     12'h180
@@ -306,7 +314,7 @@
 `define KSL_WDG_KEY           32'h5AFE_C0DE
 
 // Safety settings held twice, in INJ_CFG index order
-`define KSL_P2_N              40
+`define KSL_P2_N              42
 `define KSL_P2_IDX_W          6
 `define KSL_P2_CTRL           0
 `define KSL_P2_RB_WINDOW      1
@@ -320,6 +328,8 @@
 `define KSL_P2_REACT_INT0     16
 `define KSL_P2_REACT_EXT0     20
 `define KSL_P2_ALARM_EN0      36
+`define KSL_P2_RESTORE_TMO    40
+`define KSL_P2_HB_PERIOD      41
 
 `define KSL_RST_CTRL          32'h0000_0003
 `define KSL_RST_RB_WINDOW     32'h0010_0000
@@ -331,9 +341,39 @@
 `define KSL_RST_WDG_CLOSE     32'h0010_0000
 `define KSL_RST_REACT_INT0    32'h1151_1553
 `define KSL_RST_REACT_INT1    32'h1114_1551
-`define KSL_RST_REACT_INT2    32'h0000_0053
+`define KSL_RST_REACT_INT2    32'h0005_5153
 `define KSL_RST_REACT_INT3    32'h0000_0000
 `define KSL_RST_REACT_EXT     32'h1111_1111
 `define KSL_RST_ALARM_EN      32'hFFFF_FFFF
+`define KSL_RST_RESTORE_TMO   32'h0000_0080
+`define KSL_RST_HB_PERIOD     32'h0000_0400
+
+// -----------------------------------------------------------------------------
+// Alarm network
+// -----------------------------------------------------------------------------
+// Packet {parity, kind, source}. Leaf links carry {parity, kind} only, the
+// input port of a level-1 router gives the source number.
+`define KSL_ALM_SRC_W         7
+`define KSL_ALM_KIND_W        2
+`define KSL_ALM_PKT_W         (`KSL_ALM_SRC_W + `KSL_ALM_KIND_W + 1)
+`define KSL_ALM_LEAF_PKT_W    (`KSL_ALM_KIND_W + 1)
+`define KSL_ALM_KIND_ALARM    2'd0
+`define KSL_ALM_KIND_LOOPBACK 2'd1
+`define KSL_ALM_KIND_HEARTBEAT 2'd2
+`define KSL_ALM_SUBTREE_N     32
+`define KSL_ALM_SUBTREE_W     5
+`define KSL_ALM_SYNC_STAGES   2
+`define KSL_HB_PERIOD_MIN     16'd256
+
+// -----------------------------------------------------------------------------
+// Self-test
+// -----------------------------------------------------------------------------
+// Source 14 information word: [7:0] index, [11:8] check, [13:12] copy
+`define KSL_ST_CHECK_CMP      4'd1
+`define KSL_ST_CHECK_ECC_CE   4'd2
+`define KSL_ST_CHECK_ECC_UE   4'd3
+`define KSL_ST_CHECK_LOOPBACK 4'd4
+`define KSL_ST_LB_TMO         9'd320
+`define KSL_ST_ECC_PATTERN    32'hA5C3_0F96
 
 `endif
