@@ -4,7 +4,9 @@
 
 `include "ksl_defs.vh"
 
-module ksl_secded_dec (
+module ksl_secded_dec #(
+    parameter integer USED_W = `KSL_ECC_DATA_W
+) (
     input  wire [`KSL_ECC_CODE_W-1:0] code_i,
     output wire [`KSL_ECC_DATA_W-1:0] data_o,
     output wire [`KSL_ECC_CODE_W-1:0] code_o,
@@ -27,7 +29,11 @@ module ksl_secded_dec (
   localparam [DATA_W-1:0] ROW5 = 32'hD554_9644;
   localparam [DATA_W-1:0] ROW6 = 32'hFA69_1888;
 
-  wire [ DATA_W-1:0] data = code_i[DATA_W-1:0];
+  // Data bits from USED_W up are taken as zero and are never corrected, so a
+  // syndrome that names one of them is uncorrectable in a short word.
+  localparam [DATA_W-1:0] USED_MASK = {DATA_W{1'b1}} >> (DATA_W - USED_W);
+
+  wire [ DATA_W-1:0] data = code_i[DATA_W-1:0] & USED_MASK;
   wire [CHECK_W-1:0] check = code_i[`KSL_ECC_CODE_W-1:DATA_W];
 
   // ---------------------------------------------------------------------------
@@ -61,7 +67,7 @@ module ksl_secded_dec (
         ROW1[bit_index],
         ROW0[bit_index]
       };
-      assign data_flip[bit_index] = (syndrome == COLUMN);
+      assign data_flip[bit_index] = (bit_index < USED_W) && (syndrome == COLUMN);
     end
 
     for (bit_index = 0; bit_index < CHECK_W; bit_index = bit_index + 1) begin : g_check_flip

@@ -4,7 +4,9 @@
 
 `include "ksl_defs.vh"
 
-module ksl_secded_enc (
+module ksl_secded_enc #(
+    parameter integer USED_W = `KSL_ECC_DATA_W
+) (
     input  wire [`KSL_ECC_DATA_W-1:0] data_i,
     output wire [`KSL_ECC_CODE_W-1:0] code_o
 );
@@ -24,16 +26,21 @@ module ksl_secded_enc (
   localparam [DATA_W-1:0] ROW5 = 32'hD554_9644;
   localparam [DATA_W-1:0] ROW6 = 32'hFA69_1888;
 
+  // Data bits from USED_W up are taken as zero, so that a short word keeps
+  // only its own parity terms when the hierarchy is kept.
+  localparam [DATA_W-1:0] USED_MASK = {DATA_W{1'b1}} >> (DATA_W - USED_W);
+
+  wire [ DATA_W-1:0] data = data_i & USED_MASK;
   wire [CHECK_W-1:0] check;
 
-  assign check[0] = ^(data_i & ROW0);
-  assign check[1] = ^(data_i & ROW1);
-  assign check[2] = ^(data_i & ROW2);
-  assign check[3] = ^(data_i & ROW3);
-  assign check[4] = ^(data_i & ROW4);
-  assign check[5] = ^(data_i & ROW5);
-  assign check[6] = ^(data_i & ROW6);
+  assign check[0] = ^(data & ROW0);
+  assign check[1] = ^(data & ROW1);
+  assign check[2] = ^(data & ROW2);
+  assign check[3] = ^(data & ROW3);
+  assign check[4] = ^(data & ROW4);
+  assign check[5] = ^(data & ROW5);
+  assign check[6] = ^(data & ROW6);
 
-  assign code_o   = {check, data_i};
+  assign code_o   = {check, data};
 
 endmodule

@@ -3,6 +3,7 @@
 // =============================================================================
 
 `include "ksl_defs.vh"
+`include "ksl_seq.vh"
 
 module ksl_shadow_commit #(
     parameter [31:0] NMI_VECTOR   = 32'h0000_0100,
@@ -50,6 +51,8 @@ module ksl_shadow_commit #(
     output wire [       `KSL_ADDR_W-1:0] commit_pc_o,
     output wire [                  31:0] commit_count_o
 );
+
+  `KSL_SEQ_FUNCTIONS
 
   // ---------------------------------------------------------------------------
   // Parameters
@@ -248,41 +251,35 @@ module ksl_shadow_commit #(
   reg [3:0] ue_seen_reg;
   reg vector_valid_reg;
 
-  wire [CODE_W-1:0] pc_reset_code;
+  // One decoder serves the count and the mtvec copy. It takes mtvec while a
+  // trap entry at the head waits for its vector, and in every other cycle of
+  // an empty record queue, because nothing can commit in those cycles. The
+  // select is registered, predicted from the next queue state, so that the
+  // head multiplexer stays off the count's decode, increment and encode.
+  reg flop_phase_reg;
+  reg check_mtvec_reg;
 
-  ksl_secded_enc u_reset_enc (
-      .data_i(RESET_VECTOR),
-      .code_o(pc_reset_code)
+  wire check_mtvec = check_mtvec_reg;
+
+  wire [DATA_W-1:0] flop_value;
+  wire [CODE_W-1:0] flop_fixed;
+  wire flop_ce;
+  wire flop_ue_found;
+
+  ksl_secded_dec u_flop_dec (
+      .code_i(check_mtvec ? mtvec_code_reg : count_code_reg),
+      .data_o(flop_value),
+      .code_o(flop_fixed),
+      .ce_o  (flop_ce),
+      .ue_o  (flop_ue_found)
   );
 
-  // The count and the mtvec copy have a decoder each. A shared one put the
-  // commit decision in front of the count's decode, increment and encode,
-  // which did not fit the cycle.
-  wire [DATA_W-1:0] count_value;
-  wire [CODE_W-1:0] count_fixed;
-  wire count_ce;
-  wire count_ue;
-
-  ksl_secded_dec u_count_dec (
-      .code_i(count_code_reg),
-      .data_o(count_value),
-      .code_o(count_fixed),
-      .ce_o  (count_ce),
-      .ue_o  (count_ue)
-  );
-
-  wire [DATA_W-1:0] mtvec_value;
-  wire [CODE_W-1:0] mtvec_fixed;
-  wire mtvec_ce;
-  wire mtvec_ue;
-
-  ksl_secded_dec u_mtvec_dec (
-      .code_i(mtvec_code_reg),
-      .data_o(mtvec_value),
-      .code_o(mtvec_fixed),
-      .ce_o  (mtvec_ce),
-      .ue_o  (mtvec_ue)
-  );
+  wire [DATA_W-1:0] count_value = flop_value;
+  wire [DATA_W-1:0] mtvec_value = flop_value;
+  wire count_ce = ~check_mtvec & flop_ce;
+  wire count_ue = ~check_mtvec & flop_ue_found;
+  wire mtvec_ce = check_mtvec & flop_ce;
+  wire mtvec_ue = check_mtvec & flop_ue_found;
 
   // Only the four low data bits of the mstatus code are stored.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -294,7 +291,9 @@ module ksl_shadow_commit #(
   wire mstatus_ue;
 
   // mstatus keeps four data bits; the upper data bits are constant zero.
-  ksl_secded_dec u_mstatus_dec (
+  ksl_secded_dec #(
+      .USED_W(4)
+  ) u_mstatus_dec (
       .code_i({mstatus_check_reg, 28'd0, mstatus_data_reg}),
       .data_o(mstatus_value),
       .code_o(mstatus_fixed),
@@ -326,8 +325,7 @@ module ksl_shadow_commit #(
 
   // A store's own number is the committed count; it must be older than the
   // gate's next number, so its write sits in the hold buffer.
-  wire [SEQ_W-1:0] store_age = next_seq_i - mem_count_reg;
-  wire store_taken = (store_age != {SEQ_W{1'b0}}) & ~store_age[SEQ_W-1];
+  wire store_taken = ksl_seq_older(mem_count_reg, next_seq_i);
 
   // During replay a store at or after the replay entry waits until the log
   // has taken its re-executed write, so that the entry never leaves the log
@@ -348,8 +346,7 @@ module ksl_shadow_commit #(
     replay_seq_reg <= replay_seq_i;
   end
 
-  wire [SEQ_W-1:0] replay_age = replay_seq_reg - mem_count_reg;
-  wire store_logged = replay_active_reg & ((replay_age == {SEQ_W{1'b0}}) | replay_age[SEQ_W-1]);
+  wire store_logged = replay_active_reg & ~ksl_seq_older(mem_count_reg, replay_seq_reg);
   wire store_ready = store_taken & ~store_logged;
 
   wire head_rd_we = head_flags[F_RD_WE];
@@ -405,8 +402,9 @@ module ksl_shadow_commit #(
   wire [CODE_W-1:0] count_code_new;
   wire [CODE_W-1:0] mtvec_code_new;
 
+  // The reset vector is encoded by the same encoder while reset is held.
   ksl_secded_enc u_pc_enc (
-      .data_i(pc_new),
+      .data_i(rst_n ? pc_new : RESET_VECTOR),
       .code_o(pc_code_new)
   );
 
@@ -420,7 +418,9 @@ module ksl_shadow_commit #(
       .code_o(mtvec_code_new)
   );
 
-  ksl_secded_enc u_mstatus_enc (
+  ksl_secded_enc #(
+      .USED_W(4)
+  ) u_mstatus_enc (
       .data_i({28'd0, mstatus_new}),
       .code_o(mstatus_code_new)
   );
@@ -467,6 +467,33 @@ module ksl_shadow_commit #(
   assign wq_push_data_o  = {head_csr_data, push_data1, push_data0};
 
   // ---------------------------------------------------------------------------
+  // Shared decoder select
+  // ---------------------------------------------------------------------------
+  wire head_valid_next;
+  reg  head_trap_next;
+
+  always @(*) begin
+    if (pop) begin
+      head_trap_next = next_in_queue ? q_flags[next_idx][F_TRAP] : rec_flags[F_TRAP];
+    end else begin
+      head_trap_next = head_valid ? head_trap : rec_flags[F_TRAP];
+    end
+  end
+
+  wire vector_valid_next = commit_enable_i & ~fire &
+                           (vector_valid_reg | (head_valid & head_trap & ~hold));
+  wire check_mtvec_next = (head_valid_next & head_trap_next & ~vector_valid_next) |
+                          (~head_valid_next & ~flop_phase_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_mtvec_reg <= 1'b0;
+    end else begin
+      check_mtvec_reg <= check_mtvec_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Queue and stop registers
   // ---------------------------------------------------------------------------
   reg src_wq_ovf_reg;
@@ -478,6 +505,8 @@ module ksl_shadow_commit #(
   // before the cores stop within the queue.
   wire [RQ_CNT_W-1:0] rq_count_next = rq_count_reg + {{(RQ_CNT_W - 1) {1'b0}}, push} -
                                       {{(RQ_CNT_W - 1) {1'b0}}, pop};
+
+  assign head_valid_next = commit_enable_i & (rq_count_next != {RQ_CNT_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -567,13 +596,14 @@ module ksl_shadow_commit #(
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
-      pc_code_reg       <= pc_reset_code;
+      pc_code_reg       <= pc_code_new;
       count_code_reg    <= {CODE_W{1'b0}};
       mtvec_code_reg    <= {CODE_W{1'b0}};
       mstatus_data_reg  <= MSTATUS_RESET;
       mstatus_check_reg <= MSTATUS_RESET_CHECK;
       mem_count_reg     <= {SEQ_W{1'b0}};
       ue_seen_reg       <= 4'd0;
+      flop_phase_reg    <= 1'b0;
     end else begin
       // The pc is rewritten by every commit and checked by the restore.
       if (fire) begin
@@ -583,13 +613,13 @@ module ksl_shadow_commit #(
       if (fire) begin
         count_code_reg <= count_code_new;
       end else if (count_ce) begin
-        count_code_reg <= count_fixed;
+        count_code_reg <= flop_fixed;
       end
 
       if (fire & mtvec_csr_write) begin
         mtvec_code_reg <= mtvec_code_new;
       end else if (mtvec_ce) begin
-        mtvec_code_reg <= mtvec_fixed;
+        mtvec_code_reg <= flop_fixed;
       end
 
       if (fire & mstatus_change) begin
@@ -604,10 +634,15 @@ module ksl_shadow_commit #(
         mem_count_reg <= mem_count_reg + 1'b1;
       end
 
+      flop_phase_reg <= ~flop_phase_reg;
+
       // An uncorrectable word is reported once, until it is checked clean.
       ue_seen_reg[3] <= mstatus_ue;
-      ue_seen_reg[2] <= mtvec_ue;
-      ue_seen_reg[1] <= count_ue;
+      if (check_mtvec) begin
+        ue_seen_reg[2] <= mtvec_ue;
+      end else begin
+        ue_seen_reg[1] <= count_ue;
+      end
       ue_seen_reg[0] <= 1'b0;
     end
   end
@@ -617,17 +652,20 @@ module ksl_shadow_commit #(
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
-      src_wq_ovf_reg        <= 1'b0;
-      src_csr_unsh_reg      <= 1'b0;
-      src_csr_unsh_addr_reg <= {`KSL_CSR_ADDR_W{1'b0}};
-      nmi_taken_reg         <= 1'b0;
+      src_wq_ovf_reg   <= 1'b0;
+      src_csr_unsh_reg <= 1'b0;
+      nmi_taken_reg    <= 1'b0;
     end else begin
       src_wq_ovf_reg   <= overflow;
       src_csr_unsh_reg <= fire & head_csr_unsh;
-      if (fire & head_csr_unsh) begin
-        src_csr_unsh_addr_reg <= head_csr_addr;
-      end
-      nmi_taken_reg <= fire & head_nmi;
+      nmi_taken_reg    <= fire & head_nmi;
+    end
+  end
+
+  // The address is read only with the source pulse.
+  always @(posedge clk) begin
+    if (fire & head_csr_unsh) begin
+      src_csr_unsh_addr_reg <= head_csr_addr;
     end
   end
 

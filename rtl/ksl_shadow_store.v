@@ -34,6 +34,14 @@ module ksl_shadow_store (
     input  wire                          inj_valid_i,
     input  wire [  `KSL_SRAM_ADDR_W-1:0] inj_word_i,
     input  wire [   `KSL_ECC_CODE_W-1:0] inj_flip_i,
+    // self-test ECC check
+    input  wire                          st_ecc_valid_i,
+    output wire                          st_ecc_ready_o,
+    input  wire [   `KSL_ECC_CODE_W-1:0] st_ecc_flip_i,
+    output wire                          st_ecc_done_o,
+    output wire [       `KSL_DATA_W-1:0] st_ecc_data_o,
+    output wire                          st_ecc_ce_o,
+    output wire                          st_ecc_ue_o,
     // collector sources
     output wire                          src_ce_o,
     output wire                          src_ue_o,
@@ -61,6 +69,7 @@ module ksl_shadow_store (
   localparam [WORD_W-1:0] WORD_LAST_CSR = `KSL_SRAM_CSR_BASE + `KSL_CSR_N - 1;
   localparam [WORD_W-1:0] WORD_LAST_INIT = 6'd63;
   localparam [WORD_W-1:0] WORD_LAST_SCRUB = `KSL_SRAM_TEST_WORD0 - 6'd1;
+  localparam [WORD_W-1:0] WORD_SELFTEST = `KSL_SRAM_TEST_WORD0;
 
   // Read sources
   localparam [2:0] RD_NONE = 3'd0;
@@ -69,6 +78,7 @@ module ksl_shadow_store (
   localparam [2:0] RD_CHECK = 3'd3;
   localparam [2:0] RD_PC = 3'd4;
   localparam [2:0] RD_INJ = 3'd5;
+  localparam [2:0] RD_SELFTEST = 3'd6;
 
   // Scrub states
   localparam [2:0] SC_IDLE = 3'd0;
@@ -98,58 +108,57 @@ module ksl_shadow_store (
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  reg                        init_reg;
-  reg  [         WORD_W-1:0] init_ptr_reg;
+  reg                    init_reg;
+  reg  [     WORD_W-1:0] init_ptr_reg;
 
-  wire [         WORD_W-1:0] wq_addr          [0:WQ_DEPTH-1];
-  wire [         DATA_W-1:0] wq_data          [0:WQ_DEPTH-1];
-  reg  [       WQ_IDX_W-1:0] wq_head_reg;
-  reg  [       WQ_IDX_W-1:0] wq_tail_reg;
-  reg  [       WQ_CNT_W-1:0] wq_count_reg;
-  reg                        wq_high_reg;
+  wire [     WORD_W-1:0] wq_addr          [0:WQ_DEPTH-1];
+  wire [     DATA_W-1:0] wq_data          [0:WQ_DEPTH-1];
+  reg  [   WQ_IDX_W-1:0] wq_head_reg;
+  reg  [   WQ_IDX_W-1:0] wq_tail_reg;
+  reg  [   WQ_CNT_W-1:0] wq_count_reg;
+  reg                    wq_high_reg;
 
-  reg  [                2:0] scrub_state_reg;
-  reg  [               15:0] scrub_timer_reg;
-  reg  [         WORD_W-1:0] scrub_ptr_reg;
-  reg  [         WORD_W-1:0] scrub_word_reg;
-  reg                        scrub_cancel_reg;
+  reg  [            2:0] scrub_state_reg;
+  reg  [           15:0] scrub_timer_reg;
+  reg  [     WORD_W-1:0] scrub_ptr_reg;
+  reg  [     WORD_W-1:0] scrub_word_reg;
+  reg                    scrub_cancel_reg;
 
-  reg  [                1:0] inj_state_reg;
-  reg  [         WORD_W-1:0] inj_word_reg;
-  reg  [         CODE_W-1:0] inj_flip_reg;
+  reg  [            1:0] inj_state_reg;
+  reg  [     WORD_W-1:0] inj_word_reg;
+  reg  [     CODE_W-1:0] inj_flip_reg;
 
-  reg  [                1:0] rs_state_reg;
-  reg  [         WORD_W-1:0] rs_ptr_reg;
+  reg                    st_read_reg;
 
-  reg  [                2:0] rd_src_reg;
-  reg  [         WORD_W-1:0] rd_word_reg;
+  reg  [            1:0] rs_state_reg;
+  reg  [     WORD_W-1:0] rs_ptr_reg;
 
-  reg                        dec_valid_reg;
-  reg  [                2:0] dec_src_reg;
-  reg  [         WORD_W-1:0] dec_word_reg;
-  reg  [         DATA_W-1:0] dec_data_reg;
-  reg  [         CODE_W-1:0] dec_code_reg;
-  reg                        dec_ce_reg;
-  reg                        dec_ue_reg;
-  reg  [                1:0] dec_kind_reg;
-  reg  [`KSL_CSR_ADDR_W-1:0] dec_addr_reg;
+  reg  [            2:0] rd_src_reg;
+  reg  [     WORD_W-1:0] rd_word_reg;
 
-  reg  [                3:0] flop_ce_pend_reg;
-  reg  [                3:0] flop_ue_pend_reg;
-  reg                        src_ce_reg;
-  reg                        src_ue_reg;
-  reg  [    `KSL_INFO_W-1:0] src_info_reg;
-  reg  [               15:0] ce_count_reg;
-  reg  [               15:0] ue_count_reg;
+  reg                    dec_valid_reg;
+  reg  [            2:0] dec_src_reg;
+  reg  [     WORD_W-1:0] dec_word_reg;
+  reg  [     CODE_W-1:0] dec_code_reg;
+  reg                    dec_ce_reg;
+  reg                    dec_ue_reg;
+
+  reg  [            3:0] flop_ce_pend_reg;
+  reg  [            3:0] flop_ue_pend_reg;
+  reg                    src_ce_reg;
+  reg                    src_ue_reg;
+  reg  [`KSL_INFO_W-1:0] src_info_reg;
+  reg  [           15:0] ce_count_reg;
+  reg  [           15:0] ue_count_reg;
 
   // ---------------------------------------------------------------------------
   // SRAM
   // ---------------------------------------------------------------------------
-  reg                        ram_en;
-  reg                        ram_we;
-  reg  [         WORD_W-1:0] ram_addr;
-  reg  [          RAM_W-1:0] ram_wdata;
-  wire [          RAM_W-1:0] ram_rdata;
+  reg                    ram_en;
+  reg                    ram_we;
+  reg  [     WORD_W-1:0] ram_addr;
+  reg  [      RAM_W-1:0] ram_wdata;
+  wire [      RAM_W-1:0] ram_rdata;
 
   ksl_ram_sp u_ram (
       .clk    (clk),
@@ -167,17 +176,21 @@ module ksl_shadow_store (
   // ---------------------------------------------------------------------------
   // Port arbitration
   // ---------------------------------------------------------------------------
-  // Order: reset fill, injection write and check read, restore read, write
-  // queue, scrub write-back, injection read, scrub read. The injection write
-  // follows its read at once, so nothing can reach the word in between.
+  // Order: reset fill, injection write and check read, self-test read,
+  // restore read, write queue, scrub write-back, injection read, scrub read,
+  // self-test write. The injection write follows its read at once, and the
+  // self-test read its write, so nothing can reach the word in between.
   wire wq_empty = (wq_count_reg == {WQ_CNT_W{1'b0}});
   wire rs_busy = (rs_state_reg != RS_IDLE);
+  wire scrub_in_flight = (scrub_state_reg == SC_READ) | (scrub_state_reg == SC_EVAL) |
+                         (scrub_state_reg == SC_WB);
 
   wire use_init = init_reg;
   wire use_inj_wr = ~use_init & (inj_state_reg == INJ_WRITE);
   wire use_check = ~use_init & (inj_state_reg == INJ_CHECK);
-  wire use_rs = ~use_init & ~use_inj_wr & ~use_check & (rs_state_reg == RS_READ);
-  wire top_busy = use_init | use_inj_wr | use_check | use_rs;
+  wire use_st_rd = ~use_init & st_read_reg;
+  wire use_rs = ~use_init & ~use_inj_wr & ~use_check & ~use_st_rd & (rs_state_reg == RS_READ);
+  wire top_busy = use_init | use_inj_wr | use_check | use_st_rd | use_rs;
   wire use_wq = ~top_busy & ~wq_empty;
   wire use_scrub_wb = ~top_busy & wq_empty & (scrub_state_reg == SC_WB) & ~scrub_cancel_reg;
   wire use_inj_rd = ~top_busy & wq_empty & ~use_scrub_wb & ~rs_busy & (inj_state_reg == INJ_PEND);
@@ -185,11 +198,19 @@ module ksl_shadow_store (
                       (inj_state_reg != INJ_PEND) & (scrub_state_reg == SC_REQ) & scrub_en_i;
   wire use_rs_pc = (rs_state_reg == RS_PC);
 
-  // Write-queue head codeword
+  // The self-test write waits for an idle injection and a finished scrub,
+  // because its read reuses the decode registers that a scrub holds.
+  wire st_ready = rst_n & ~top_busy & wq_empty & ~rs_busy & (inj_state_reg == INJ_IDLE) &
+                  ~scrub_in_flight & ~((scrub_state_reg == SC_REQ) & scrub_en_i);
+  wire use_st_wr = st_ready & st_ecc_valid_i;
+
+  // Write-queue head codeword. The self-test pattern shares the encoder,
+  // because it is written only while the queue is empty.
+  wire [DATA_W-1:0] enc_data = wq_empty ? `KSL_ST_ECC_PATTERN : wq_data[wq_head_reg];
   wire [CODE_W-1:0] wq_code;
 
   ksl_secded_enc u_wq_enc (
-      .data_i(wq_data[wq_head_reg]),
+      .data_i(enc_data),
       .code_o(wq_code)
   );
 
@@ -211,6 +232,9 @@ module ksl_shadow_store (
     end else if (use_check) begin
       ram_en   = 1'b1;
       ram_addr = inj_word_reg;
+    end else if (use_st_rd) begin
+      ram_en   = 1'b1;
+      ram_addr = WORD_SELFTEST;
     end else if (use_rs) begin
       ram_en   = 1'b1;
       ram_addr = rs_ptr_reg;
@@ -230,6 +254,11 @@ module ksl_shadow_store (
     end else if (use_scrub_rd) begin
       ram_en   = 1'b1;
       ram_addr = scrub_ptr_reg;
+    end else if (use_st_wr) begin
+      ram_en    = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = WORD_SELFTEST;
+      ram_wdata = {{(RAM_W - CODE_W) {1'b0}}, wq_code ^ st_ecc_flip_i};
     end
   end
 
@@ -241,6 +270,8 @@ module ksl_shadow_store (
   always @(*) begin
     if (use_check) begin
       rd_src_next = RD_CHECK;
+    end else if (use_st_rd) begin
+      rd_src_next = RD_SELFTEST;
     end else if (use_rs) begin
       rd_src_next = RD_RESTORE;
     end else if (use_inj_rd) begin
@@ -303,7 +334,10 @@ module ksl_shadow_store (
   // ---------------------------------------------------------------------------
   // Read decode
   // ---------------------------------------------------------------------------
-  wire [DATA_W-1:0] ram_value;
+  // The corrected data is taken from the corrected codeword.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DATA_W-1:0] ram_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [CODE_W-1:0] ram_fixed;
   wire              ram_ce;
   wire              ram_ue;
@@ -314,33 +348,65 @@ module ksl_shadow_store (
 
   ksl_secded_dec u_ram_dec (
       .code_i(rd_is_pc ? pc_code_i : ram_rdata[CODE_W-1:0]),
-      .data_o(ram_value),
+      .data_o(ram_data),
       .code_o(ram_fixed),
       .ce_o  (ram_ce),
       .ue_o  (ram_ue)
   );
 
-  // The machine-mode mstatus bits live in flops, so they replace the stored
-  // ones on the way out.
-  wire              rd_is_mstatus = (rd_src_reg == RD_RESTORE) & (rd_word_reg == WORD_MSTATUS);
-  reg  [DATA_W-1:0] rd_value;
+  wire rd_decoded = (rd_src_reg == RD_SCRUB) | (rd_src_reg == RD_RESTORE) |
+                    (rd_src_reg == RD_CHECK) | (rd_src_reg == RD_SELFTEST) | rd_is_pc;
 
-  always @(*) begin
-    rd_value = ram_value;
-    if (rd_is_mstatus) begin
-      rd_value[`KSL_MSTATUS_MIE]                        = mstatus_i[0];
-      rd_value[`KSL_MSTATUS_MPIE]                       = mstatus_i[1];
-      rd_value[`KSL_MSTATUS_MPP_HI:`KSL_MSTATUS_MPP_LO] = mstatus_i[3:2];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_src_reg    <= RD_NONE;
+      dec_valid_reg <= 1'b0;
+      dec_src_reg   <= RD_NONE;
+      dec_ce_reg    <= 1'b0;
+      dec_ue_reg    <= 1'b0;
+    end else begin
+      rd_src_reg    <= rd_src_next;
+      dec_valid_reg <= rd_decoded;
+      dec_src_reg   <= rd_src_reg;
+      dec_ce_reg    <= rd_decoded & ram_ce;
+      dec_ue_reg    <= rd_decoded & ram_ue;
     end
   end
 
-  // Restore item kind and address
+  always @(posedge clk) begin
+    rd_word_reg <= ram_addr;
+    if (rd_decoded) begin
+      dec_word_reg <= rd_word_reg;
+      dec_code_reg <= ram_fixed;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Restore item
+  // ---------------------------------------------------------------------------
+  // Kind, CSR address and the mstatus bits are derived from the registered
+  // word. The machine-mode mstatus bits live in flops, so they replace the
+  // stored ones on the way out. The flops cannot change during a restore,
+  // because nothing commits then.
+  wire              dec_is_pc = (dec_src_reg == RD_PC);
+  wire              dec_is_mstatus = (dec_src_reg == RD_RESTORE) & (dec_word_reg == WORD_MSTATUS);
+  reg  [DATA_W-1:0] dec_value;
+
+  always @(*) begin
+    dec_value = dec_code_reg[DATA_W-1:0];
+    if (dec_is_mstatus) begin
+      dec_value[`KSL_MSTATUS_MIE]                        = mstatus_i[0];
+      dec_value[`KSL_MSTATUS_MPIE]                       = mstatus_i[1];
+      dec_value[`KSL_MSTATUS_MPP_HI:`KSL_MSTATUS_MPP_LO] = mstatus_i[3:2];
+    end
+  end
+
   reg [                1:0] rd_kind;
   reg [`KSL_CSR_ADDR_W-1:0] rd_addr;
 
   always @(*) begin
     rd_kind = `KSL_RS_CSR;
-    case (rd_word_reg - `KSL_SRAM_CSR_BASE)
+    case (dec_word_reg - `KSL_SRAM_CSR_BASE)
       6'd0:    rd_addr = `KSL_CSR_MSTATUS;
       6'd1:    rd_addr = `KSL_CSR_MIE;
       6'd2:    rd_addr = `KSL_CSR_MTVEC;
@@ -350,44 +416,13 @@ module ksl_shadow_store (
       6'd6:    rd_addr = `KSL_CSR_MTVAL;
       6'd7:    rd_addr = `KSL_CSR_MIRQEN0;
       6'd8:    rd_addr = `KSL_CSR_MIRQEN1;
-      default: rd_addr = {{(`KSL_CSR_ADDR_W - WORD_W) {1'b0}}, rd_word_reg};
+      default: rd_addr = {{(`KSL_CSR_ADDR_W - WORD_W) {1'b0}}, dec_word_reg};
     endcase
-    if (rd_is_pc) begin
+    if (dec_is_pc) begin
       rd_kind = `KSL_RS_PC;
       rd_addr = {`KSL_CSR_ADDR_W{1'b0}};
-    end else if (rd_word_reg < `KSL_SRAM_CSR_BASE) begin
+    end else if (dec_word_reg < `KSL_SRAM_CSR_BASE) begin
       rd_kind = `KSL_RS_GPR;
-    end
-  end
-
-  wire rd_decoded = (rd_src_reg == RD_SCRUB) | (rd_src_reg == RD_RESTORE) |
-                    (rd_src_reg == RD_CHECK) | rd_is_pc;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_src_reg    <= RD_NONE;
-      rd_word_reg   <= {WORD_W{1'b0}};
-      dec_valid_reg <= 1'b0;
-      dec_src_reg   <= RD_NONE;
-      dec_ce_reg    <= 1'b0;
-      dec_ue_reg    <= 1'b0;
-    end else begin
-      rd_src_reg    <= rd_src_next;
-      rd_word_reg   <= ram_addr;
-      dec_valid_reg <= rd_decoded;
-      dec_src_reg   <= rd_src_reg;
-      dec_ce_reg    <= rd_decoded & ram_ce;
-      dec_ue_reg    <= rd_decoded & ram_ue;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rd_decoded) begin
-      dec_word_reg <= rd_word_reg;
-      dec_data_reg <= rd_value;
-      dec_code_reg <= ram_fixed;
-      dec_kind_reg <= rd_kind;
-      dec_addr_reg <= rd_addr;
     end
   end
 
@@ -432,8 +467,6 @@ module ksl_shadow_store (
   // ---------------------------------------------------------------------------
   wire scrub_due = (scrub_timer_reg + 16'd1 >= scrub_rate_i);
   wire scrub_hit_write = ram_write & (ram_addr == scrub_word_reg) & ~use_scrub_wb;
-  wire scrub_in_flight = (scrub_state_reg == SC_READ) | (scrub_state_reg == SC_EVAL) |
-                         (scrub_state_reg == SC_WB);
   // Any later read reuses the decode registers that hold the corrected word.
   wire scrub_lose_data = scrub_in_flight & (ram_read | use_rs_pc);
   wire scrub_cancel = scrub_cancel_reg | scrub_hit_write;
@@ -503,17 +536,20 @@ module ksl_shadow_store (
   // Error injection
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
+    if ((inj_state_reg == INJ_IDLE) && inj_valid_i) begin
+      inj_word_reg <= inj_word_i;
+      inj_flip_reg <= inj_flip_i;
+    end
+  end
+
+  always @(posedge clk) begin
     if (!rst_n) begin
       inj_state_reg <= INJ_IDLE;
-      inj_word_reg  <= {WORD_W{1'b0}};
-      inj_flip_reg  <= {CODE_W{1'b0}};
     end else begin
       case (inj_state_reg)
         INJ_IDLE: begin
           if (inj_valid_i) begin
             inj_state_reg <= INJ_PEND;
-            inj_word_reg  <= inj_word_i;
-            inj_flip_reg  <= inj_flip_i;
           end
         end
         INJ_PEND: begin
@@ -532,6 +568,17 @@ module ksl_shadow_store (
           end
         end
       endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Self-test check
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      st_read_reg <= 1'b0;
+    end else begin
+      st_read_reg <= use_st_wr;
     end
   end
 
@@ -577,8 +624,10 @@ module ksl_shadow_store (
   // Error reports
   // ---------------------------------------------------------------------------
   // One report per cycle. A word read from the macro goes first; errors in
-  // the protected registers wait in pending bits.
-  wire dec_event = dec_valid_reg & (dec_ce_reg | dec_ue_reg);
+  // the protected registers wait in pending bits. Self-test reads are never
+  // reported or counted.
+  wire dec_selftest = (dec_src_reg == RD_SELFTEST);
+  wire dec_event = dec_valid_reg & ~dec_selftest & (dec_ce_reg | dec_ue_reg);
 
   reg [1:0] dec_origin;
 
@@ -652,11 +701,16 @@ module ksl_shadow_store (
   assign wq_pop_o       = pop;
   assign wq_high_o      = wq_high_reg;
   assign rs_valid_o     = rs_item;
-  assign rs_kind_o      = dec_kind_reg;
-  assign rs_addr_o      = dec_addr_reg;
-  assign rs_data_o      = dec_data_reg;
+  assign rs_kind_o      = rd_kind;
+  assign rs_addr_o      = rd_addr;
+  assign rs_data_o      = dec_value;
   assign rs_last_o      = rs_item & (dec_src_reg == RD_PC);
   assign rs_ue_o        = rs_item & dec_ue_reg;
+  assign st_ecc_ready_o = st_ready;
+  assign st_ecc_done_o  = dec_valid_reg & dec_selftest;
+  assign st_ecc_data_o  = dec_code_reg[DATA_W-1:0];
+  assign st_ecc_ce_o    = dec_ce_reg;
+  assign st_ecc_ue_o    = dec_ue_reg;
   assign src_ce_o       = src_ce_reg;
   assign src_ue_o       = src_ue_reg;
   assign src_ecc_info_o = src_info_reg;

@@ -54,12 +54,44 @@ module ksl_shadow_sva (
     input logic [                 2:0] dec_src,
     input logic                        dec_ce,
     input logic                        dec_ue,
-    input logic [ `KSL_ECC_CODE_W-1:0] dec_code
+    input logic [ `KSL_ECC_CODE_W-1:0] dec_code,
+    input logic                        dec_event,
+    // self-test ECC check
+    input logic                        st_ecc_valid_i,
+    input logic                        st_ecc_ready_o,
+    input logic [ `KSL_ECC_CODE_W-1:0] st_ecc_flip_i,
+    input logic                        st_ecc_done_o,
+    input logic                        use_st_wr,
+    input logic                        use_st_rd,
+    input logic                        rs_read,
+    // shared flop decoder
+    input logic                        check_mtvec,
+    input logic                        flop_phase
 );
 
   localparam int SEQ_W = `KSL_SEQ_W;
   localparam logic [2:0] RD_SCRUB = 3'd1;
   localparam logic [2:0] SC_EVAL = 3'd3;
+  localparam logic [2:0] RD_SELFTEST = 3'd6;
+  localparam int DATA_W = `KSL_ECC_DATA_W;
+
+  // Rows of the check matrix, as the specification lists them
+  localparam logic [DATA_W-1:0] ROWS[7] = '{
+      32'h0000_1FFF,
+      32'h007F_E00F,
+      32'h1F81_E0F0,
+      32'h638E_2311,
+      32'hACB2_4D22,
+      32'hD554_9644,
+      32'hFA69_1888
+  };
+
+  function automatic logic [`KSL_ECC_CODE_W-1:0] encode(input logic [DATA_W-1:0] data);
+    logic [`KSL_ECC_CODE_W-1:0] code;
+    code[DATA_W-1:0] = data;
+    for (int row = 0; row < 7; row++) code[DATA_W+row] = ^(data & ROWS[row]);
+    return code;
+  endfunction
 
   function automatic logic older(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
     logic [SEQ_W-1:0] delta;
@@ -152,7 +184,18 @@ module ksl_shadow_sva (
   // ---------------------------------------------------------------------------
   a_one_port_user :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {use_init, use_inj_wr, use_check, use_rs, use_wq, use_scrub_wb, use_inj_rd, use_scrub_rd}
+      {
+        use_init,
+        use_inj_wr,
+        use_check,
+        use_st_rd,
+        use_rs,
+        use_wq,
+        use_scrub_wb,
+        use_inj_rd,
+        use_scrub_rd,
+        use_st_wr
+      }
   ));
 
   a_queue_no_overflow :
@@ -186,6 +229,51 @@ module ksl_shadow_sva (
   a_scrub_word_and_data :
   assert property (@(posedge clk) disable iff (!rst_n)
                    use_scrub_wb |-> ram_addr == scrub_word && ram_wcode == scrub_code);
+
+  // ---------------------------------------------------------------------------
+  // Self-test ECC check
+  // ---------------------------------------------------------------------------
+  a_selftest_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   st_ecc_valid_i && !st_ecc_ready_o |=> st_ecc_valid_i && $stable(
+      st_ecc_flip_i
+  ));
+
+  a_selftest_write_on_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) use_st_wr == (st_ecc_valid_i && st_ecc_ready_o));
+
+  a_selftest_write_word :
+  assert property (@(posedge clk) disable iff (!rst_n) use_st_wr |-> ram_write &&
+                   ram_addr == `KSL_SRAM_TEST_WORD0 &&
+                   ram_wcode == (encode(`KSL_ST_ECC_PATTERN) ^ st_ecc_flip_i));
+
+  a_selftest_read_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   use_st_wr |=> use_st_rd && !ram_write && ram_addr == `KSL_SRAM_TEST_WORD0);
+
+  a_selftest_done_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) use_st_wr |-> ##3 st_ecc_done_o);
+
+  a_selftest_done_only_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) st_ecc_done_o |-> $past(use_st_wr, 3));
+
+  a_selftest_never_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dec_valid && dec_src == RD_SELFTEST |-> !dec_event);
+
+  a_selftest_restore_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) use_st_rd && rs_read |=> use_rs);
+
+  // ---------------------------------------------------------------------------
+  // Shared flop decoder
+  // ---------------------------------------------------------------------------
+  a_flop_select_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   check_mtvec == ((head_valid && head_trap && !vector_valid) ||
+                                   (!head_valid && flop_phase)));
+
+  a_no_commit_while_mtvec_checked :
+  assert property (@(posedge clk) disable iff (!rst_n) check_mtvec |-> !fire);
 
   // ---------------------------------------------------------------------------
   // Restore stream
@@ -246,5 +334,15 @@ bind ksl_shadow ksl_shadow_sva u_ksl_shadow_sva (
     .dec_src           (u_store.dec_src_reg),
     .dec_ce            (u_store.dec_ce_reg),
     .dec_ue            (u_store.dec_ue_reg),
-    .dec_code          (u_store.dec_code_reg)
+    .dec_code          (u_store.dec_code_reg),
+    .dec_event         (u_store.dec_event),
+    .st_ecc_valid_i    (st_ecc_valid_i),
+    .st_ecc_ready_o    (st_ecc_ready_o),
+    .st_ecc_flip_i     (st_ecc_flip_i),
+    .st_ecc_done_o     (st_ecc_done_o),
+    .use_st_wr         (u_store.use_st_wr),
+    .use_st_rd         (u_store.use_st_rd),
+    .rs_read           (u_store.rs_state_reg == 2'd2),
+    .check_mtvec       (u_commit.check_mtvec_reg),
+    .flop_phase        (u_commit.flop_phase_reg)
 );

@@ -2,6 +2,7 @@
 // tb_shadow.cpp : shadow state testbench with reference model
 // =============================================================================
 #include "Vksl_shadow.h"
+#include "Vksl_shadow__Dpi.h"
 #include "ksl_unit.h"
 
 #include <deque>
@@ -18,6 +19,56 @@ static const uint32_t kInsnMret    = 0x30200073u;
 static const uint32_t kMstatusMask = (1u << 3) | (1u << 7) | (3u << 11);
 static const uint16_t kCsrTable[9] = {0x300, 0x304, 0x305, 0x340, 0x341, 0x342, 0x343, 0x7C0, 0x7C1};
 static const unsigned kRsGpr = 0, kRsCsr = 1, kRsPc = 2;
+
+static const uint32_t kStPattern   = 0xA5C30F96u;
+static const unsigned kStWord      = 62;
+
+// -----------------------------------------------------------------------------
+// SECDED model, from the check-matrix rows of the specification
+// -----------------------------------------------------------------------------
+static const uint32_t kEccRows[7] = {0x00001FFFu, 0x007FE00Fu, 0x1F81E0F0u, 0x638E2311u,
+                                     0xACB24D22u, 0xD5549644u, 0xFA691888u};
+
+static uint64_t ecc_encode(uint32_t data) {
+    uint64_t code = data;
+    for (unsigned row = 0; row < 7; row++)
+        code |= (uint64_t)(__builtin_popcount(data & kEccRows[row]) & 1) << (32 + row);
+    return code;
+}
+
+struct EccResult {
+    uint32_t data;
+    bool     ce, ue;
+};
+
+static EccResult ecc_decode(uint64_t code) {
+    uint32_t data = (uint32_t)code;
+    unsigned syndrome = 0;
+    for (unsigned row = 0; row < 7; row++) {
+        unsigned parity = (__builtin_popcount(data & kEccRows[row]) + ((code >> (32 + row)) & 1)) & 1;
+        syndrome |= parity << row;
+    }
+    if (syndrome == 0) return {data, false, false};
+    for (unsigned row = 0; row < 7; row++)
+        if (syndrome == (1u << row)) return {data, true, false};
+    for (unsigned bit = 0; bit < 32; bit++) {
+        unsigned column = 0;
+        for (unsigned row = 0; row < 7; row++) column |= ((kEccRows[row] >> bit) & 1) << row;
+        if (syndrome == column) return {data ^ (1u << bit), true, false};
+    }
+    return {data, false, true};
+}
+
+// -----------------------------------------------------------------------------
+// Upsets of the protected flops, applied by ksl_shadow_upset.sv
+// -----------------------------------------------------------------------------
+static uint64_t g_upset_mask[4] = {};
+
+extern "C" long long ksl_shadow_upset_mask(int word) {
+    uint64_t mask = g_upset_mask[word & 3];
+    g_upset_mask[word & 3] = 0;
+    return (long long)mask;
+}
 
 static bool seq_older(unsigned a, unsigned b) {
     unsigned distance = (b - a) & 0xFF;
@@ -178,6 +229,11 @@ public:
     bool     scrub_en = false;
     unsigned scrub_rate = 0x400;
 
+    // self-test ECC requester, held by the test until the handshake
+    bool     st_valid = false;
+    uint64_t st_flip = 0;
+    uint64_t st_accepted = 0, st_done = 0, st_ready_cycles = 0;
+
     uint64_t ce_pulses = 0, ue_pulses = 0, ovf_pulses = 0, rs_ue_pulses = 0;
     std::vector<unsigned> ce_words, ue_words;
     std::vector<RestoreItem> stream;
@@ -191,6 +247,7 @@ public:
         model_.stopped = false;
         model_.mem_count = 0;
         history_.clear();
+        st_expected_.clear();
     }
 
     void step(const ShadowInput& in) {
@@ -200,6 +257,7 @@ public:
         if (in.valid && in.checked && in.record.csr_we && csr_index(in.record.csr_addr) < 0)
             unsh_arrived_addresses_.push_back(in.record.csr_addr);
         if (in.rst_n && since_reset_ > 0) observe(in);
+        if (in.rst_n && since_reset_ > 0) observe_selftest();
 
         // model of this cycle's commits
         if (in.rst_n) {
@@ -221,7 +279,9 @@ public:
         dut_->clk = 0;
         dut_->eval();
         check_.tick();
+        cycle_++;
         since_reset_ = in.rst_n ? since_reset_ + 1 : 0;
+        if (!in.rst_n) st_expected_.clear();
         prev_commit_enable_ = in.commit_enable;
         if (!in.rst_n) {
             stores_arrived_ = stores_seen_ = 0;
@@ -254,6 +314,20 @@ public:
         in.pc_eq   = pc_eq && checked ? true : pc_eq;
         in.diff_any = !checked;
         step(in);
+    }
+
+    // Self-test request: hold valid and flip until the handshake.
+    void st_request(uint64_t flip) {
+        st_valid = true;
+        st_flip  = flip;
+    }
+
+    bool st_idle() const { return !st_valid && st_expected_.empty(); }
+
+    void st_wait(unsigned limit = 200) {
+        unsigned guard = 0;
+        while (!st_idle() && guard++ < limit) idle(1);
+        check_.expect(st_idle(), "self-test access completed");
     }
 
     void inject(unsigned word, uint64_t flip) {
@@ -329,6 +403,27 @@ public:
         idle(1, true, false);
     }
 
+    // Cycles from rs_start_i to the first restore item.
+    unsigned restore_latency() {
+        ShadowInput frozen;
+        frozen.freeze = true;
+        frozen.commit_enable = false;
+        ShadowInput start = frozen;
+        start.rs_start = true;
+        stream.clear();
+        step(start);
+        unsigned cycles = 1;
+        while (stream.empty() && cycles < 400) {
+            step(frozen);
+            cycles++;
+        }
+        unsigned guard = 0;
+        while ((stream.empty() || !stream.back().last) && guard++ < 400) step(frozen);
+        idle(2, false, true);
+        idle(1, true, false);
+        return cycles;
+    }
+
     void check_count_exact(const char* what) {
         check_.eq(what, dut_->commit_mem_count_o, model_.mem_count);
     }
@@ -365,6 +460,36 @@ private:
         dut_->inj_valid_i    = in.inj;
         dut_->inj_word_i     = in.inj_word;
         dut_->inj_flip_i     = in.inj_flip;
+        dut_->st_ecc_valid_i = st_valid;
+        dut_->st_ecc_flip_i  = st_valid ? st_flip : (cycle_ * 0x9E3779B97F4A7C15ull) >> 25;
+    }
+
+    // Handshake and answer of the self-test port. The answer is predicted
+    // from the model code, not read back from the macro.
+    void observe_selftest() {
+        if (dut_->st_ecc_ready_o) st_ready_cycles++;
+        if (dut_->st_ecc_done_o) {
+            st_done++;
+            if (st_expected_.empty()) {
+                check_.fail("st_ecc_done_o without a request");
+            } else {
+                const StExpect& e = st_expected_.front();
+                check_.eq("st_ecc_done_o three cycles after the handshake", cycle_ - e.cycle, 3);
+                check_.eq("st_ecc_data_o", dut_->st_ecc_data_o, e.result.data);
+                check_.eq("st_ecc_ce_o", dut_->st_ecc_ce_o, e.result.ce);
+                check_.eq("st_ecc_ue_o", dut_->st_ecc_ue_o, e.result.ue);
+                st_expected_.pop_front();
+            }
+        }
+        if (!st_expected_.empty() && cycle_ - st_expected_.front().cycle > 3) {
+            check_.fail("st_ecc_done_o missing");
+            st_expected_.pop_front();
+        }
+        if (st_valid && dut_->st_ecc_ready_o) {
+            st_accepted++;
+            st_expected_.push_back(StExpect{cycle_, ecc_decode(ecc_encode(kStPattern) ^ st_flip)});
+            st_valid = false;
+        }
     }
 
     void apply(const ShadowInput& in, unsigned next_seq) {
@@ -482,8 +607,15 @@ private:
                                          (bool)dut_->rs_last_o, (bool)dut_->rs_ue_o});
     }
 
+    struct StExpect {
+        uint64_t  cycle;
+        EccResult result;
+    };
+
     Checker&                     check_;
     Rng                          rng_;
+    uint64_t                     cycle_ = 0;
+    std::deque<StExpect>         st_expected_;
     std::unique_ptr<Vksl_shadow> dut_;
     ShadowModel                  model_;
     std::deque<unsigned>         history_;
@@ -917,6 +1049,182 @@ KSL_TEST(shadow_wq_watermark, 100000) {
         program.pc = bench.model().pc;
     }
     check.expect(bench.ovf_pulses > 0, "overflow reported");
+}
+
+KSL_TEST(shadow_st_ecc, 400000) {
+    ShadowBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    Program program(rng);
+    bench.reset();
+    bench.idle(100);
+    initialize_state(bench, program);
+
+    // clean word, every single flip and a spread of double flips, port otherwise idle
+    uint64_t ce = bench.ce_pulses, ue = bench.ue_pulses;
+    unsigned ce_count = bench.dut().ce_count_o, ue_count = bench.dut().ue_count_o;
+    bench.st_request(0);
+    bench.st_wait();
+    for (unsigned bit = 0; bit < 39; bit++) {
+        bench.st_request(1ull << bit);
+        bench.st_wait();
+        unsigned other = (bit + 1 + rng.below(38)) % 39;
+        bench.st_request((1ull << bit) | (1ull << other));
+        bench.st_wait();
+    }
+    check.eq("self-test answers while idle", bench.st_done, 79);
+    check.eq("no correctable report from the self-test", bench.ce_pulses - ce, 0);
+    check.eq("no uncorrectable report from the self-test", bench.ue_pulses - ue, 0);
+    check.eq("ce_count_o unchanged by the self-test", bench.dut().ce_count_o, ce_count);
+    check.eq("ue_count_o unchanged by the self-test", bench.dut().ue_count_o, ue_count);
+
+    // against queue writes: commits at full rate with requests in between
+    for (unsigned round = 0; round < 40; round++) {
+        for (unsigned n = 0; n < 60; n++) {
+            if (bench.st_idle() && rng.pct(30)) {
+                unsigned a = rng.below(39), b = (a + 1 + rng.below(38)) % 39;
+                bench.st_request(rng.pct(50) ? (1ull << a) : (1ull << a) | (1ull << b));
+            }
+            if (rng.pct(70)) bench.send(program.random_plain());
+            else bench.idle(1);
+        }
+        bench.idle(4);
+        bench.rollback_and_check();
+    }
+    check.eq("no correctable report under queue traffic", bench.ce_pulses - ce, 0);
+    check.eq("no uncorrectable report under queue traffic", bench.ue_pulses - ue, 0);
+
+    // against scrub: planted single flips are still corrected once each
+    bench.scrub_en = true;
+    bench.scrub_rate = 1;
+    bench.idle(300);
+    for (unsigned round = 0; round < 20; round++) {
+        initialize_state(bench, program);
+        bench.st_wait();
+        size_t before = bench.ce_words.size();
+        unsigned word = 1 + rng.below(31);
+        bench.inject(word, 1ull << rng.below(39));
+        for (unsigned n = 0; n < 400; n++) {
+            if (bench.st_idle() && rng.pct(40)) bench.st_request(1ull << rng.below(39));
+            bench.idle(1);
+        }
+        bench.st_wait();
+        unsigned check_reports = 0, scrub_reports = 0;
+        for (size_t i = before; i < bench.ce_words.size(); i++) {
+            unsigned info = bench.ce_words[i];
+            check.eq("correction names the planted word", info & 63, word);
+            if ((info >> 6) == 2) check_reports++;
+            if ((info >> 6) == 0) scrub_reports++;
+        }
+        check.eq("injection check read reported once", check_reports, 1);
+        check.eq("scrub corrects the planted error once", scrub_reports, 1);
+        bench.rollback_and_check();
+    }
+    for (unsigned info : bench.ce_words) check.expect((info & 63) != kStWord, "no report names the self-test word");
+    for (unsigned info : bench.ue_words) check.expect((info & 63) != kStWord, "no report names the self-test word");
+    bench.scrub_en = false;
+    bench.idle(10);
+
+    // against a restore: the read-out starts at most one cycle later than without a request
+    unsigned alone = bench.restore_latency();
+    unsigned worst = 0;
+    for (unsigned n = 0; n < 60; n++) {
+        bench.st_request(1ull << rng.below(39));
+        bench.idle(n % 3);
+        unsigned latency = bench.restore_latency();
+        if (latency > worst) worst = latency;
+        bench.st_wait();
+    }
+    check.expect(worst <= alone + 1, "restore delayed by at most one cycle");
+    for (unsigned n = 0; n < 20; n++) {
+        bench.send(program.random_plain());
+        bench.st_request(3ull << rng.below(38));
+        bench.rollback_and_check();
+        bench.st_wait();
+    }
+    check.expect(bench.st_accepted > 200, "self-test requests accepted");
+    check.eq("every accepted request answered", bench.st_done, bench.st_accepted);
+    check.expect(bench.st_ready_cycles > 0, "st_ecc_ready_o seen");
+}
+
+// Flop words: 0 pc, 1 count, 2 mtvec, 3 mstatus. Reports carry origin 3 and the index.
+KSL_TEST(shadow_flop_upset, 200000) {
+    ShadowBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    Program program(rng);
+    bench.reset();
+    bench.idle(100);
+    initialize_state(bench, program);
+
+    // stored bits of a word: mstatus keeps data bits 3:0 and the check bits
+    auto stored_bit = [&](unsigned word) -> unsigned {
+        if (word != 3) return rng.below(39);
+        unsigned pick = rng.below(11);
+        return pick < 4 ? pick : 32 + (pick - 4);
+    };
+    // rewrite the word through an ordinary commit
+    auto rewrite = [&](unsigned word) {
+        if (word == 2) bench.send(program.csr_write(0x305, (rng.u32() & ~3u) | rng.below(2)));
+        if (word == 3) bench.send(program.csr_write(0x300, rng.u32()));
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        bench.idle(6);
+    };
+    auto reports = [&](const std::vector<unsigned>& words, size_t from, unsigned info) {
+        unsigned n = 0;
+        for (size_t i = from; i < words.size(); i++) {
+            check.eq("flop report information", words[i], info);
+            n++;
+        }
+        return n;
+    };
+
+    for (unsigned round = 0; round < 12; round++) {
+        for (unsigned word = 1; word < 4; word++) {
+            // single flip: one correctable report, written back, state intact
+            size_t ce_from = bench.ce_words.size(), ue_from = bench.ue_words.size();
+            g_upset_mask[word] = 1ull << stored_bit(word);
+            bench.idle(40);
+            check.eq("one correctable report per flop flip", reports(bench.ce_words, ce_from, 0xC0 | word), 1);
+            check.eq("no uncorrectable report for one flip", bench.ue_words.size() - ue_from, 0);
+            bench.rollback_and_check();
+
+            // double flip: one uncorrectable report until the word is rewritten
+            ce_from = bench.ce_words.size();
+            ue_from = bench.ue_words.size();
+            unsigned a = stored_bit(word), b = a;
+            while (b == a) b = stored_bit(word);
+            g_upset_mask[word] = (1ull << a) | (1ull << b);
+            bench.idle(40);
+            check.eq("one uncorrectable report per double flop flip", reports(bench.ue_words, ue_from, 0xC0 | word), 1);
+            check.eq("no correctable report for a double flip", bench.ce_words.size() - ce_from, 0);
+            rewrite(word);
+            bench.idle(20);
+            check.eq("no further report once rewritten", bench.ue_words.size() - ue_from, 1);
+            bench.rollback_and_check();
+        }
+
+        // pc: reported and corrected by the restore that reads it
+        size_t ce_from = bench.ce_words.size(), ue_from = bench.ue_words.size();
+        g_upset_mask[0] = 1ull << rng.below(39);
+        bench.idle(4);
+        check.eq("pc flip not reported before a restore", bench.ce_words.size() - ce_from, 0);
+        bench.rollback_and_check();
+        check.eq("pc flip reported by the restore", reports(bench.ce_words, ce_from, 0xC0), 1);
+
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        bench.idle(6);
+        ue_from = bench.ue_words.size();
+        uint64_t rs_ue = bench.rs_ue_pulses;
+        unsigned a = rng.below(39), b = (a + 1 + rng.below(38)) % 39;
+        g_upset_mask[0] = (1ull << a) | (1ull << b);
+        bench.idle(4);
+        bench.rollback_and_check(true);
+        check.eq("double pc flip reported by the restore", reports(bench.ue_words, ue_from, 0xC0), 1);
+        check.eq("double pc flip marks the pc item", bench.rs_ue_pulses - rs_ue, 1);
+        rewrite(1);
+        bench.rollback_and_check();
+    }
 }
 
 int main(int argc, char** argv) { return run_unit_main(argc, argv); }
