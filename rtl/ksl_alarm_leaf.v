@@ -32,12 +32,10 @@ module ksl_alarm_leaf (
       .q_o  (pin_sync)
   );
 
+  // No reset on the previous value. Reset holds the synchronizer output at 0,
+  // which masks the edge until this flop has taken that 0.
   always @(posedge clk) begin
-    if (!rst_n) begin
-      pin_last_reg <= 1'b0;
-    end else begin
-      pin_last_reg <= pin_sync;
-    end
+    pin_last_reg <= pin_sync;
   end
 
   assign pin_rise = pin_sync & ~pin_last_reg;
@@ -53,11 +51,12 @@ module ksl_alarm_leaf (
   wire sent_lb;
 
   // A loopback on offer keeps the link payload until its transfer, so an
-  // alarm that arrives meanwhile waits behind it.
+  // alarm that arrives meanwhile waits behind it. The offer flop is only set
+  // while the loopback bit is, so the valid term is left out of the updates.
   assign offer_lb    = lb_offer_reg | (lb_pend_reg & ~alarm_pend_reg);
   assign out_valid_o = alarm_pend_reg | lb_pend_reg;
-  assign sent_alarm  = out_valid_o & out_ack_i & ~offer_lb;
-  assign sent_lb     = out_valid_o & out_ack_i & offer_lb;
+  assign sent_alarm  = out_ack_i & ~offer_lb;
+  assign sent_lb     = out_ack_i & offer_lb;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -67,7 +66,7 @@ module ksl_alarm_leaf (
     end else begin
       alarm_pend_reg <= (alarm_pend_reg & ~sent_alarm) | pin_rise | inj_i;
       lb_pend_reg    <= (lb_pend_reg & ~sent_lb) | lb_i;
-      lb_offer_reg   <= out_valid_o & offer_lb & ~out_ack_i;
+      lb_offer_reg   <= offer_lb & ~out_ack_i;
     end
   end
 

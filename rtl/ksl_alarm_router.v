@@ -37,83 +37,102 @@ module ksl_alarm_router #(
   reg  [        3:0] ack_reg;
   wire [        3:0] transfer;
   wire               push_in;
-  wire [ PORT_W-1:0] sel_port;
   wire [   IN_W-1:0] sel_pkt;
   wire               hb_push;
   wire               push;
   wire [ENTRY_W-1:0] push_data;
 
   assign transfer = in_valid_i & ack_reg;
-  assign push_in  = |transfer;
-  assign sel_port = {ack_reg[3] | ack_reg[2], ack_reg[3] | ack_reg[1]};
-  assign sel_pkt  = in_pkt_i[IN_W*sel_port+:IN_W];
-  assign push     = push_in | hb_push;
+  assign push_in = |transfer;
+  assign sel_pkt  = ({IN_W{ack_reg[0]}} & in_pkt_i[0+:IN_W]) |
+                    ({IN_W{ack_reg[1]}} & in_pkt_i[IN_W+:IN_W]) |
+                    ({IN_W{ack_reg[2]}} & in_pkt_i[2*IN_W+:IN_W]) |
+                    ({IN_W{ack_reg[3]}} & in_pkt_i[3*IN_W+:IN_W]);
+  assign push = push_in | hb_push;
 
   // ---------------------------------------------------------------------------
   // Output stage
   // ---------------------------------------------------------------------------
-  reg  [ENTRY_W-1:0] entry0_reg;
-  reg  [ENTRY_W-1:0] entry1_reg;
-  reg                wr_ptr_reg;
-  reg                rd_ptr_reg;
-  reg  [        1:0] count_reg;
+  // The head entry drives the link. The tail entry is written on every push
+  // and only becomes the head when the head was already full, so it needs no
+  // write enable of its own beyond the push.
+  reg                head_valid_reg;
+  reg                tail_valid_reg;
+  reg  [ENTRY_W-1:0] head_reg;
+  reg  [ENTRY_W-1:0] tail_reg;
   wire               pop;
-  wire [        1:0] count_next;
-  wire [ENTRY_W-1:0] head;
+  wire               head_load;
+  wire               head_valid_next;
+  wire               tail_valid_next;
 
-  assign pop        = (count_reg != 2'd0) & out_ack_i;
-  assign count_next = count_reg + {1'b0, push} - {1'b0, pop};
-  assign head       = rd_ptr_reg ? entry1_reg : entry0_reg;
+  assign pop             = head_valid_reg & out_ack_i;
+  assign head_load       = ~head_valid_reg | pop;
+  assign head_valid_next = tail_valid_reg | (head_valid_reg & ~pop) | push;
+  assign tail_valid_next = ~pop & (tail_valid_reg | (head_valid_reg & push));
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_ptr_reg <= 1'b0;
-      rd_ptr_reg <= 1'b0;
-      count_reg  <= 2'd0;
+      head_valid_reg <= 1'b0;
+      tail_valid_reg <= 1'b0;
     end else begin
-      wr_ptr_reg <= wr_ptr_reg ^ push;
-      rd_ptr_reg <= rd_ptr_reg ^ pop;
-      count_reg  <= count_next;
+      head_valid_reg <= head_valid_next;
+      tail_valid_reg <= tail_valid_next;
     end
   end
 
   // Entries carry no reset because each is written before it is read.
   always @(posedge clk) begin
-    if (push & ~wr_ptr_reg) begin
-      entry0_reg <= push_data;
+    if (head_load) begin
+      head_reg <= tail_valid_reg ? tail_reg : push_data;
     end
-    if (push & wr_ptr_reg) begin
-      entry1_reg <= push_data;
+    if (push) begin
+      tail_reg <= push_data;
     end
   end
 
-  assign out_valid_o = count_reg != 2'd0;
+  assign out_valid_o = head_valid_reg;
 
   // ---------------------------------------------------------------------------
   // Round-robin arbiter
   // ---------------------------------------------------------------------------
   // Candidates are inputs that held valid this cycle without a transfer, so
-  // they still hold it in the next cycle when the acknowledge appears.
+  // they still hold it in the next cycle when the acknowledge appears. The
+  // stage has room in the next cycle unless it will hold two packets.
   reg  [3:0] grant;
   reg  [1:0] last_reg;
   wire [3:0] candidates;
-  wire       room;
   wire [3:0] ack_next;
 
   assign candidates = in_valid_i & ~ack_reg;
-  assign room       = count_next != 2'd2;
-  assign ack_next   = room ? grant : 4'd0;
+  assign ack_next   = tail_valid_next ? 4'd0 : grant;
 
-  always @(*) begin : arbiter
-    integer step;
-    reg [1:0] index;
-    grant = 4'd0;
-    for (step = 1; step <= 4; step = step + 1) begin
-      index = last_reg + step[1:0];
-      if (candidates[index] && grant == 4'd0) begin
-        grant[index] = 1'b1;
+  always @(*) begin
+    case (last_reg)
+      2'd0: begin
+        grant[1] = candidates[1];
+        grant[2] = candidates[2] & ~candidates[1];
+        grant[3] = candidates[3] & ~candidates[2] & ~candidates[1];
+        grant[0] = candidates[0] & ~candidates[3] & ~candidates[2] & ~candidates[1];
       end
-    end
+      2'd1: begin
+        grant[2] = candidates[2];
+        grant[3] = candidates[3] & ~candidates[2];
+        grant[0] = candidates[0] & ~candidates[3] & ~candidates[2];
+        grant[1] = candidates[1] & ~candidates[0] & ~candidates[3] & ~candidates[2];
+      end
+      2'd2: begin
+        grant[3] = candidates[3];
+        grant[0] = candidates[0] & ~candidates[3];
+        grant[1] = candidates[1] & ~candidates[0] & ~candidates[3];
+        grant[2] = candidates[2] & ~candidates[1] & ~candidates[0] & ~candidates[3];
+      end
+      default: begin
+        grant[0] = candidates[0];
+        grant[1] = candidates[1] & ~candidates[0];
+        grant[2] = candidates[2] & ~candidates[1] & ~candidates[0];
+        grant[3] = candidates[3] & ~candidates[2] & ~candidates[1] & ~candidates[0];
+      end
+    endcase
   end
 
   always @(posedge clk) begin
@@ -137,12 +156,13 @@ module ksl_alarm_router #(
     if (LEVEL1 != 0) begin : g_level1
       reg                       hb_pend_reg;
       reg                       active_reg;
+      wire [        PORT_W-1:0] sel_port;
       wire [        PORT_W-1:0] head_port;
       wire [`KSL_ALM_SRC_W-1:0] head_src;
 
       // Heartbeat goes only while no input holds valid, so it can delay an
       // input packet by one transfer at most.
-      assign hb_push = hb_pend_reg & ~(|in_valid_i) & (count_reg != 2'd2);
+      assign hb_push = hb_pend_reg & ~(|in_valid_i) & ~tail_valid_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -154,13 +174,16 @@ module ksl_alarm_router #(
         end
       end
 
+      assign sel_port = {ack_reg[3] | ack_reg[2], ack_reg[3] | ack_reg[1]};
       assign push_data = hb_push ? {{PORT_W{1'b0}}, HB_LEAF_PKT} : {sel_port, sel_pkt};
 
       // Parity of the leaf link is carried, not recomputed, so a flipped bit
       // on the leaf link still shows at the root.
-      assign head_port = head[ENTRY_W-1-:PORT_W];
+      assign head_port = head_reg[ENTRY_W-1-:PORT_W];
       assign head_src = {ROUTER_ID, head_port};
-      assign out_pkt_o = {head[`KSL_ALM_KIND_W] ^ (^head_src), head[`KSL_ALM_KIND_W-1:0], head_src};
+      assign out_pkt_o = {
+        head_reg[`KSL_ALM_KIND_W] ^ (^head_src), head_reg[`KSL_ALM_KIND_W-1:0], head_src
+      };
 
       if (IN_W != `KSL_ALM_LEAF_PKT_W) begin : g_bad_width
         ksl_alarm_router_level1_needs_leaf_width u_error ();
@@ -168,7 +191,7 @@ module ksl_alarm_router #(
     end else begin : g_upper
       assign hb_push   = 1'b0;
       assign push_data = sel_pkt;
-      assign out_pkt_o = head;
+      assign out_pkt_o = head_reg;
 
       if (IN_W != `KSL_ALM_PKT_W) begin : g_bad_width
         ksl_alarm_router_needs_packet_width u_error ();

@@ -39,21 +39,23 @@ module ksl_alarm_tree (
   // Heartbeat counter and slots
   // ---------------------------------------------------------------------------
   reg  [     15:0] hb_count_reg;
-  wire [     15:0] period_last;
+  wire [     16:0] count_inc;
+  wire             period_end;
   wire             slot_any;
   wire [SUB_W-1:0] slot_sub;
   wire [ L1_N-1:0] slot;
 
-  assign period_last = (hb_period_i < `KSL_HB_PERIOD_MIN) ? `KSL_HB_PERIOD_MIN - 16'd1
-                                                          : hb_period_i - 16'd1;
+  // The count is at or above P-1 when its increment reaches both HB_PERIOD
+  // and the 256-cycle floor, which spares a decrement and a clamp.
+  assign count_inc = {1'b0, hb_count_reg} + 17'd1;
+  assign period_end = (count_inc >= {1'b0, hb_period_i}) &&
+                      (count_inc >= {1'b0, `KSL_HB_PERIOD_MIN});
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      hb_count_reg <= 16'd0;
-    end else if (hb_count_reg >= period_last) begin
+    if (!rst_n || period_end) begin
       hb_count_reg <= 16'd0;
     end else begin
-      hb_count_reg <= hb_count_reg + 16'd1;
+      hb_count_reg <= count_inc[15:0];
     end
   end
 
@@ -190,12 +192,16 @@ module ksl_alarm_tree (
   always @(posedge clk) begin
     if (!rst_n) begin
       parity_err_reg <= 1'b0;
-      parity_pkt_reg <= {PKT_W{1'b0}};
     end else begin
       parity_err_reg <= root_valid & ~root_good;
-      if (root_valid & ~root_good) begin
-        parity_pkt_reg <= root_pkt;
-      end
+    end
+  end
+
+  // Information words carry no reset. The collector reads them only with
+  // their source pulse, which always follows a write.
+  always @(posedge clk) begin
+    if (root_valid & ~root_good) begin
+      parity_pkt_reg <= root_pkt;
     end
   end
 
@@ -217,12 +223,14 @@ module ksl_alarm_tree (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      heard_reg     <= 1'b0;
-      heard_sub_reg <= {SUB_W{1'b0}};
+      heard_reg <= 1'b0;
     end else begin
-      heard_reg     <= alarm_valid_o & alarm_ack_i;
-      heard_sub_reg <= alarm_src_o[`KSL_ALM_SRC_W-1-:SUB_W];
+      heard_reg <= alarm_valid_o & alarm_ack_i;
     end
+  end
+
+  always @(posedge clk) begin
+    heard_sub_reg <= alarm_src_o[`KSL_ALM_SRC_W-1-:SUB_W];
   end
 
   // A sign of life in the cycle of a check wins over the check
@@ -250,13 +258,15 @@ module ksl_alarm_tree (
   // cycle names the one subtree that can fire.
   always @(posedge clk) begin
     if (!rst_n) begin
-      dead_reg     <= 1'b0;
-      dead_sub_reg <= {SUB_W{1'b0}};
+      dead_reg <= 1'b0;
     end else begin
       dead_reg <= |fire;
-      if (|fire) begin
-        dead_sub_reg <= slot_sub;
-      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|fire) begin
+      dead_sub_reg <= slot_sub;
     end
   end
 

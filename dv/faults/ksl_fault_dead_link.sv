@@ -36,12 +36,14 @@ module ksl_fault_dead_link (
       always @(posedge clk) begin
         if (router == r && edge_count == 0) begin
           force g_level1[r].u_router.ack_reg = 4'd0;
-          force g_level1[r].u_router.count_reg = 2'd0;
+          force g_level1[r].u_router.head_valid_reg = 1'b0;
+          force g_level1[r].u_router.tail_valid_reg = 1'b0;
           force g_level1[r].u_router.g_level1.hb_pend_reg = 1'b0;
         end
         if (router == r && release_edge != 0 && edge_count == release_edge) begin
           release g_level1[r].u_router.ack_reg;
-          release g_level1[r].u_router.count_reg;
+          release g_level1[r].u_router.head_valid_reg;
+          release g_level1[r].u_router.tail_valid_reg;
           release g_level1[r].u_router.g_level1.hb_pend_reg;
         end
       end

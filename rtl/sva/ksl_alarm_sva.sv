@@ -20,7 +20,9 @@ module ksl_alarm_router_sva #(
     input wire                      out_valid_o,
     input wire                      out_ack_i,
     input wire [`KSL_ALM_PKT_W-1:0] out_pkt_o,
-    input wire                      hb_push
+    input wire                      hb_push,
+    input wire                      head_valid_reg,
+    input wire                      tail_valid_reg
 );
 
   localparam integer PKT_W = `KSL_ALM_PKT_W;
@@ -127,6 +129,13 @@ module ksl_alarm_router_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
     model_count <= 2'd2 && out_valid_o == (model_count != 2'd0));
 
+  a_tail_behind_head :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_valid_reg |-> head_valid_reg);
+
+  a_occupancy_bits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    model_count == {1'b0, head_valid_reg} + {1'b0, tail_valid_reg});
+
   a_heartbeat_idle :
   assert property (@(posedge clk) disable iff (!rst_n) hb_push |-> LEVEL1 != 0 && in_valid_i == 4'd0);
 
@@ -204,15 +213,17 @@ bind ksl_alarm_router ksl_alarm_router_sva #(
     .ROUTER_ID(ROUTER_ID),
     .IN_W     (IN_W)
 ) u_ksl_alarm_router_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid_i (in_valid_i),
-    .in_ack_o   (in_ack_o),
-    .in_pkt_i   (in_pkt_i),
-    .out_valid_o(out_valid_o),
-    .out_ack_i  (out_ack_i),
-    .out_pkt_o  (out_pkt_o),
-    .hb_push    (hb_push)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_valid_i    (in_valid_i),
+    .in_ack_o      (in_ack_o),
+    .in_pkt_i      (in_pkt_i),
+    .out_valid_o   (out_valid_o),
+    .out_ack_i     (out_ack_i),
+    .out_pkt_o     (out_pkt_o),
+    .hb_push       (hb_push),
+    .head_valid_reg(head_valid_reg),
+    .tail_valid_reg(tail_valid_reg)
 );
 
 bind ksl_alarm_leaf ksl_alarm_leaf_sva u_ksl_alarm_leaf_sva (.*);
