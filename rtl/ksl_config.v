@@ -27,6 +27,8 @@ module ksl_config #(
     output wire [                       15:0] halt_tmo_o,
     output wire [                       15:0] scrub_rate_o,
     output wire [                       15:0] selftest_period_o,
+    output wire [                       15:0] restore_tmo_o,
+    output wire [                       15:0] hb_period_o,
     output wire [                       31:0] wdg_open_o,
     output wire [                       31:0] wdg_close_o,
     output wire [          `KSL_WIN_N*32-1:0] win_base_o,
@@ -51,6 +53,8 @@ module ksl_config #(
     output wire                               inj_ecc_valid_o,
     output wire [       `KSL_SRAM_ADDR_W-1:0] inj_ecc_word_o,
     output wire [        `KSL_ECC_CODE_W-1:0] inj_ecc_flip_o,
+    output wire                               inj_alarm_valid_o,
+    output wire [         `KSL_ALM_SRC_W-1:0] inj_alarm_leaf_o,
     // status readback
     input  wire [         `KSL_MM_CODE_W-1:0] mm_first_code_i,
     input  wire [                       15:0] mm_count_i,
@@ -69,7 +73,9 @@ module ksl_config #(
     input  wire                               fail_safe_i,
     input  wire                               reset_req_i,
     input  wire [         `KSL_SRC_INT_N-1:0] sticky_int_i,
-    input  wire [           `KSL_ALARM_N-1:0] sticky_ext_i
+    input  wire [           `KSL_ALARM_N-1:0] sticky_ext_i,
+    input  wire [                       31:0] st_status_i,
+    input  wire [                       31:0] vote_status_i
 );
 
   // ===========================================================================
@@ -96,7 +102,8 @@ module ksl_config #(
   localparam [P2_IDX_W-1:0] IDX_REACT_INT0 = `KSL_P2_REACT_INT0;
   localparam [P2_IDX_W-1:0] IDX_REACT_EXT0 = `KSL_P2_REACT_EXT0;
   localparam [P2_IDX_W-1:0] IDX_ALARM_EN0 = `KSL_P2_ALARM_EN0;
-  localparam [P2_IDX_W-1:0] IDX_END = `KSL_P2_N;
+  localparam [P2_IDX_W-1:0] IDX_RESTORE_TMO = `KSL_P2_RESTORE_TMO;
+  localparam [P2_IDX_W-1:0] IDX_HB_PERIOD = `KSL_P2_HB_PERIOD;
 
   // command register fields
   localparam integer SW_CMD_ROLLBACK = 0;
@@ -113,7 +120,86 @@ module ksl_config #(
   localparam integer INJ_BIT_W = 5;
 
   // ===========================================================================
-  // Address map helpers
+  // Register table
+  // ===========================================================================
+  // Stored bits of each P2 register
+  function [31:0] implemented_bits;
+    input integer index;
+    begin
+      if (index == `KSL_P2_CTRL) begin
+        implemented_bits = 32'h0000_000F;
+      end else if (index == `KSL_P2_RB_WINDOW || index == `KSL_P2_WDG_OPEN ||
+                   index == `KSL_P2_WDG_CLOSE) begin
+        implemented_bits = 32'hFFFF_FFFF;
+      end else if (index < `KSL_P2_WIN0 || index >= `KSL_P2_RESTORE_TMO) begin
+        implemented_bits = 32'h0000_FFFF;
+      end else if (index >= `KSL_P2_ALARM_EN0) begin
+        implemented_bits = 32'hFFFF_FFFF;
+      end else if (index < `KSL_P2_REACT_INT0) begin
+        implemented_bits = ((index - `KSL_P2_WIN0) % 2 == 0) ? 32'hFFFF_F001 : 32'hFFFF_F000;
+      end else begin
+        implemented_bits = 32'h7777_7777;
+      end
+    end
+  endfunction
+
+  // Reset value of each P2 register
+  function [31:0] reset_value;
+    input integer index;
+    begin
+      case (index)
+        `KSL_P2_CTRL:           reset_value = `KSL_RST_CTRL;
+        `KSL_P2_RB_WINDOW:      reset_value = `KSL_RST_RB_WINDOW;
+        `KSL_P2_DRAIN_TMO:      reset_value = `KSL_RST_DRAIN_TMO;
+        `KSL_P2_HALT_TMO:       reset_value = `KSL_RST_HALT_TMO;
+        `KSL_P2_SCRUB_RATE:     reset_value = `KSL_RST_SCRUB_RATE;
+        `KSL_P2_SELFTEST_CFG:   reset_value = `KSL_RST_SELFTEST_CFG;
+        `KSL_P2_WDG_OPEN:       reset_value = `KSL_RST_WDG_OPEN;
+        `KSL_P2_WDG_CLOSE:      reset_value = `KSL_RST_WDG_CLOSE;
+        `KSL_P2_REACT_INT0:     reset_value = `KSL_RST_REACT_INT0;
+        `KSL_P2_REACT_INT0 + 1: reset_value = `KSL_RST_REACT_INT1;
+        `KSL_P2_REACT_INT0 + 2: reset_value = `KSL_RST_REACT_INT2;
+        `KSL_P2_REACT_INT0 + 3: reset_value = `KSL_RST_REACT_INT3;
+        `KSL_P2_RESTORE_TMO:    reset_value = `KSL_RST_RESTORE_TMO;
+        `KSL_P2_HB_PERIOD:      reset_value = `KSL_RST_HB_PERIOD;
+        default: begin
+          if (index >= `KSL_P2_ALARM_EN0) begin
+            reset_value = `KSL_RST_ALARM_EN;
+          end else if (index >= `KSL_P2_REACT_EXT0) begin
+            reset_value = `KSL_RST_REACT_EXT;
+          end else begin
+            reset_value = 32'h0000_0000;
+          end
+        end
+      endcase
+    end
+  endfunction
+
+  function [P2_N*32-1:0] mask_table;
+    input integer unused;
+    integer index;
+    begin
+      for (index = 0; index < P2_N; index = index + 1) begin
+        mask_table[index*32+:32] = implemented_bits(index);
+      end
+    end
+  endfunction
+
+  function [P2_N*32-1:0] reset_table;
+    input integer unused;
+    integer index;
+    begin
+      for (index = 0; index < P2_N; index = index + 1) begin
+        reset_table[index*32+:32] = reset_value(index) & implemented_bits(index);
+      end
+    end
+  endfunction
+
+  localparam [P2_N*32-1:0] P2_MASK = mask_table(0);
+  localparam [P2_N*32-1:0] P2_RESET = reset_table(0);
+
+  // ===========================================================================
+  // Address map
   // ===========================================================================
   // P2 index of a register address, with a hit flag in the top bit
   function [P2_IDX_W:0] p2_index_of;
@@ -131,27 +217,11 @@ module ksl_config #(
           p2_index_of = {1'b1, IDX_REACT_EXT0 + {2'b00, addr[5:2]}};
         end else if (addr >= ADDR_ALARM_EN0 && addr < ADDR_ALARM_EN0 + 12'd16) begin
           p2_index_of = {1'b1, IDX_ALARM_EN0 + {4'b0000, addr[3:2]}};
+        end else if (addr == `KSL_REG_RESTORE_TMO) begin
+          p2_index_of = {1'b1, IDX_RESTORE_TMO};
+        end else if (addr == `KSL_REG_HB_PERIOD) begin
+          p2_index_of = {1'b1, IDX_HB_PERIOD};
         end
-      end
-    end
-  endfunction
-
-  // Register address of a P2 index, with a valid flag in the top bit
-  function [ADDR_W:0] p2_address_of;
-    input [P2_IDX_W-1:0] index;
-    begin
-      if (index < IDX_WIN0) begin
-        p2_address_of = {1'b1, ADDR_SCALAR0 + {4'd0, index - IDX_SCALAR0, 2'b00}};
-      end else if (index < IDX_REACT_INT0) begin
-        p2_address_of = {1'b1, ADDR_WIN0 + {4'd0, index - IDX_WIN0, 2'b00}};
-      end else if (index < IDX_REACT_EXT0) begin
-        p2_address_of = {1'b1, ADDR_REACT_INT0 + {4'd0, index - IDX_REACT_INT0, 2'b00}};
-      end else if (index < IDX_ALARM_EN0) begin
-        p2_address_of = {1'b1, ADDR_REACT_EXT0 + {4'd0, index - IDX_REACT_EXT0, 2'b00}};
-      end else if (index < IDX_END) begin
-        p2_address_of = {1'b1, ADDR_ALARM_EN0 + {4'd0, index - IDX_ALARM_EN0, 2'b00}};
-      end else begin
-        p2_address_of = {(ADDR_W + 1) {1'b0}};
       end
     end
   endfunction
@@ -182,6 +252,7 @@ module ksl_config #(
   wire hit_inj_cmp = (s_apb_paddr == `KSL_REG_INJ_CMP);
   wire hit_inj_ecc = (s_apb_paddr == `KSL_REG_INJ_ECC);
   wire hit_inj_cfg = (s_apb_paddr == `KSL_REG_INJ_CFG);
+  wire hit_inj_alarm = (s_apb_paddr == `KSL_REG_INJ_ALARM);
   wire hit_mm_status = (s_apb_paddr == `KSL_REG_MM_STATUS);
   wire hit_rb_status = (s_apb_paddr == `KSL_REG_RB_STATUS);
   wire hit_occ_status = (s_apb_paddr == `KSL_REG_OCC_STATUS);
@@ -191,6 +262,8 @@ module ksl_config #(
   wire hit_fault_status = (s_apb_paddr == `KSL_REG_FAULT_STATUS);
   wire hit_fault_clear = (s_apb_paddr == `KSL_REG_FAULT_CLEAR);
   wire hit_src_int = (s_apb_paddr == `KSL_REG_SRC_INT);
+  wire hit_st_status = (s_apb_paddr == `KSL_REG_ST_STATUS);
+  wire hit_vote_status = (s_apb_paddr == `KSL_REG_VOTE_STATUS);
   wire [EXT_WORDS-1:0] hit_src_ext;
 
   genvar gi;
@@ -200,9 +273,10 @@ module ksl_config #(
     end
   endgenerate
 
-  wire hit_inj = hit_inj_cmp | hit_inj_ecc | hit_inj_cfg;
+  wire hit_inj = hit_inj_cmp | hit_inj_ecc | hit_inj_cfg | hit_inj_alarm;
   wire hit_read_only = hit_id | hit_build | hit_lock | hit_mm_status | hit_rb_status |
-      hit_occ_status | hit_ecc_status | hit_ff_source | hit_ff_info | hit_fault_status;
+      hit_occ_status | hit_ecc_status | hit_ff_source | hit_ff_info | hit_fault_status |
+      hit_st_status | hit_vote_status;
   wire hit_write_only = hit_key | hit_wdg_service | hit_sw_cmd | hit_inj | hit_fault_clear;
   wire hit_w1c = hit_src_int | (|hit_src_ext);
   wire mapped = hit_p2 | hit_read_only | hit_write_only | hit_w1c;
@@ -244,34 +318,44 @@ module ksl_config #(
   // Safety settings
   // ===========================================================================
   // A configuration-copy injection runs in the cycle after its APB access,
-  // which is never an access phase. The read multiplexer is borrowed for the
-  // target register in that cycle, and the inverted copy is reloaded from
-  // the true copy with the chosen bit flipped.
+  // which is never an access phase. The register select and the read path
+  // serve the target register in that cycle, and its inverted copy is
+  // reloaded from the true copy with the chosen bit flipped. The true copy
+  // keeps its clock gate closed.
   reg                  inject_reg;
   reg  [ P2_IDX_W-1:0] inject_index_reg;
   reg  [INJ_BIT_W-1:0] inject_bit_reg;
 
-  wire [     ADDR_W:0] inject_target = p2_address_of(inject_index_reg);
-  wire [   ADDR_W-1:0] read_addr = inject_reg ? inject_target[ADDR_W-1:0] : s_apb_paddr;
-  wire [   P2_IDX_W:0] read_p2 = p2_index_of(read_addr);
-
+  wire [ P2_IDX_W-1:0] select_index = inject_reg ? inject_index_reg : paddr_p2[P2_IDX_W-1:0];
+  wire [     P2_N-1:0] select;
   wire [  P2_N*32-1:0] p2_true;
   wire [  P2_N*32-1:0] p2_inv;
-  wire [     P2_N-1:0] p2_write_en;
-  wire [     P2_N-1:0] p2_inject_en;
-  reg  [         31:0] read_data;
+  wire [  P2_N*32-1:0] p2_value = p2_true & P2_MASK;
+  wire [     P2_N-1:0] p2_write_en = select & {P2_N{write_ok & hit_p2}};
+  wire [     P2_N-1:0] p2_inject_en = select & {P2_N{inject_reg}};
+  wire [         31:0] p2_read;
   wire [         31:0] bank_wdata;
 
   generate
-    for (gi = 0; gi < P2_N; gi = gi + 1) begin : g_p2_enable
-      assign p2_write_en[gi]  = write_ok & hit_p2 & (paddr_p2[P2_IDX_W-1:0] == gi);
-      assign p2_inject_en[gi] = inject_reg & inject_target[ADDR_W] & (inject_index_reg == gi);
+    for (gi = 0; gi < P2_N; gi = gi + 1) begin : g_select
+      assign select[gi] = (select_index == gi);
     end
   endgenerate
 
-  assign bank_wdata = inject_reg ? read_data ^ (32'd1 << inject_bit_reg) : write_data;
+  // The read path indexes a table padded to every index value, so an
+  // injection index past the table reads 0.
+  localparam integer INDEX_N = 1 << P2_IDX_W;
 
-  ksl_config_regs u_regs (
+  wire [INDEX_N*32-1:0] p2_table = {{((INDEX_N - P2_N) * 32) {1'b0}}, p2_value};
+
+  assign p2_read = p2_table[select_index*32+:32];
+
+  assign bank_wdata = inject_reg ? p2_read ^ (32'd1 << inject_bit_reg) : write_data;
+
+  ksl_config_regs #(
+      .MASK (P2_MASK),
+      .RESET(P2_RESET)
+  ) u_regs (
       .clk        (clk),
       .rst_n      (rst_n),
       .write_en_i (p2_write_en),
@@ -307,15 +391,23 @@ module ksl_config #(
 
   generate
     for (gi = 0; gi < P2_N; gi = gi + 1) begin : g_compare
-      assign differ[gi] = ~&(p2_true[gi*32+:32] ^ p2_inv[gi*32+:32]);
+      assign differ[gi] = ~&((p2_true[gi*32+:32] ^ p2_inv[gi*32+:32]) | ~P2_MASK[gi*32+:32]);
     end
   endgenerate
 
   wire [P2_N-1:0] differ_new = differ & ~differ_reg;
-  wire [P2_N-1:0] differ_lowest = differ_new & (~differ_new + {{(P2_N - 1) {1'b0}}, 1'b1});
+  reg [P2_N-1:0] differ_below;
+  wire [P2_N-1:0] differ_lowest = differ_new & ~differ_below;
   reg [P2_IDX_W-1:0] differ_index;
 
   integer i;
+  always @(*) begin
+    differ_below[0] = 1'b0;
+    for (i = 1; i < P2_N; i = i + 1) begin
+      differ_below[i] = differ_below[i-1] | differ_new[i-1];
+    end
+  end
+
   always @(*) begin
     differ_index = {P2_IDX_W{1'b0}};
     for (i = 0; i < P2_N; i = i + 1) begin
@@ -351,63 +443,65 @@ module ksl_config #(
     end
   endfunction
 
-  assign ctrl_o            = p2_word(p2_true, `KSL_P2_CTRL);
-  assign rb_window_o       = p2_word(p2_true, `KSL_P2_RB_WINDOW);
-  assign drain_tmo_o       = p2_true[`KSL_P2_DRAIN_TMO*32+:16];
-  assign halt_tmo_o        = p2_true[`KSL_P2_HALT_TMO*32+:16];
-  assign scrub_rate_o      = p2_true[`KSL_P2_SCRUB_RATE*32+:16];
-  assign selftest_period_o = p2_true[`KSL_P2_SELFTEST_CFG*32+:16];
-  assign wdg_open_o        = p2_word(p2_true, `KSL_P2_WDG_OPEN);
-  assign wdg_close_o       = p2_word(p2_true, `KSL_P2_WDG_CLOSE);
+  assign ctrl_o            = p2_word(p2_value, `KSL_P2_CTRL);
+  assign rb_window_o       = p2_word(p2_value, `KSL_P2_RB_WINDOW);
+  assign drain_tmo_o       = p2_value[`KSL_P2_DRAIN_TMO*32+:16];
+  assign halt_tmo_o        = p2_value[`KSL_P2_HALT_TMO*32+:16];
+  assign scrub_rate_o      = p2_value[`KSL_P2_SCRUB_RATE*32+:16];
+  assign selftest_period_o = p2_value[`KSL_P2_SELFTEST_CFG*32+:16];
+  assign restore_tmo_o     = p2_value[`KSL_P2_RESTORE_TMO*32+:16];
+  assign wdg_open_o        = p2_word(p2_value, `KSL_P2_WDG_OPEN);
+  assign wdg_close_o       = p2_word(p2_value, `KSL_P2_WDG_CLOSE);
 
   generate
     for (gi = 0; gi < WIN_N; gi = gi + 1) begin : g_window
-      assign win_base_o[gi*32+:32] = p2_word(p2_true, `KSL_P2_WIN0 + 2 * gi);
-      assign win_mask_o[gi*32+:32] = p2_word(p2_true, `KSL_P2_WIN0 + 2 * gi + 1);
+      assign win_base_o[gi*32+:32] = p2_word(p2_value, `KSL_P2_WIN0 + 2 * gi);
+      assign win_mask_o[gi*32+:32] = p2_word(p2_value, `KSL_P2_WIN0 + 2 * gi + 1);
     end
 
     for (gi = 0; gi < `KSL_SRC_N; gi = gi + 1) begin : g_react
-      assign react_o[gi*REACT_W+:REACT_W] = p2_true[`KSL_P2_REACT_INT0*32+gi*4+:REACT_W];
+      assign react_o[gi*REACT_W+:REACT_W] = p2_value[`KSL_P2_REACT_INT0*32+gi*4+:REACT_W];
     end
   endgenerate
 
-  assign alarm_en_o = p2_true[`KSL_P2_ALARM_EN0*32+:ALARM_N];
+  assign alarm_en_o = p2_value[`KSL_P2_ALARM_EN0*32+:ALARM_N];
+
+  // Heartbeat period floor
+  wire [15:0] hb_period_set = p2_value[`KSL_P2_HB_PERIOD*32+:16];
+  wire        hb_period_short = ~|hb_period_set[15:8];
+
+  assign hb_period_o = hb_period_short ? `KSL_HB_PERIOD_MIN : hb_period_set;
 
   // ===========================================================================
   // Read multiplexer
   // ===========================================================================
+  reg  [31:0] status_read;
+  wire [31:0] occ_status = {14'd0, rb_busy_i, replay_active_i, 4'd0, log_occ_i, 5'd0, hold_occ_i};
+
   always @(*) begin
-    read_data = 32'd0;
-    if (read_p2[P2_IDX_W]) begin
-      read_data = p2_true[read_p2[P2_IDX_W-1:0]*32+:32];
-    end else begin
-      case (read_addr)
-        `KSL_REG_ID:            read_data = `KSL_ID_VALUE;
-        `KSL_REG_BUILD:         read_data = BUILD_VALUE;
-        `KSL_REG_LOCK:          read_data = {31'd0, unlocked_reg};
-        `KSL_REG_MM_STATUS:     read_data = {mm_count_i, 8'd0, mm_first_code_i};
-        `KSL_REG_RB_STATUS:     read_data = {rb_last_dur_i, rb_count_i};
-        `KSL_REG_OCC_STATUS: begin
-          read_data[2:0]  = hold_occ_i;
-          read_data[11:8] = log_occ_i;
-          read_data[16]   = replay_active_i;
-          read_data[17]   = rb_busy_i;
-        end
-        `KSL_REG_ECC_STATUS:    read_data = {ue_count_i, ce_count_i};
-        `KSL_REG_FF_SOURCE:     read_data = {ff_valid_i, 23'd0, ff_src_i};
-        `KSL_REG_FF_INFO:       read_data = ff_info_i;
-        `KSL_REG_FAULT_STATUS:  read_data = {29'd0, reset_req_i, fail_safe_i, multi_i};
-        `KSL_REG_SRC_INT:       read_data = sticky_int_i;
-        `KSL_REG_SRC_EXT0:      read_data = sticky_ext_i[0+:32];
-        `KSL_REG_SRC_EXT0 + 4:  read_data = sticky_ext_i[32+:32];
-        `KSL_REG_SRC_EXT0 + 8:  read_data = sticky_ext_i[64+:32];
-        `KSL_REG_SRC_EXT0 + 12: read_data = sticky_ext_i[96+:32];
-        default:                read_data = 32'd0;
-      endcase
-    end
+    case (s_apb_paddr)
+      `KSL_REG_ID:            status_read = `KSL_ID_VALUE;
+      `KSL_REG_BUILD:         status_read = BUILD_VALUE;
+      `KSL_REG_LOCK:          status_read = {31'd0, unlocked_reg};
+      `KSL_REG_MM_STATUS:     status_read = {mm_count_i, 8'd0, mm_first_code_i};
+      `KSL_REG_RB_STATUS:     status_read = {rb_last_dur_i, rb_count_i};
+      `KSL_REG_OCC_STATUS:    status_read = occ_status;
+      `KSL_REG_ECC_STATUS:    status_read = {ue_count_i, ce_count_i};
+      `KSL_REG_FF_SOURCE:     status_read = {ff_valid_i, 23'd0, ff_src_i};
+      `KSL_REG_FF_INFO:       status_read = ff_info_i;
+      `KSL_REG_FAULT_STATUS:  status_read = {29'd0, reset_req_i, fail_safe_i, multi_i};
+      `KSL_REG_SRC_INT:       status_read = sticky_int_i;
+      `KSL_REG_SRC_EXT0:      status_read = sticky_ext_i[0+:32];
+      `KSL_REG_SRC_EXT0 + 4:  status_read = sticky_ext_i[32+:32];
+      `KSL_REG_SRC_EXT0 + 8:  status_read = sticky_ext_i[64+:32];
+      `KSL_REG_SRC_EXT0 + 12: status_read = sticky_ext_i[96+:32];
+      `KSL_REG_ST_STATUS:     status_read = st_status_i;
+      `KSL_REG_VOTE_STATUS:   status_read = vote_status_i;
+      default:                status_read = 32'd0;
+    endcase
   end
 
-  assign s_apb_prdata = read_data;
+  assign s_apb_prdata = hit_p2 ? p2_read : status_read;
 
   // ===========================================================================
   // Commands
@@ -421,6 +515,7 @@ module ksl_config #(
   reg                  reset_req_clear_reg;
   reg                  inj_cmp_reg;
   reg                  inj_ecc_reg;
+  reg                  inj_alarm_reg;
   reg                  w1c_int_reg;
   reg  [EXT_WORDS-1:0] w1c_ext_reg;
   reg  [         31:0] command_data_reg;
@@ -438,6 +533,7 @@ module ksl_config #(
       reset_req_clear_reg <= 1'b0;
       inj_cmp_reg         <= 1'b0;
       inj_ecc_reg         <= 1'b0;
+      inj_alarm_reg       <= 1'b0;
       w1c_int_reg         <= 1'b0;
       w1c_ext_reg         <= {EXT_WORDS{1'b0}};
       command_data_reg    <= 32'd0;
@@ -451,6 +547,7 @@ module ksl_config #(
       reset_req_clear_reg <= write_ok & hit_fault_clear & write_data[FAULT_CLEAR_RESET];
       inj_cmp_reg         <= write_ok & hit_inj_cmp & write_data[INJ_GO];
       inj_ecc_reg         <= write_ok & hit_inj_ecc & write_data[INJ_GO];
+      inj_alarm_reg       <= write_ok & hit_inj_alarm & write_data[INJ_GO];
       w1c_int_reg         <= write_ok & hit_src_int;
       w1c_ext_reg         <= {EXT_WORDS{write_ok}} & hit_src_ext;
       if (write_ok) begin
@@ -490,6 +587,9 @@ module ksl_config #(
   assign inj_cmp_valid_o = inj_cmp_reg;
   assign inj_cmp_field_o = command_data_reg[`KSL_FIELD_IDX_W-1:0];
   assign inj_ecc_valid_o = inj_ecc_reg;
-  assign inj_ecc_word_o  = command_data_reg[`KSL_SRAM_ADDR_W-1:0];
+  assign inj_ecc_word_o = command_data_reg[`KSL_SRAM_ADDR_W-1:0];
+
+  assign inj_alarm_valid_o = inj_alarm_reg;
+  assign inj_alarm_leaf_o = command_data_reg[`KSL_ALM_SRC_W-1:0];
 
 endmodule

@@ -60,6 +60,31 @@ module ksl_fault_collector (
   localparam [1:0] RAIL_RESET = 2'b01;
   localparam [1:0] RAIL_FROZEN = 2'b00;
 
+  // Information bits that each internal source defines. The rest read 0.
+  function [INFO_W-1:0] info_bits;
+    input integer source;
+    begin
+      case (source)
+        `KSL_SRC_MISMATCH:  info_bits = 32'h0000_00FF;
+        `KSL_SRC_ESCALATE:  info_bits = 32'hFFFF_000F;
+        `KSL_SRC_DEPARTURE: info_bits = 32'h000F_FFFF;
+        `KSL_SRC_ECC_CE:    info_bits = 32'h0000_00FF;
+        `KSL_SRC_ECC_UE:    info_bits = 32'h0000_00FF;
+        `KSL_SRC_CSR_UNSH:  info_bits = 32'h0000_0FFF;
+        `KSL_SRC_WR_BUSERR: info_bits = 32'hFFFF_FFFF;
+        `KSL_SRC_PROTOCOL:  info_bits = 32'hFFFF_FFFF;
+        `KSL_SRC_CFG_INTEG: info_bits = 32'h0000_003F;
+        `KSL_SRC_DEAD_LINK: info_bits = 32'h0000_001F;
+        `KSL_SRC_SELFTEST:  info_bits = 32'h0000_3FFF;
+        `KSL_SRC_VOTE_DIS:  info_bits = 32'h0000_033F;
+        `KSL_SRC_VOTE_UE:   info_bits = 32'h0000_003F;
+        `KSL_SRC_ALARM_PAR: info_bits = 32'h0000_03FF;
+        `KSL_SRC_VOTE_RST:  info_bits = 32'h0000_033F;
+        default:            info_bits = 32'h0000_0000;
+      endcase
+    end
+  endfunction
+
   // ===========================================================================
   // Reaction classes
   // ===========================================================================
@@ -123,14 +148,15 @@ module ksl_fault_collector (
     if (!rst_n) begin
       alarm_ack_reg      <= 1'b0;
       loopback_valid_reg <= 1'b0;
-      loopback_src_reg   <= 7'd0;
     end else begin
       alarm_ack_reg      <= 1'b1;
       loopback_valid_reg <= alarm_take & (alarm_kind_i == KIND_LOOPBACK);
-      if (alarm_take) begin
-        loopback_src_reg <= alarm_src_i;
-      end
     end
+  end
+
+  // Payload only, read together with its valid
+  always @(posedge clk) begin
+    loopback_src_reg <= alarm_src_i;
   end
 
   assign alarm_ack_o      = alarm_ack_reg;
@@ -146,8 +172,12 @@ module ksl_fault_collector (
   reg  [31:0] wdg_count_reg;
   reg         wdg_fault_reg;
 
-  wire        wdg_early = wdg_service_i & (wdg_count_reg < wdg_open_i);
-  wire        wdg_missed = ~wdg_service_i & (wdg_count_reg >= wdg_close_i);
+  // A service is checked against the open limit and any other cycle against
+  // the close limit, so one comparator serves both.
+  wire [31:0] wdg_limit = wdg_service_i ? wdg_open_i : wdg_close_i;
+  wire        wdg_below = (wdg_count_reg < wdg_limit);
+  wire        wdg_early = wdg_service_i & wdg_below;
+  wire        wdg_missed = ~wdg_service_i & ~wdg_below;
   wire        wdg_restart = wdg_service_i | wdg_missed;
 
   always @(posedge clk) begin
@@ -166,14 +196,16 @@ module ksl_fault_collector (
   // ===========================================================================
   // Source pulses of this cycle
   // ===========================================================================
+  // Reserved sources are never raised, so they get no sticky bit or decode.
   localparam [INT_N-1:0] WATCHDOG_BIT = {{(INT_N - 1) {1'b0}}, 1'b1} << `KSL_SRC_WATCHDOG;
+  localparam [INT_N-1:0] DEFINED = {INT_N{1'b1}} >> (INT_N - `KSL_SRC_VOTE_RST - 1);
 
-  wire [INT_N-1:0] int_fire = src_int_i | ({INT_N{wdg_fault_reg}} & WATCHDOG_BIT);
+  wire [INT_N-1:0] int_fire = (src_int_i & DEFINED) | ({INT_N{wdg_fault_reg}} & WATCHDOG_BIT);
   wire [INFO_W-1:0] int_info[0:INT_N-1];
 
   generate
     for (gi = 0; gi < INT_N; gi = gi + 1) begin : g_info
-      assign int_info[gi] = src_info_i[gi*INFO_W+:INFO_W];
+      assign int_info[gi] = src_info_i[gi*INFO_W+:INFO_W] & info_bits(gi);
     end
   endgenerate
 
@@ -190,10 +222,13 @@ module ksl_fault_collector (
   reg rollback_reg;
   reg reset_req_reg;
 
-  wire [INT_N-1:0] sticky_int_next = (sticky_int_reg & ~w1c_int_i) | int_fire;
+  wire [INT_N-1:0] sticky_int_next = (sticky_int_reg & ~w1c_int_i & DEFINED) | int_fire;
   wire [ALARM_N-1:0] sticky_ext_next = (sticky_ext_reg & ~w1c_ext_i) | ext_fire;
 
-  wire irq_next = |(sticky_int_next & int_is_irq) | |(sticky_ext_next & ext_is_irq);
+  // The alarm of this cycle is taken from the packet, not from its decoded
+  // sticky bit, which keeps the 128-way decode out of the interrupt term.
+  wire irq_next = |(sticky_int_next & int_is_irq) | |(sticky_ext_reg & ~w1c_ext_i & ext_is_irq) |
+      (alarm_hit & (alarm_react == `KSL_REACT_IRQ));
   wire nmi_event = |(int_fire & int_is_nmi) | (alarm_hit & (alarm_react == `KSL_REACT_NMI));
   wire rollback_event = |(int_fire & int_is_rollback) |
       (alarm_hit & (alarm_react == `KSL_REACT_ROLLBACK));

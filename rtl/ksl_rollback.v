@@ -14,6 +14,7 @@ module ksl_rollback (
     input  wire [               31:0] rb_window_i,
     input  wire [               15:0] drain_tmo_i,
     input  wire [               15:0] halt_tmo_i,
+    input  wire [               15:0] restore_tmo_i,
     input  wire                       halt_ack0_i,
     input  wire                       halt_ack1_i,
     input  wire                       drain_done_i,
@@ -45,6 +46,7 @@ module ksl_rollback (
     output wire [    `KSL_INFO_W-1:0] src_escalate_info_o,
     output wire                       src_drain_tmo_o,
     output wire                       src_halt_tmo_o,
+    output wire                       src_restore_tmo_o,
     output wire [               15:0] rb_count_o,
     output wire [               15:0] rb_last_dur_o
 );
@@ -65,6 +67,7 @@ module ksl_rollback (
   localparam [3:0] CAUSE_RESTORE_UE = 4'd2;
   localparam [3:0] CAUSE_DRAIN_TMO = 4'd3;
   localparam [3:0] CAUSE_DEPARTURE = 4'd4;
+  localparam [3:0] CAUSE_RESTORE_TMO = 4'd5;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -77,6 +80,8 @@ module ksl_rollback (
   reg  [15:0] count_reg;
   reg  [31:0] window_recent_reg;
   reg  [31:0] window_older_reg;
+  reg         window_recent_valid_reg;
+  reg         window_older_valid_reg;
   reg         stream_busy_reg;
   reg         stream_live_reg;
   reg         hold_reg;
@@ -86,6 +91,8 @@ module ksl_rollback (
   reg         drain_tmo_reg;
   reg         drain_expired_reg;
   reg         halt_tmo_reg;
+  reg         restore_tmo_reg;
+  reg         pc_done_reg;
 
   // ---------------------------------------------------------------------------
   // Triggers and conditions
@@ -100,6 +107,9 @@ module ksl_rollback (
   wire        begin_rollback;
   wire        window_hit;
   wire        drain_timeout;
+  wire        restore_step;
+  wire        restore_timeout;
+  wire        resume_ready;
   wire        escalate;
   reg  [ 3:0] escalate_cause;
 
@@ -114,21 +124,35 @@ module ksl_rollback (
   // acknowledges are taken from the third cycle on and one from before its
   // reset is never seen.
   assign acks_ok = halt_ack0_i & halt_ack1_i & (|timer_reg[15:1]);
-  assign halt_timeout = (state_reg == STATE_HALT) & ~acks_ok & (timer_reg == halt_tmo_i);
+
+  // The halt wait and the restore step share one limit compare
+  wire [15:0] step_limit = (state_reg == STATE_HALT) ? halt_tmo_i : restore_tmo_i;
+  wire        step_expired = (timer_reg == step_limit);
+
+  assign halt_timeout = (state_reg == STATE_HALT) & ~acks_ok & step_expired;
 
   assign restart = held & (mm_valid_i | halt_timeout);
   assign begin_rollback = start | restart;
 
   // The older window counter is above one while the rollback two back
-  // started fewer than rb_window_i cycles ago.
-  assign window_hit = begin_rollback & (|window_older_reg[31:1]);
+  // started fewer than rb_window_i cycles ago. The counters are not reset,
+  // their valid flags are.
+  assign window_hit = begin_rollback & window_older_valid_reg & (|window_older_reg[31:1]);
 
   // The drain is timed from the first trigger, so a restart does not extend
   // it. The limit compare is registered to keep the subtractor out of the
   // escalation path.
   assign drain_timeout = running & ~drain_done_i & drain_expired_reg;
 
-  assign escalate = (state_reg != STATE_FAIL) & (window_hit | rs_ue_i | drain_timeout | departure_i);
+  // The restore step runs from the start of the stream to the resume, and
+  // its timer is not cleared between the restore and drain states. A core
+  // that drops its halt acknowledge holds off the resume until the time-out.
+  assign restore_step = (state_reg == STATE_RESTORE) | (state_reg == STATE_DRAIN);
+  assign restore_timeout = restore_step & step_expired;
+  assign resume_ready = drain_done_i & (pc_done_reg | pc_we_o) & halt_ack0_i & halt_ack1_i;
+
+  assign escalate = (state_reg != STATE_FAIL) &
+      (window_hit | rs_ue_i | drain_timeout | departure_i | restore_timeout);
 
   always @(*) begin
     if (window_hit) begin
@@ -137,8 +161,10 @@ module ksl_rollback (
       escalate_cause = CAUSE_RESTORE_UE;
     end else if (drain_timeout) begin
       escalate_cause = CAUSE_DRAIN_TMO;
-    end else begin
+    end else if (departure_i) begin
       escalate_cause = CAUSE_DEPARTURE;
+    end else begin
+      escalate_cause = CAUSE_RESTORE_TMO;
     end
   end
 
@@ -189,7 +215,7 @@ module ksl_rollback (
           state_next = STATE_FAIL;
         end else if (restart) begin
           state_next = STATE_RESET;
-        end else if (drain_done_i) begin
+        end else if (resume_ready) begin
           state_next = STATE_IDLE;
         end
       end
@@ -207,83 +233,61 @@ module ksl_rollback (
   // ---------------------------------------------------------------------------
   // Sequencer registers
   // ---------------------------------------------------------------------------
-  // Saturating decrement with a log-depth borrow network. Bit i toggles when
-  // every lower bit is zero, and the prefix AND of the inverted bits is built
-  // in five levels instead of a 32-stage ripple.
-  function [31:0] saturating_dec;
-    input [31:0] value;
-    reg     [31:0] lower_zero;
-    reg     [31:0] level_next;
-    integer        level;
-    integer        index;
-    begin
-      lower_zero = {~value[30:0], 1'b1};
-      for (level = 1; level < 32; level = level * 2) begin
-        level_next = lower_zero;
-        for (index = level; index < 32; index = index + 1) begin
-          level_next[index] = lower_zero[index] & lower_zero[index-level];
-        end
-        lower_zero = level_next;
-      end
-
-      if (lower_zero[31] && !value[31]) begin
-        saturating_dec = 32'd0;
-      end else begin
-        saturating_dec = value ^ lower_zero;
-      end
-    end
-  endfunction
-
   wire [15:0] duration_inc;
   wire [31:0] window_recent_dec;
   wire [31:0] window_older_dec;
 
   assign duration_inc      = (duration_reg == 16'hFFFF) ? duration_reg : duration_reg + 16'd1;
-  assign window_recent_dec = saturating_dec(window_recent_reg);
-  assign window_older_dec  = saturating_dec(window_older_reg);
+  assign window_recent_dec = window_recent_reg - {31'd0, |window_recent_reg};
+  assign window_older_dec  = window_older_reg - {31'd0, |window_older_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg          <= STATE_IDLE;
-      timer_reg          <= 16'd0;
-      duration_reg       <= 16'd0;
-      last_dur_reg       <= 16'd0;
-      count_reg          <= 16'd0;
-      window_recent_reg  <= 32'd0;
-      window_older_reg   <= 32'd0;
-      stream_busy_reg    <= 1'b0;
-      stream_live_reg    <= 1'b0;
-      hold_reg           <= 1'b0;
-      core_rst_reg       <= 1'b0;
-      rs_start_o         <= 1'b0;
-      resume_o           <= 1'b0;
-      escalate_reg       <= 1'b0;
-      escalate_cause_reg <= 4'd0;
-      drain_tmo_reg      <= 1'b0;
-      drain_expired_reg  <= 1'b0;
-      halt_tmo_reg       <= 1'b0;
+      state_reg               <= STATE_IDLE;
+      timer_reg               <= 16'd0;
+      duration_reg            <= 16'd0;
+      last_dur_reg            <= 16'd0;
+      count_reg               <= 16'd0;
+      window_recent_valid_reg <= 1'b0;
+      window_older_valid_reg  <= 1'b0;
+      stream_busy_reg         <= 1'b0;
+      stream_live_reg         <= 1'b0;
+      hold_reg                <= 1'b0;
+      core_rst_reg            <= 1'b0;
+      rs_start_o              <= 1'b0;
+      resume_o                <= 1'b0;
+      escalate_reg            <= 1'b0;
+      escalate_cause_reg      <= 4'd0;
+      drain_tmo_reg           <= 1'b0;
+      drain_expired_reg       <= 1'b0;
+      halt_tmo_reg            <= 1'b0;
+      restore_tmo_reg         <= 1'b0;
+      pc_done_reg             <= 1'b0;
     end else begin
       state_reg <= state_next;
 
-      // Step timer
-      if (state_next != state_reg) begin
+      // Step timer. It wraps only in idle and escalated, where it is not
+      // read, because every timed state ends at its 16-bit limit.
+      if (state_next != state_reg && state_next != STATE_DRAIN) begin
         timer_reg <= 16'd0;
-      end else if (timer_reg != 16'hFFFF) begin
+      end else begin
         timer_reg <= timer_reg + 16'd1;
       end
 
       // Drain limit, true from the cycle after the limit
       drain_expired_reg <= ~start & (duration_reg >= drain_tmo_i);
 
-      // Duration from detection, restarts included
+      // Duration from detection, restarts included. It also runs on while
+      // idle, where only the copy taken at the resume is read.
       if (start) begin
         duration_reg <= 16'd1;
-      end else if (running) begin
+      end else begin
         duration_reg <= duration_inc;
       end
 
-      if (state_reg == STATE_DRAIN && state_next == STATE_IDLE) begin
-        last_dur_reg <= duration_inc;
+      // The duration holds once idle, so it is copied in the resume cycle
+      if (resume_o) begin
+        last_dur_reg <= duration_reg;
       end
 
       // Rollback count and window
@@ -292,11 +296,8 @@ module ksl_rollback (
       end
 
       if (begin_rollback) begin
-        window_recent_reg <= rb_window_i;
-        window_older_reg  <= window_recent_dec;
-      end else begin
-        window_recent_reg <= window_recent_dec;
-        window_older_reg  <= window_older_dec;
+        window_recent_valid_reg <= 1'b1;
+        window_older_valid_reg  <= window_recent_valid_reg;
       end
 
       // Restore stream ownership
@@ -304,6 +305,12 @@ module ksl_rollback (
         stream_busy_reg <= 1'b1;
       end else if (rs_valid_i && rs_last_i) begin
         stream_busy_reg <= 1'b0;
+      end
+
+      if (state_reg == STATE_HALT && state_next == STATE_RESTORE) begin
+        pc_done_reg <= 1'b0;
+      end else if (pc_we_o) begin
+        pc_done_reg <= 1'b1;
       end
 
       if (state_reg == STATE_HALT && state_next == STATE_RESTORE) begin
@@ -324,7 +331,18 @@ module ksl_rollback (
         escalate_cause_reg <= escalate_cause;
       end
       drain_tmo_reg <= drain_timeout & (state_reg != STATE_FAIL);
-      halt_tmo_reg  <= halt_timeout;
+      halt_tmo_reg <= halt_timeout;
+      restore_tmo_reg <= restore_timeout;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (begin_rollback) begin
+      window_recent_reg <= rb_window_i;
+      window_older_reg  <= window_recent_dec;
+    end else begin
+      window_recent_reg <= window_recent_dec;
+      window_older_reg  <= window_older_dec;
     end
   end
 
@@ -382,6 +400,7 @@ module ksl_rollback (
   assign src_escalate_info_o = {count_reg, 12'd0, escalate_cause_reg};
   assign src_drain_tmo_o     = drain_tmo_reg;
   assign src_halt_tmo_o      = halt_tmo_reg;
+  assign src_restore_tmo_o   = restore_tmo_reg;
   assign rb_count_o          = count_reg;
   assign rb_last_dur_o       = last_dur_reg;
 

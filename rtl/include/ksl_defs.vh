@@ -345,7 +345,7 @@
 `define KSL_RST_REACT_INT3    32'h0000_0000
 `define KSL_RST_REACT_EXT     32'h1111_1111
 `define KSL_RST_ALARM_EN      32'hFFFF_FFFF
-`define KSL_RST_RESTORE_TMO   32'h0000_0080
+`define KSL_RST_RESTORE_TMO   32'h0000_0100
 `define KSL_RST_HB_PERIOD     32'h0000_0400
 
 // -----------------------------------------------------------------------------
@@ -375,5 +375,14 @@
 `define KSL_ST_CHECK_LOOPBACK 4'd4
 `define KSL_ST_LB_TMO         9'd320
 `define KSL_ST_ECC_PATTERN    32'hA5C3_0F96
+
+// Idle channels of the compare frame, st_idle_o bits
+`define KSL_ST_IDLE_W         6
+`define KSL_ST_IDLE_INSTR     0
+`define KSL_ST_IDLE_DATA_AW   1
+`define KSL_ST_IDLE_DATA_W    2
+`define KSL_ST_IDLE_DATA_AR   3
+`define KSL_ST_IDLE_RETIRE    4
+`define KSL_ST_IDLE_RESTORE   5
 
 `endif

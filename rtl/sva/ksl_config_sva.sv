@@ -21,7 +21,9 @@ module ksl_config_sva (
     input logic                       inject_reg,
     input logic [   `KSL_P2_N*32-1:0] p2_true,
     input logic [   `KSL_P2_N*32-1:0] p2_inv,
-    input logic                       hit_p2
+    input logic                       hit_p2,
+    input logic [               15:0] hb_period_o,
+    input logic                       inj_alarm_valid_o
 );
 
   localparam int P2_N = `KSL_P2_N;
@@ -80,6 +82,18 @@ module ksl_config_sva (
   assert property (inject_reg |-> !(s_apb_psel && s_apb_penable));
 
   // ---------------------------------------------------------------------------
+  // Alarm injection and heartbeat period
+  // ---------------------------------------------------------------------------
+  a_inj_alarm_unlocked :
+  assert property (inj_alarm_valid_o |-> $past(unlocked_reg));
+
+  a_inj_alarm_pulse :
+  assert property (inj_alarm_valid_o |=> !inj_alarm_valid_o);
+
+  a_hb_period_floor :
+  assert property (hb_period_o >= `KSL_HB_PERIOD_MIN);
+
+  // ---------------------------------------------------------------------------
   // Integrity of the two copies
   // ---------------------------------------------------------------------------
   for (genvar w = 0; w < P2_N; w++) begin : g_word
@@ -100,6 +114,10 @@ module ksl_config_sva (
 
   a_integrity_info_range :
   assert property (src_cfg_integ_info_o < `KSL_INFO_W'(P2_N));
+
+  a_integrity_lowest :
+  assert property (src_cfg_integ_o |->
+      ((differ_q1 & ~differ_q2) & ((P2_N'(1) << src_cfg_integ_info_o[`KSL_P2_IDX_W-1:0]) - P2_N'(1))) == '0);
 
   a_integrity_cause :
   assert property (src_cfg_integ_o |->

@@ -93,8 +93,13 @@ module ksl_fault_collector_sva (
   // Sticky status
   // ---------------------------------------------------------------------------
   for (genvar k = 0; k < `KSL_SRC_INT_N; k++) begin : g_sticky
-    a_sticky_set :
-    assert property (src_int_i[k] |=> sticky_int_o[k]);
+    if (k <= `KSL_SRC_VOTE_RST) begin : g_defined
+      a_sticky_set :
+      assert property (src_int_i[k] |=> sticky_int_o[k]);
+    end else begin : g_reserved
+      a_reserved_quiet :
+      assert property (!sticky_int_o[k] && !int_fire[k]);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -136,6 +141,13 @@ module ksl_fault_collector_sva (
 
   a_lowest_internal_wins :
   assert property (!ff_valid_o && int_fire != '0 |=> ff_src_o == $past(lowest_index(int_fire)));
+
+  // Only the fields of the source table reach the information word
+  a_info_fields :
+  assert property (ff_valid_o && ff_src_o == `KSL_SRC_W'(`KSL_SRC_WATCHDOG) |-> ff_info_o == '0);
+
+  a_info_alarm :
+  assert property (ff_valid_o && ff_src_o >= `KSL_SRC_W'(`KSL_SRC_EXT_BASE) |-> ff_info_o == '0);
 
   a_alarm_source_number :
   assert property (!ff_valid_o && int_fire == '0 && alarm_hit |=>

@@ -13,6 +13,7 @@ module ksl_rollback_sva (
     input wire                   rb_enable_i,
     input wire [           31:0] rb_window_i,
     input wire [           15:0] drain_tmo_i,
+    input wire [           15:0] restore_tmo_i,
     input wire                   halt_ack0_i,
     input wire                   halt_ack1_i,
     input wire                   drain_done_i,
@@ -34,6 +35,7 @@ module ksl_rollback_sva (
     input wire [`KSL_INFO_W-1:0] src_escalate_info_o,
     input wire                   src_drain_tmo_o,
     input wire                   src_halt_tmo_o,
+    input wire                   src_restore_tmo_o,
     input wire [           15:0] rb_count_o,
     input wire [           15:0] rb_last_dur_o,
     input wire [            2:0] state_reg,
@@ -61,6 +63,8 @@ module ksl_rollback_sva (
   reg [15:0] count_prev_reg;
   reg [31:0] window_prev_reg;
   reg [15:0] elapsed_reg;
+  reg restore_open_reg;
+  reg [16:0] restore_age_reg;
   wire trigger = mm_valid_i || react_rollback_i || sw_rollback_i;
   wire counted = (rb_count_o != count_prev_reg);
   wire [63:0] begin_cycle = cycle_reg - 64'd1;
@@ -80,6 +84,8 @@ module ksl_rollback_sva (
       count_prev_reg    <= 16'd0;
       window_prev_reg   <= 32'd0;
       elapsed_reg       <= 16'd0;
+      restore_open_reg  <= 1'b0;
+      restore_age_reg   <= 17'd0;
     end else begin
       cycle_reg       <= cycle_reg + 64'd1;
       count_prev_reg  <= rb_count_o;
@@ -97,6 +103,16 @@ module ksl_rollback_sva (
 
       if (core_rst_o) pc_written_reg <= 1'b0;
       else if (pc_we_o) pc_written_reg <= 1'b1;
+
+      // Age of the restore step, 0 in the cycle of rs_start_o
+      if (rs_start_o) begin
+        restore_open_reg <= 1'b1;
+        restore_age_reg  <= 17'd1;
+      end else if (resume_o || core_rst_o || src_escalate_o) begin
+        restore_open_reg <= 1'b0;
+      end else if (restore_open_reg && restore_age_reg != 17'h1FFFF) begin
+        restore_age_reg <= restore_age_reg + 17'd1;
+      end
     end
   end
 
@@ -232,6 +248,29 @@ module ksl_rollback_sva (
   ) && !busy_o && !pc_we_o)
   else $error("resume before the drain finished or the pc was restored");
 
+  a_resume_acks :
+  assert property (@(posedge clk) disable iff (!rst_n) resume_o |-> $past(
+      halt_ack0_i && halt_ack1_i
+  ))
+  else $error("resume while a core had dropped its halt acknowledge");
+
+  a_resume_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resume_o |-> restore_open_reg && (restore_age_reg <= {1'b0, restore_tmo_i}))
+  else $error("resume after the restore time-out");
+
+  a_restore_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    restore_open_reg && !resume_o && !core_rst_o && (restore_age_reg == {1'b0, restore_tmo_i} + 17'd1)
+      |-> src_restore_tmo_o && src_escalate_o && (state_reg == STATE_FAIL))
+  else $error("restore step outlived its time-out without escalation");
+
+  a_restore_timeout_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    src_restore_tmo_o |-> restore_open_reg && (restore_age_reg == {1'b0, restore_tmo_i} + 17'd1)
+      && src_escalate_o && (state_reg == STATE_FAIL))
+  else $error("restore time-out without cause");
+
   a_resume_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) resume_o |=> !resume_o)
   else $error("resume longer than one cycle");
@@ -265,7 +304,7 @@ module ksl_rollback_sva (
   a_escalate_info :
   assert property (@(posedge clk) disable iff (!rst_n)
     src_escalate_o |-> (src_escalate_info_o[31:16] == rb_count_o) && (src_escalate_info_o[15:4] == 12'd0)
-                    && (src_escalate_info_o[3:0] >= 4'd1) && (src_escalate_info_o[3:0] <= 4'd4))
+                    && (src_escalate_info_o[3:0] >= 4'd1) && (src_escalate_info_o[3:0] <= 4'd5))
   else $error("escalation information word malformed");
 
   a_escalate_once :
@@ -301,6 +340,7 @@ bind ksl_rollback ksl_rollback_sva u_ksl_rollback_sva (
     .rb_enable_i        (rb_enable_i),
     .rb_window_i        (rb_window_i),
     .drain_tmo_i        (drain_tmo_i),
+    .restore_tmo_i      (restore_tmo_i),
     .halt_ack0_i        (halt_ack0_i),
     .halt_ack1_i        (halt_ack1_i),
     .drain_done_i       (drain_done_i),
@@ -322,6 +362,7 @@ bind ksl_rollback ksl_rollback_sva u_ksl_rollback_sva (
     .src_escalate_info_o(src_escalate_info_o),
     .src_drain_tmo_o    (src_drain_tmo_o),
     .src_halt_tmo_o     (src_halt_tmo_o),
+    .src_restore_tmo_o  (src_restore_tmo_o),
     .rb_count_o         (rb_count_o),
     .rb_last_dur_o      (rb_last_dur_o),
     .state_reg          (state_reg),

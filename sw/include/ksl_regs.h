@@ -22,6 +22,9 @@
 #define KSL_WDG_OPEN                0x028u
 #define KSL_WDG_CLOSE               0x02Cu
 #define KSL_WDG_SERVICE             0x030u
+#define KSL_RESTORE_TMO             0x034u
+#define KSL_HB_PERIOD               0x038u
+#define KSL_INJ_ALARM               0x03Cu
 #define KSL_WIN_BASE(n)             (0x040u + 8u * (uint32_t)(n))
 #define KSL_WIN_MASK(n)             (0x044u + 8u * (uint32_t)(n))
 #define KSL_SW_CMD                  0x060u
@@ -38,6 +41,8 @@
 #define KSL_FAULT_CLEAR             0x08Cu
 #define KSL_SRC_INT                 0x090u
 #define KSL_SRC_EXT(k)              (0x0A0u + 4u * (uint32_t)(k))
+#define KSL_ST_STATUS               0x0B0u
+#define KSL_VOTE_STATUS             0x0B4u
 #define KSL_REACT_INT(k)            (0x100u + 4u * (uint32_t)(k))
 #define KSL_REACT_EXT(k)            (0x140u + 4u * (uint32_t)(k))
 #define KSL_ALARM_EN(k)             (0x180u + 4u * (uint32_t)(k))
@@ -73,10 +78,14 @@
 #define KSL_WIN_MASK_RESET          0x00000000u
 #define KSL_REACT_INT0_RESET        0x11511553u
 #define KSL_REACT_INT1_RESET        0x11141551u
-#define KSL_REACT_INT2_RESET        0x00000053u
+#define KSL_REACT_INT2_RESET        0x00055153u
 #define KSL_REACT_INT3_RESET        0x00000000u
 #define KSL_REACT_EXT_RESET         0x11111111u
 #define KSL_ALARM_EN_RESET          0xFFFFFFFFu
+#define KSL_RESTORE_TMO_RESET       0x00000100u
+#define KSL_HB_PERIOD_RESET         0x00000400u
+#define KSL_ST_STATUS_RESET         0x00000000u
+#define KSL_VOTE_STATUS_RESET       0x00000000u
 #define KSL_LOCK_RESET              0x00000000u
 #define KSL_MM_STATUS_RESET         0x00000000u
 #define KSL_RB_STATUS_RESET         0x00000000u
@@ -125,6 +134,13 @@
 #define KSL_SELFTEST_CFG_PERIOD_SHIFT   0u
 #define KSL_SELFTEST_CFG_PERIOD_MASK    0x0000FFFFu
 
+/* RESTORE_TMO, HB_PERIOD (periods below KSL_HB_PERIOD_MIN act as it) */
+#define KSL_RESTORE_TMO_CYCLES_SHIFT    0u
+#define KSL_RESTORE_TMO_CYCLES_MASK     0x0000FFFFu
+#define KSL_HB_PERIOD_CYCLES_SHIFT      0u
+#define KSL_HB_PERIOD_CYCLES_MASK       0x0000FFFFu
+#define KSL_HB_PERIOD_MIN               256u
+
 /* WINn_BASE, WINn_MASK */
 #define KSL_WIN_BASE_EN_SHIFT       0u
 #define KSL_WIN_BASE_EN_MASK        0x00000001u
@@ -158,6 +174,12 @@
 #define KSL_INJ_ECC_DOUBLE_MASK     0x40000000u
 #define KSL_INJ_ECC_GO_SHIFT        31u
 #define KSL_INJ_ECC_GO_MASK         0x80000000u
+
+/* INJ_ALARM */
+#define KSL_INJ_ALARM_LEAF_SHIFT    0u
+#define KSL_INJ_ALARM_LEAF_MASK     0x0000007Fu
+#define KSL_INJ_ALARM_GO_SHIFT      31u
+#define KSL_INJ_ALARM_GO_MASK       0x80000000u
 
 /* INJ_CFG */
 #define KSL_INJ_CFG_INDEX_SHIFT     0u
@@ -209,6 +231,22 @@
 #define KSL_FAULT_STATUS_RESET_REQ_SHIFT    2u
 #define KSL_FAULT_STATUS_RESET_REQ_MASK     0x00000004u
 
+/* ST_STATUS */
+#define KSL_ST_STATUS_ROUNDS_SHIFT  0u
+#define KSL_ST_STATUS_ROUNDS_MASK   0x0000FFFFu
+#define KSL_ST_STATUS_INFO_SHIFT    16u
+#define KSL_ST_STATUS_INFO_MASK     0x0FFF0000u
+#define KSL_ST_STATUS_RUNNING_SHIFT 31u
+#define KSL_ST_STATUS_RUNNING_MASK  0x80000000u
+
+/* VOTE_STATUS */
+#define KSL_VOTE_STATUS_FIELD_SHIFT 0u
+#define KSL_VOTE_STATUS_FIELD_MASK  0x0000003Fu
+#define KSL_VOTE_STATUS_COPY_SHIFT  8u
+#define KSL_VOTE_STATUS_COPY_MASK   0x00000300u
+#define KSL_VOTE_STATUS_COUNT_SHIFT 16u
+#define KSL_VOTE_STATUS_COUNT_MASK  0xFFFF0000u
+
 /* FAULT_CLEAR */
 #define KSL_FAULT_CLEAR_FF_SHIFT    0u
 #define KSL_FAULT_CLEAR_FF_MASK     0x00000001u
@@ -236,7 +274,9 @@
 #define KSL_P2_REACT_INT(k)         (16u + (uint32_t)(k))
 #define KSL_P2_REACT_EXT(k)         (20u + (uint32_t)(k))
 #define KSL_P2_ALARM_EN(k)          (36u + (uint32_t)(k))
-#define KSL_P2_COUNT                40u
+#define KSL_P2_RESTORE_TMO          40u
+#define KSL_P2_HB_PERIOD            41u
+#define KSL_P2_COUNT                42u
 
 /* -----------------------------------------------------------------------------
  * Fault sources and reactions
@@ -259,6 +299,9 @@
 #define KSL_SRC_SW_ALARM            15u
 #define KSL_SRC_VOTE_DIS            16u
 #define KSL_SRC_VOTE_UE             17u
+#define KSL_SRC_ALARM_PAR           18u
+#define KSL_SRC_RESTORE_TMO         19u
+#define KSL_SRC_VOTE_RST            20u
 #define KSL_SRC_EXT_BASE            32u
 #define KSL_SRC_ALARM(k)            (KSL_SRC_EXT_BASE + (uint32_t)(k))
 
@@ -268,10 +311,5 @@
 #define KSL_REACT_ROLLBACK          3u
 #define KSL_REACT_RESET             4u
 #define KSL_REACT_FAILSAFE          5u
-
-/* FF_INFO of the watchdog source */
-#define KSL_WDG_INFO_EARLY_MASK     0x00000001u
-#define KSL_WDG_INFO_MISSED_MASK    0x00000002u
-#define KSL_WDG_INFO_BAD_MASK       0x00000004u
 
 #endif /* KSL_REGS_H */

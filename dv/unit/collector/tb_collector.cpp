@@ -9,6 +9,14 @@ static const unsigned kInternal = 32;
 static const unsigned kWatchdog = 12;
 static const unsigned kEscalate = 1;
 
+// Information bits defined per internal source; sources above 20 are reserved
+static const unsigned kDefinedSources = 21;
+static const uint32_t kInfoMask[kInternal] = {
+    0x000000FFu, 0xFFFF000Fu, 0x000FFFFFu, 0x000000FFu, 0x000000FFu, 0, 0x00000FFFu, 0xFFFFFFFFu,
+    0xFFFFFFFFu, 0x0000003Fu, 0,           0,           0,           0x0000001Fu, 0x00003FFFu, 0,
+    0x0000033Fu, 0x0000003Fu, 0x000003FFu, 0,           0x0000033Fu,
+};
+
 // -----------------------------------------------------------------------------
 // Inputs of one cycle
 // -----------------------------------------------------------------------------
@@ -72,10 +80,10 @@ struct CollectorModel {
         }
         bool fired[kSources] = {};
         uint32_t info[kSources] = {};
-        for (unsigned s = 0; s < kInternal; s++) {
+        for (unsigned s = 0; s < kDefinedSources; s++) {
             if ((in.src >> s) & 1) {
                 fired[s] = true;
-                info[s]  = in.info[s];
+                info[s]  = in.info[s] & kInfoMask[s];
             }
         }
         if (wdg_pending) {
@@ -181,7 +189,7 @@ public:
     uint64_t nmi_pulses = 0, rollback_pulses = 0, loopbacks = 0;
 
     void set_reactions_default() {
-        const uint32_t words[4] = {0x11511553u, 0x11141551u, 0x00000053u, 0};
+        const uint32_t words[4] = {0x11511553u, 0x11141551u, 0x00055153u, 0};
         for (unsigned s = 0; s < kSources; s++)
             model_.react[s] = s < 32 ? (words[s / 8] >> (4 * (s % 8))) & 7 : 1;
     }
@@ -343,7 +351,7 @@ KSL_TEST(collector_reactions, 50000) {
         for (unsigned trial = 0; trial < 6; trial++) {
             bench.reset();
             for (unsigned s = 0; s < kSources; s++) bench.model().react[s] = 0;
-            unsigned source = trial < 4 ? rng.below(32) : 32 + rng.below(128);
+            unsigned source = trial < 4 ? rng.below(kDefinedSources) : 32 + rng.below(128);
             if (source == kEscalate) source = 2;
             bench.model().react[source] = code;
             bench.idle(2);
@@ -374,6 +382,22 @@ KSL_TEST(collector_reactions, 50000) {
             check.eq("irq after W1C", bench.dut().irq_fault_o, 0);
             check.eq("reset request after clear", bench.dut().reset_req_o, 0);
         }
+    }
+
+    // a reserved source is never taken, whatever its code
+    for (unsigned source = kDefinedSources; source < kInternal; source++) {
+        bench.reset();
+        for (unsigned s = 0; s < kSources; s++) bench.model().react[s] = 0;
+        bench.model().react[source] = 5;
+        bench.idle(2);
+        CollectorInput in;
+        in.src = 1u << source;
+        in.info[source] = rng.u32();
+        bench.step(in);
+        bench.idle(3);
+        check.eq("reserved source sticky", (bench.dut().sticky_int_o >> source) & 1, 0);
+        check.eq("reserved source first fault", bench.dut().ff_valid_o, 0);
+        check.eq("reserved source fail-safe", bench.fail_safe_seen(), 0);
     }
 
     // escalation takes fail-safe whatever its code

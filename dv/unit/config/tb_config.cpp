@@ -12,7 +12,7 @@ static const uint32_t kBuildDual  = 0x00000221u;
 static const uint32_t kKeyFirst   = 0x4B534C55u;
 static const uint32_t kKeySecond  = 0xB4ACB3AAu;
 static const uint32_t kWdgKey     = 0x5AFEC0DEu;
-static const unsigned kP2Count    = 40;
+static const unsigned kP2Count    = 42;
 
 struct SafetyRegister {
     uint16_t address;
@@ -31,17 +31,19 @@ static std::vector<SafetyRegister> build_safety() {
         regs.push_back({(uint16_t)(0x040 + 8 * n), 0xFFFFF001u, 0});
         regs.push_back({(uint16_t)(0x044 + 8 * n), 0xFFFFF000u, 0});
     }
-    const uint32_t react_int[4] = {0x11511553u, 0x11141551u, 0x00000053u, 0};
+    const uint32_t react_int[4] = {0x11511553u, 0x11141551u, 0x00055153u, 0};
     for (unsigned k = 0; k < 4; k++) regs.push_back({(uint16_t)(0x100 + 4 * k), 0x77777777u, react_int[k]});
     for (unsigned k = 0; k < 16; k++) regs.push_back({(uint16_t)(0x140 + 4 * k), 0x77777777u, 0x11111111u});
     for (unsigned k = 0; k < 4; k++) regs.push_back({(uint16_t)(0x180 + 4 * k), 0xFFFFFFFFu, 0xFFFFFFFFu});
+    regs.push_back({0x034, 0x0000FFFFu, 0x00000100u});
+    regs.push_back({0x038, 0x0000FFFFu, 0x00000400u});
     return regs;
 }
 static const std::vector<SafetyRegister> kSafety = build_safety();
 
 enum class Kind { Unmapped, Id, Build, Key, Lock, Safety, WdgService, SwCmd, InjCmp, InjEcc, InjCfg,
-                  MmStatus, RbStatus, OccStatus, EccStatus, FfSource, FfInfo, FaultStatus, FaultClear,
-                  SrcInt, SrcExt };
+                  InjAlarm, MmStatus, RbStatus, OccStatus, EccStatus, FfSource, FfInfo, FaultStatus,
+                  FaultClear, SrcInt, SrcExt, StStatus, VoteStatus };
 
 struct Decoded {
     Kind     kind  = Kind::Unmapped;
@@ -59,6 +61,7 @@ static Decoded decode(uint32_t address) {
     case 0x008: d.kind = Kind::Key; break;
     case 0x00C: d.kind = Kind::Lock; break;
     case 0x030: d.kind = Kind::WdgService; break;
+    case 0x03C: d.kind = Kind::InjAlarm; break;
     case 0x060: d.kind = Kind::SwCmd; break;
     case 0x064: d.kind = Kind::InjCmp; break;
     case 0x068: d.kind = Kind::InjEcc; break;
@@ -76,6 +79,8 @@ static Decoded decode(uint32_t address) {
         d.kind  = Kind::SrcExt;
         d.index = (address - 0x0A0) / 4;
         break;
+    case 0x0B0: d.kind = Kind::StStatus; break;
+    case 0x0B4: d.kind = Kind::VoteStatus; break;
     default: break;
     }
     return d;
@@ -88,6 +93,7 @@ struct StatusInputs {
     uint32_t mm_first, mm_count, rb_count, rb_dur, hold_occ, log_occ, replay, busy;
     uint32_t ce, ue, ff_valid, ff_src, ff_info, multi, fail_safe, reset_req, sticky_int;
     uint32_t sticky_ext[4];
+    uint32_t st_status, vote_status;
 
     void randomize(Rng& rng) {
         mm_first = rng.below(256);
@@ -108,6 +114,8 @@ struct StatusInputs {
         reset_req = rng.below(2);
         sticky_int = rng.u32();
         for (auto& word : sticky_ext) word = rng.u32();
+        st_status   = rng.u32();
+        vote_status = rng.u32();
     }
 };
 
@@ -124,6 +132,8 @@ struct Pulses {
     bool     inj_ecc = false;
     unsigned inj_ecc_word = 0;
     uint64_t inj_ecc_flip = 0;
+    bool     inj_alarm = false;
+    unsigned inj_alarm_leaf = 0;
 };
 
 struct ConfigModel {
@@ -163,6 +173,8 @@ struct ConfigModel {
         case Kind::FaultStatus: return s.multi | (s.fail_safe << 1) | (s.reset_req << 2);
         case Kind::SrcInt: return s.sticky_int;
         case Kind::SrcExt: return s.sticky_ext[d.index];
+        case Kind::StStatus: return s.st_status;
+        case Kind::VoteStatus: return s.vote_status;
         default: return 0;
         }
     }
@@ -173,9 +185,9 @@ struct ConfigModel {
         switch (d.kind) {
         case Kind::Unmapped: case Kind::Id: case Kind::Build: case Kind::Lock: case Kind::MmStatus:
         case Kind::RbStatus: case Kind::OccStatus: case Kind::EccStatus: case Kind::FfSource:
-        case Kind::FfInfo: case Kind::FaultStatus:
+        case Kind::FfInfo: case Kind::FaultStatus: case Kind::StStatus: case Kind::VoteStatus:
             return true;
-        case Kind::Safety: case Kind::InjCmp: case Kind::InjEcc: case Kind::InjCfg:
+        case Kind::Safety: case Kind::InjCmp: case Kind::InjEcc: case Kind::InjCfg: case Kind::InjAlarm:
             return !unlocked;
         default:
             return false;
@@ -225,6 +237,12 @@ struct ConfigModel {
                 next.inj_ecc_flip = 0;
                 if (a < 39) next.inj_ecc_flip |= 1ull << a;
                 if (((data >> 30) & 1) && b < 39) next.inj_ecc_flip |= 1ull << b;
+            }
+            break;
+        case Kind::InjAlarm:
+            if (data >> 31) {
+                next.inj_alarm      = true;
+                next.inj_alarm_leaf = data & 127;
             }
             break;
         case Kind::InjCfg:
@@ -352,6 +370,8 @@ private:
         dut_->reset_req_i   = status_.reset_req;
         dut_->sticky_int_i  = status_.sticky_int;
         for (unsigned w = 0; w < 4; w++) dut_->sticky_ext_i[w] = status_.sticky_ext[w];
+        dut_->st_status_i   = status_.st_status;
+        dut_->vote_status_i = status_.vote_status;
         dut_->eval();
 
         last_ready_ = dut_->s_apb_pready;
@@ -419,7 +439,9 @@ private:
             check_.eq("inj_ecc_word_o", dut_->inj_ecc_word_o, p.inj_ecc_word);
             check_.eq("inj_ecc_flip_o", dut_->inj_ecc_flip_o, p.inj_ecc_flip);
         }
-        if (p.sw_rollback || p.mm_clear || p.sw_alarm || p.inj_cmp || p.inj_ecc) command_pulses++;
+        check_.eq("inj_alarm_valid_o", dut_->inj_alarm_valid_o, p.inj_alarm);
+        if (p.inj_alarm) check_.eq("inj_alarm_leaf_o", dut_->inj_alarm_leaf_o, p.inj_alarm_leaf);
+        if (p.sw_rollback || p.mm_clear || p.sw_alarm || p.inj_cmp || p.inj_ecc || p.inj_alarm) command_pulses++;
 
         // safety settings, true copy
         const uint32_t* v = model_.value;
@@ -443,6 +465,8 @@ private:
                             (unsigned)get_bits(dut_->react_o, 3 * s, 3), expected);
         }
         for (unsigned k = 0; k < 4; k++) check_.eq("alarm_en_o", dut_->alarm_en_o[k], v[36 + k]);
+        check_.eq("restore_tmo_o", dut_->restore_tmo_o, v[40]);
+        check_.eq("hb_period_o", dut_->hb_period_o, v[41] < 256 ? 256u : v[41]);
         check_.checks++;
     }
 
@@ -462,9 +486,9 @@ private:
 // -----------------------------------------------------------------------------
 static uint32_t random_address(Rng& rng) {
     if (rng.pct(70)) {
-        static const uint16_t mapped[] = {0x000, 0x004, 0x008, 0x00C, 0x030, 0x060, 0x064, 0x068, 0x06C,
-                                          0x070, 0x074, 0x078, 0x07C, 0x080, 0x084, 0x088, 0x08C, 0x090,
-                                          0x0A0, 0x0A4, 0x0A8, 0x0AC};
+        static const uint16_t mapped[] = {0x000, 0x004, 0x008, 0x00C, 0x030, 0x03C, 0x060, 0x064, 0x068,
+                                          0x06C, 0x070, 0x074, 0x078, 0x07C, 0x080, 0x084, 0x088, 0x08C,
+                                          0x090, 0x0A0, 0x0A4, 0x0A8, 0x0AC, 0x0B0, 0x0B4};
         if (rng.pct(50)) return kSafety[rng.below(kP2Count)].address;
         return mapped[rng.below(sizeof mapped / sizeof mapped[0])];
     }
@@ -502,8 +526,16 @@ KSL_TEST(config_regs, 200000) {
         }
     }
 
+    // heartbeat period floor at 256
+    const uint32_t periods[] = {0, 1, 0xFF, 0x100, 0x101, 0x1FF, 0xFFFF, 0x12345600u};
+    for (uint32_t period : periods) {
+        bench.write(0x038, period);
+        check.eq("HB_PERIOD read-back", bench.read(0x038).data, period & 0xFFFFu);
+    }
+
     // read-only, write-only and unmapped writes
-    const uint32_t read_only[] = {0x000, 0x004, 0x00C, 0x070, 0x074, 0x078, 0x07C, 0x080, 0x084, 0x088};
+    const uint32_t read_only[] = {0x000, 0x004, 0x00C, 0x070, 0x074, 0x078, 0x07C, 0x080, 0x084, 0x088,
+                                  0x0B0, 0x0B4};
     for (uint32_t address : read_only) {
         ApbResult r = bench.write(address, rng.u32());
         check.eq("read-only write refused", r.error, 1);
@@ -629,6 +661,7 @@ KSL_TEST(config_injection, 50000) {
     // locked injections refused
     check.eq("locked INJ_CMP", bench.write(0x064, 0x80000003u).error, 1);
     check.eq("locked INJ_ECC", bench.write(0x068, 0x80000003u).error, 1);
+    check.eq("locked INJ_ALARM", bench.write(0x03C, 0x80000005u).error, 1);
     bench.idle(3);
 
     bench.unlock();
@@ -640,6 +673,10 @@ KSL_TEST(config_injection, 50000) {
         bench.write(0x064, rng.u32());
     }
     for (unsigned a = 0; a < 64; a += 7) bench.write(0x068, 0x80000000u | (a << 8) | ((a + 3) << 16) | 0x40000000u);
+
+    // alarm injection, every leaf, then with go clear and stray upper bits
+    for (unsigned leaf = 0; leaf < 128; leaf++) bench.write(0x03C, 0x80000000u | leaf);
+    for (unsigned n = 0; n < 100; n++) bench.write(0x03C, rng.u32());
 
     // commands and clears
     for (unsigned bits = 0; bits < 8; bits++) bench.write(0x060, bits);

@@ -32,19 +32,24 @@ public:
     // configuration and environment knobs
     bool     rb_enable = true;
     uint32_t rb_window = 0x100000;
-    unsigned drain_tmo = 0x100, halt_tmo = 0x40;
+    unsigned drain_tmo = 0x100, halt_tmo = 0x40, restore_tmo = 0x80;
     unsigned ack_delay_min = 2, ack_delay_max = 6;
     bool     acks_withheld = false;
     unsigned drain_min = 0, drain_max = 60;
     bool     drain_never = false;
     unsigned stream_delay = 2;
     bool     ue_in_stream = false;
+    unsigned stream_cut = 0;         // items missing from the end of every stream
+    int      ack_drop_after = -1;    // cycles after the restore start at which a core drops its ack
+    unsigned ack_drop_core = 1;
 
     // pulses for the next cycle
     bool mm = false, react = false, sw = false, departure = false;
 
     // observations
     uint64_t resumes = 0, escalations = 0, halt_timeouts = 0, drain_timeouts = 0, starts_seen = 0;
+    uint64_t restore_timeouts = 0;
+    int64_t  last_restore_start = -1, last_escalation = -1;
     unsigned last_escalate_cause = 0;
     int64_t  last_trigger = -1;
 
@@ -72,6 +77,11 @@ public:
         prev_busy_ = prev_rst_ = false;
         orphan_ = false;
         timeout_pending_ = false;
+        restore_active_ = false;
+        restore_timeout_at_ = -1;
+        ack_dropped_ = false;
+        acks_prev_ = false;
+        acks_back_ = -1;
     }
 
     void idle(unsigned cycles) {
@@ -137,6 +147,11 @@ private:
     bool     expected_escalation_ = false;
     bool     orphan_ = false;
     bool     timeout_pending_ = false;
+    bool     restore_active_ = false;
+    int64_t  restore_timeout_at_ = -1;
+    bool     ack_dropped_ = false;
+    bool     acks_prev_ = false;
+    int64_t  acks_back_ = -1;
 };
 
 void RollbackBench::drive() {
@@ -149,6 +164,7 @@ void RollbackBench::drive() {
     d.rb_window_i = rb_window;
     d.drain_tmo_i = drain_tmo;
     d.halt_tmo_i = halt_tmo;
+    d.restore_tmo_i = restore_tmo;
     d.halt_ack0_i = ack0_;
     d.halt_ack1_i = ack1_;
     d.drain_done_i = drain_done_;
@@ -240,8 +256,11 @@ void RollbackBench::check_and_update() {
         static const unsigned csrs[9] = {0x300, 0x304, 0x305, 0x340, 0x341, 0x342, 0x343, 0x7C0, 0x7C1};
         for (unsigned c : csrs) stream_.push_back({kRsCsr, c, rng_.u32(), false});
         stream_.push_back({kRsPc, 0, rng_.u32(), true});
-        stream_start_ = t + 1 + stream_delay;
+        for (unsigned k = 0; k < stream_cut && !stream_.empty(); k++) stream_.pop_back();
+        stream_start_ = stream_.empty() ? -1 : t + 1 + stream_delay;
         restore_started_ = t;
+        last_restore_start = t;
+        restore_active_ = true;
         pc_write_ = -1;
     }
 
@@ -276,7 +295,12 @@ void RollbackBench::check_and_update() {
         check_.expect(pc_write_ >= 0 && t >= pc_write_ + 1, "resume after the pc write");
         check_.expect(drain_done_ && drain_rise_ >= 0 && t >= drain_rise_ + 1, "resume after the drain");
         int64_t latest = std::max(pc_write_ + 1, drain_rise_ + 2);
+        check_.expect(acks_prev_, "resume only with both halt acknowledges still high");
+        check_.expect(restore_active_ && t - restore_started_ <= (int64_t)restore_tmo,
+                      "resume within the restore time-out");
+        latest = std::max(latest, acks_back_ + 1);
         check_.expect(t <= latest, "resume within two cycles of its last condition");
+        restore_active_ = false;
         last_duration_expected_ = t - trigger_cycle_;
         check_duration_ = true;
         state_busy_ = false;
@@ -293,6 +317,22 @@ void RollbackBench::check_and_update() {
         check_.expect(!escalated_, "one escalation pulse");
         escalated_ = true;
         check_.expect(expected_escalation_, "escalation with a cause");
+        last_escalation = t;
+        restore_active_ = false;
+    }
+
+    // restore time-out: the source and the escalation follow the cycle in
+    // which the restore step reaches RESTORE_TMO cycles without a resume
+    check_.eq("src_restore_tmo_o", d.src_restore_tmo_o, restore_timeout_at_ >= 0 && t == restore_timeout_at_ + 1);
+    if (d.src_restore_tmo_o) {
+        restore_timeouts++;
+        check_.expect(d.src_escalate_o, "restore time-out escalates in the same cycle");
+    }
+    bool restore_timeout = restore_active_ && !escalated_ && t - restore_started_ == (int64_t)restore_tmo;
+    if (restore_timeout) {
+        restore_timeout_at_ = t;
+        expected_escalation_ = true;
+        restore_active_ = false;
     }
     if (d.src_halt_tmo_o) halt_timeouts++;
     if (d.src_drain_tmo_o) {
@@ -307,7 +347,7 @@ void RollbackBench::check_and_update() {
     bool idle_now = !state_busy_ && !escalated_;
     bool trigger = (mm || react || sw) && rb_enable && idle_now;
     bool in_reset_step = d.core_rst_o || (trigger_cycle_ == t);
-    bool restart = mm && state_busy_ && !escalated_ && !in_reset_step && !d.resume_o;
+    bool restart = mm && state_busy_ && !escalated_ && !in_reset_step && !d.resume_o && !restore_timeout;
     bool halt_timeout = timeout_restart;
     if (trigger || restart || halt_timeout) {
         if (trigger) trigger_cycle_ = t;
@@ -315,6 +355,7 @@ void RollbackBench::check_and_update() {
         if (restart || halt_timeout) {
             if (!stream_.empty() || stream_start_ >= 0 || stream_item_valid_) orphan_ = true;
             pending_forward_ = false;
+            restore_active_ = false;
         }
         state_busy_ = true;
         expected_count_ = std::min(expected_count_ + 1, 0xFFFFu);
@@ -352,6 +393,12 @@ void RollbackBench::check_and_update() {
     }
     if (!acks_withheld && d.halt_req_o && ack0_at_ >= 0 && t + 1 >= ack0_at_) ack0_ = true;
     if (!acks_withheld && d.halt_req_o && ack1_at_ >= 0 && t + 1 >= ack1_at_) ack1_ = true;
+    // a core that breaks the contract drops its acknowledge during the restore
+    if (ack_drop_after >= 0 && restore_active_ && t + 1 == restore_started_ + ack_drop_after) ack_dropped_ = true;
+    if (ack_dropped_) {
+        if (ack_drop_core == 0) ack0_ = false;
+        else ack1_ = false;
+    }
     if (d.resume_o) {
         ack0_ = false;
         ack0_at_ = -1;
@@ -361,6 +408,9 @@ void RollbackBench::check_and_update() {
         ack1_at_ = -1;
     }
 
+    bool acks_now = d.halt_ack0_i && d.halt_ack1_i;
+    if (acks_now && !acks_prev_) acks_back_ = t;
+    acks_prev_ = acks_now;
     prev_busy_ = d.busy_o;
     prev_rst_ = d.core_rst_o;
     last_mm_ = mm;
@@ -522,6 +572,82 @@ KSL_TEST(rollback_escalation, 200000) {
         check.eq("third rollback in the window escalates", bench.escalated(), n % 2 ? 0 : 1);
         if (n % 2 == 0) check.eq("window cause", bench.last_escalate_cause, 1);
     }
+}
+
+KSL_TEST(rollback_restore_timeout, 200000) {
+    RollbackBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.rb_window = 0;
+
+    // a restore stream that never ends, the pc missing or nothing at all
+    const unsigned cuts[] = {1, 2, 41, 1, 17};
+    for (unsigned cut : cuts) {
+        bench.reset();
+        bench.stream_cut = cut;
+        bench.restore_tmo = 60 + rng.below(100);
+        bench.idle(3);
+        uint64_t timeouts = bench.restore_timeouts, resumes = bench.resumes;
+        bench.mm = true;
+        bench.idle(bench.restore_tmo + 60);
+        check.eq("unfinished restore escalates", bench.escalated(), 1);
+        check.eq("unfinished restore cause", bench.last_escalate_cause, 5);
+        check.eq("restore time-out source", bench.restore_timeouts - timeouts, 1);
+        check.eq("escalation RESTORE_TMO + 1 cycles into the restore",
+                 bench.last_escalation - bench.last_restore_start, bench.restore_tmo + 1);
+        check.eq("no resume", bench.resumes - resumes, 0);
+        bench.idle(20);
+        check.eq("escalated state held", bench.busy(), 1);
+    }
+    bench.stream_cut = 0;
+
+    // a core drops its halt acknowledge during the restore or the drain wait
+    for (unsigned n = 0; n < 12; n++) {
+        bench.reset();
+        bench.restore_tmo = 0x80;
+        bench.drain_max = n % 3 == 0 ? 110 : 5;
+        bench.ack_drop_core = n % 2;
+        bench.ack_drop_after = 1 + rng.below(44);
+        bench.idle(3);
+        uint64_t timeouts = bench.restore_timeouts, resumes = bench.resumes;
+        bench.mm = true;
+        bench.idle(bench.restore_tmo + 80);
+        check.eq("dropped acknowledge escalates", bench.escalated(), 1);
+        check.eq("dropped acknowledge cause", bench.last_escalate_cause, 5);
+        check.eq("dropped acknowledge source", bench.restore_timeouts - timeouts, 1);
+        check.eq("escalation RESTORE_TMO + 1 cycles into the restore",
+                 bench.last_escalation - bench.last_restore_start, bench.restore_tmo + 1);
+        check.eq("no resume after a dropped acknowledge", bench.resumes - resumes, 0);
+    }
+    bench.ack_drop_after = -1;
+
+    // time-outs around the length of a normal restore, both outcomes
+    bench.drain_max = 0;
+    uint64_t resumed = 0, timed_out = 0;
+    for (unsigned tmo = 38; tmo < 56; tmo++) {
+        bench.reset();
+        bench.restore_tmo = tmo;
+        bench.idle(3);
+        uint64_t timeouts = bench.restore_timeouts, resumes = bench.resumes;
+        bench.mm = true;
+        bench.idle(tmo + 40);
+        resumed += bench.resumes - resumes;
+        timed_out += bench.restore_timeouts - timeouts;
+        check.eq("either resume or time-out", bench.resumes - resumes + bench.restore_timeouts - timeouts, 1);
+    }
+    check.expect(resumed > 0 && timed_out > 0, "both outcomes seen around the restore length");
+
+    // a restart during the restore starts a fresh time-out
+    bench.reset();
+    bench.restore_tmo = 70;
+    bench.drain_max = 5;
+    bench.idle(3);
+    uint64_t resumes = bench.resumes;
+    bench.mm = true;
+    bench.idle(40);
+    bench.mm = true;
+    bench.run_until_idle();
+    check.eq("restart inside the time-out resumes", bench.resumes - resumes, 1);
+    check.eq("restart inside the time-out does not escalate", bench.escalated(), 0);
 }
 
 int main(int argc, char** argv) { return run_unit_main(argc, argv); }
