@@ -4,7 +4,9 @@
 BUILD      ?= build
 BUILD_ABS  := $(abspath $(BUILD))
 DUAL_F     := rtl/ksl_dual.f
+TRIPLE_F   := rtl/ksl_triple.f
 SVA_F      := rtl/ksl_sva.f
+SVA3_F     := rtl/ksl_sva_triple.f
 SIM_F      := rtl/ksl_sim.f
 WAIVERS    := rtl/lint/ksl_waivers.vlt
 
@@ -22,6 +24,11 @@ lint:
 	verilator --lint-only -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL --assert --top-module ksl_dual_top \
 	  $(WAIVERS) -f $(DUAL_F) -f $(SIM_F) -f $(SVA_F)
 	slang --quiet --top ksl_dual_top -f $(DUAL_F) -f $(SIM_F)
+	verilator --lint-only -Wall --top-module ksl_triple_top \
+	  $(WAIVERS) -f $(TRIPLE_F) -f $(SIM_F)
+	verilator --lint-only -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL --assert --top-module ksl_triple_top \
+	  $(WAIVERS) -f $(TRIPLE_F) -f $(SIM_F) -f $(SVA3_F)
+	slang --quiet --top ksl_triple_top -f $(TRIPLE_F) -f $(SIM_F)
 
 # -----------------------------------------------------------------------------
 # Structural elaboration
@@ -29,6 +36,7 @@ lint:
 elab:
 	mkdir -p $(BUILD_ABS)
 	yosys -q -l $(BUILD_ABS)/elab.log -s syn/elab.ys
+	yosys -q -l $(BUILD_ABS)/elab_triple.log -s syn/elab_triple.ys
 
 # -----------------------------------------------------------------------------
 # Tests

@@ -15,6 +15,12 @@ if {[info exists ::env(TOP)]} {
   set top $::env(TOP)
 }
 
+# Each build has its own file list
+set file_list rtl/ksl_dual.f
+if {$top eq "ksl_triple_top"} {
+  set file_list rtl/ksl_triple.f
+}
+
 # Same cells as the platform's do-not-use list. The clock gate is only ever
 # instantiated by its wrapper, never inferred.
 set dont_use {}
@@ -52,11 +58,11 @@ proc map_to_cells {netlist} {
 # instantiated macro, and arrays written through several gated clocks cannot
 # be mapped as memories.
 proc read_design {extra_options} {
-  global std_lib sram_lib top
+  global std_lib sram_lib top file_list
   read_liberty -lib $std_lib
   read_liberty -lib $sram_lib
   read_slang {*}$extra_options --no-implicit-memories -D KSL_ASIC -I rtl/include \
-    -f rtl/ksl_dual.f --top $top
+    -f $file_list --top $top
   hierarchy -check -top $top
 }
 

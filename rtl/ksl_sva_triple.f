@@ -1,0 +1,8 @@
+rtl/sva/ksl_fanout_sva.sv
+rtl/sva/ksl_voter_sva.sv
+rtl/sva/ksl_commit_gate_sva.sv
+rtl/sva/ksl_shadow_sva.sv
+rtl/sva/ksl_alarm_sva.sv
+rtl/sva/ksl_fault_collector_sva.sv
+rtl/sva/ksl_selftest_sva.sv
+rtl/sva/ksl_config_sva.sv
