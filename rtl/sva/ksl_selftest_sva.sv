@@ -226,14 +226,12 @@ module ksl_selftest_sva #(
   // ---------------------------------------------------------------------------
   // Round count
   // ---------------------------------------------------------------------------
+  // The count is compared with its value one cycle earlier only when that
+  // cycle was out of reset, because a reset clears it without a round end.
   a_round_step :
-  assert property (@(posedge clk) disable iff (!rst_n) (status_o[15:0] != $past(
-      status_o[15:0]
-  )) |-> (status_o[15:0] == $past(
-      status_o[15:0]
-  ) + 16'd1) && $past(
-      status_o[31]
-  ) && !status_o[31])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && (status_o[15:0] != $past(status_o[15:0]))
+      |-> (status_o[15:0] == $past(status_o[15:0]) + 16'd1) && $past(status_o[31]) && !status_o[31])
   else $error("round count moved without the end of a round");
 
   a_quiet_when_stopped :
