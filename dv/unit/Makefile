@@ -14,7 +14,9 @@ COMMON     := $(abspath common)
 # -----------------------------------------------------------------------------
 # Units, tops and tests
 # -----------------------------------------------------------------------------
-UNITS            := compare gate log shadow collector config fanout rollback
+UNITS            := compare gate log shadow collector config fanout rollback \
+                    router_level1 router_upper selftest selftest3 voter
+ROUTER_UNITS     := router_level1 router_upper
 
 TOP_compare      := ksl_compare
 TOP_gate         := ksl_commit_gate
@@ -24,6 +26,9 @@ TOP_collector    := ksl_fault_collector
 TOP_config       := ksl_config
 TOP_fanout       := ksl_fanout
 TOP_rollback     := ksl_rollback
+TOP_selftest     := ksl_selftest
+TOP_selftest3    := ksl_selftest
+TOP_voter        := ksl_voter
 
 TESTS_compare    := compare_basic compare_r9_inject compare_flush
 TESTS_gate       := gate_release_rules gate_r4_w_after_aw gate_ld_st_order gate_forwarding \
@@ -31,13 +36,31 @@ TESTS_gate       := gate_release_rules gate_r4_w_after_aw gate_ld_st_order gate_
                     gate_fetch_overlap gate_random
 TESTS_log        := log_fifo log_replay log_second_rollback
 TESTS_shadow     := shadow_commit shadow_restore shadow_r2_scrub_race \
-                    shadow_r2_scrub_test_words shadow_wq_watermark
+                    shadow_r2_scrub_test_words shadow_wq_watermark shadow_st_ecc \
+                    shadow_flop_upset
 TESTS_collector  := collector_reactions collector_capture collector_watchdog collector_failsafe
 TESTS_config     := config_regs config_key config_integrity config_injection
 TESTS_fanout     := fanout_delay
-TESTS_rollback   := rollback_sequence rollback_restart rollback_escalation
+TESTS_rollback   := rollback_sequence rollback_restart rollback_escalation rollback_restore_timeout
+TESTS_router_level1 := router_level1_saturate router_level1_random router_level1_throughput \
+                    router_level1_reset router_level1_parity router_level1_heartbeat
+TESTS_router_upper := router_upper_saturate router_upper_random router_upper_throughput \
+                    router_upper_reset router_upper_no_heartbeat
+TESTS_selftest   := selftest_round selftest_period selftest_faults selftest_abort selftest_idle \
+                    selftest_reset
+TESTS_selftest3  := selftest3_round selftest3_faults
+TESTS_voter      := voter_vote voter_nomajority voter_record voter_selftest voter_once \
+                    voter_restore voter_reset
 
 ALL_TESTS        := $(foreach u,$(UNITS),$(addprefix $(u):,$(TESTS_$(u))))
+
+# Test-only SystemVerilog compiled with a unit
+EXTRA_shadow     := shadow/ksl_shadow_upset.sv
+
+# Benches shared by two builds, parameters and triple-build sources
+BENCH_selftest3  := selftest/tb_selftest.cpp
+PARAMS_selftest3 := -GCOPIES=3 -CFLAGS -DKSL_ST_COPIES=3
+RTL_voter        := $(ROOT_ABS)/rtl/ksl_voter.v
 
 # -----------------------------------------------------------------------------
 # Design sources, taken from the file lists of the dual build
@@ -59,13 +82,32 @@ build: $(addprefix build-,$(UNITS))
 define unit_build
 build-$(1): $(BUILD_ABS)/$(1)/tb_$(1)
 
-$(BUILD_ABS)/$(1)/tb_$(1): $(1)/tb_$(1).cpp $(COMMON)/ksl_unit.h $(RTL_FILES) $(ROOT_ABS)/rtl/sva/$(TOP_$(1))_sva.sv
+$(BUILD_ABS)/$(1)/tb_$(1): $(or $(BENCH_$(1)),$(1)/tb_$(1).cpp) $(COMMON)/ksl_unit.h $(RTL_FILES) $(RTL_$(1)) $(ROOT_ABS)/rtl/sva/$(TOP_$(1))_sva.sv $(EXTRA_$(1))
 	@mkdir -p $(BUILD_ABS)/$(1)
-	$(VERILATOR) $(VFLAGS) --top-module $(TOP_$(1)) -Mdir $(BUILD_ABS)/$(1)/obj \
-	  -o $(BUILD_ABS)/$(1)/tb_$(1) $(RTL_FILES) $(ROOT_ABS)/rtl/sva/$(TOP_$(1))_sva.sv \
-	  $(abspath $(1)/tb_$(1).cpp)
+	$(VERILATOR) $(VFLAGS) $(PARAMS_$(1)) --top-module $(TOP_$(1)) -Mdir $(BUILD_ABS)/$(1)/obj \
+	  -o $(BUILD_ABS)/$(1)/tb_$(1) $(RTL_FILES) $(RTL_$(1)) $(ROOT_ABS)/rtl/sva/$(TOP_$(1))_sva.sv \
+	  $(abspath $(EXTRA_$(1))) $(abspath $(or $(BENCH_$(1)),$(1)/tb_$(1).cpp))
 endef
-$(foreach u,$(UNITS),$(eval $(call unit_build,$(u))))
+$(foreach u,$(filter-out $(ROUTER_UNITS),$(UNITS)),$(eval $(call unit_build,$(u))))
+
+# The two router builds share one bench, with the parameters of a level-1
+# router (leaf links) and of an upper router.
+ROUTER_ID            := 22
+ROUTER_RTL           := $(filter-out $(ROOT_ABS)/rtl/ksl_alarm_router.v,$(RTL_FILES)) $(ROOT_ABS)/rtl/ksl_alarm_router.v
+ROUTER_SVA           := $(ROOT_ABS)/rtl/sva/ksl_alarm_sva.sv
+PARAMS_router_level1 := -GLEVEL1=1 -GIN_W=3 -GROUTER_ID=$(ROUTER_ID) \
+                        -CFLAGS -DKSL_ROUTER_LEVEL1=1 -CFLAGS -DKSL_ROUTER_ID=$(ROUTER_ID)
+PARAMS_router_upper  := -GLEVEL1=0 -GIN_W=10 -CFLAGS -DKSL_ROUTER_LEVEL1=0
+
+define router_build
+build-$(1): $(BUILD_ABS)/$(1)/tb_$(1)
+
+$(BUILD_ABS)/$(1)/tb_$(1): alarm_router/tb_alarm_router.cpp $(COMMON)/ksl_unit.h $(ROUTER_RTL) $(ROUTER_SVA)
+	@mkdir -p $(BUILD_ABS)/$(1)
+	$(VERILATOR) $(VFLAGS) $(PARAMS_$(1)) --top-module ksl_alarm_router -Mdir $(BUILD_ABS)/$(1)/obj \
+	  -o $(BUILD_ABS)/$(1)/tb_$(1) $(ROUTER_RTL) $(ROUTER_SVA) $(abspath alarm_router/tb_alarm_router.cpp)
+endef
+$(foreach u,$(ROUTER_UNITS),$(eval $(call router_build,$(u))))
 
 # -----------------------------------------------------------------------------
 # Runs
