@@ -1,10 +1,11 @@
 // =============================================================================
 // ksl_fault_alarm_parity.sv : test fault, one corrupted root input packet
 // =============================================================================
-// +ksl_alarm_parity=<n> inverts source bit 0 of the packet on root input 0
-// for the first transfer on that link at or after clock edge n. The force is
-// applied at the falling edge before the transfer and released at the falling
-// edge after it, so exactly one packet is corrupted.
+// +ksl_alarm_parity=<n> inverts source bit 0 of the first packet offered on
+// root input 0 at or after clock edge n, for the whole time it is offered.
+// The force starts at the falling edge of the first offer cycle and ends at
+// the falling edge after the transfer, so the sender still holds a stable
+// packet as the link rules require and exactly one packet is corrupted.
 
 module ksl_fault_alarm_parity (
     input wire clk
@@ -13,15 +14,25 @@ module ksl_fault_alarm_parity (
   integer arm_edge;
   integer edge_count;
   reg     armed;
-  reg     forced;
+  reg     forcing;
+  reg     sent;
+  reg     done;
   reg     flipped;
+  reg     valid_last;
+  reg     transfer_last;
+  reg     valid_now;
+  reg     transfer_now;
 
   initial begin
-    arm_edge   = -1;
-    edge_count = 0;
-    armed      = 1'b0;
-    forced     = 1'b0;
-    flipped    = 1'b0;
+    arm_edge      = -1;
+    edge_count    = 0;
+    armed         = 1'b0;
+    forcing       = 1'b0;
+    sent          = 1'b0;
+    done          = 1'b0;
+    flipped       = 1'b0;
+    valid_last    = 1'b0;
+    transfer_last = 1'b0;
     if (!$value$plusargs("ksl_alarm_parity=%d", arm_edge)) begin
       arm_edge = -1;
     end
@@ -35,16 +46,24 @@ module ksl_fault_alarm_parity (
   end
 
   always @(negedge clk) begin
-    if (forced) begin
+    valid_now    = ksl_alarm_tree.l3_valid[0];
+    transfer_now = valid_now & ksl_alarm_tree.l3_ack[0];
+
+    if (forcing && sent) begin
       release ksl_alarm_tree.l3_pkt[0];
-      forced = 1'b0;
-      armed  = 1'b0;
-      arm_edge = -1;
-    end else if (armed && ksl_alarm_tree.l3_valid[0] && ksl_alarm_tree.l3_ack[0]) begin
+      forcing = 1'b0;
+      done    = 1'b1;
+    end else if (forcing) begin
+      sent = transfer_now;
+    end else if (armed && !done && valid_now && (!valid_last || transfer_last)) begin
       flipped = ~ksl_alarm_tree.l3_pkt[0];
       force ksl_alarm_tree.l3_pkt[0] = flipped;
-      forced = 1'b1;
+      forcing = 1'b1;
+      sent    = transfer_now;
     end
+
+    valid_last    = valid_now;
+    transfer_last = transfer_now;
   end
 
 endmodule
