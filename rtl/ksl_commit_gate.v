@@ -387,7 +387,8 @@ module ksl_commit_gate (
   ksl_gate_fifo #(
       .WIDTH(BQ_W),
       .DEPTH(4),
-      .PTR_W(2)
+      .PTR_W(2),
+      .PORTS(1)
   ) u_b_fifo (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -465,12 +466,10 @@ module ksl_commit_gate (
   wire [         `KSL_ID_W-1:0] rel_ar_id;
   wire [             IDX_W-1:0] rel_ar_slot;
   wire                          rel_ar_logged;
-  wire                          ar_log_handshake;
   wire                          answer_valid;
   wire [             IDX_W-1:0] answer_slot;
   wire [       `KSL_DATA_W-1:0] answer_data;
   wire [       `KSL_RESP_W-1:0] answer_resp;
-  wire                          log_pending;
   wire                          data_protocol;
   wire [       `KSL_ADDR_W-1:0] data_protocol_info;
   wire                          fetch_protocol;
@@ -527,7 +526,6 @@ module ksl_commit_gate (
       .rel_ar_id_o         (rel_ar_id),
       .rel_ar_slot_o       (rel_ar_slot),
       .rel_ar_logged_o     (rel_ar_logged),
-      .ar_log_handshake_i  (ar_log_handshake),
       .answer_valid_o      (answer_valid),
       .answer_slot_o       (answer_slot),
       .answer_data_o       (answer_data),
@@ -560,7 +558,6 @@ module ksl_commit_gate (
       .log_strb_o          (log_strb_o),
       .log_data_o          (log_data_o),
       .log_id_o            (log_id_o),
-      .log_pending_o       (log_pending),
       .replay_active_i     (replay_active_i),
       .replay_seq_i        (replay_seq_i),
       .rq_valid_o          (rq_valid_o),
@@ -586,73 +583,72 @@ module ksl_commit_gate (
   // Read tracker
   // ---------------------------------------------------------------------------
   ksl_gate_reads u_reads (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .enable_i          (enable),
-      .frozen_i          (frozen),
-      .discard_i         (discard),
-      .alloc_i           (ar_handshake),
-      .alloc_issue_i     (ar_direct),
-      .alloc_id_i        (s_data_arid),
-      .alloc_seq_i       (next_seq_reg[3:0]),
-      .alloc_len_i       (s_data_arlen),
-      .alloc_addr_i      (s_data_araddr),
-      .alloc_size_i      (s_data_arsize),
-      .alloc_burst_i     (s_data_arburst),
-      .alloc_lock_i      (s_data_arlock),
-      .alloc_cache_i     (s_data_arcache),
-      .alloc_prot_i      (s_data_arprot),
-      .alloc_mask_i      (ar_normal ? fwd_mask : {`KSL_STRB_W{1'b0}}),
-      .alloc_data_i      (fwd_data),
-      .alloc_slot_o      (read_slot),
-      .full_o            (reads_full),
-      .empty_o           (reads_empty),
-      .issue_space_o     (issue_space),
-      .rel_ar_i          (rel_ar),
-      .rel_ar_addr_i     (rel_ar_addr),
-      .rel_ar_size_i     (rel_ar_size),
-      .rel_ar_burst_i    (rel_ar_burst),
-      .rel_ar_lock_i     (rel_ar_lock),
-      .rel_ar_cache_i    (rel_ar_cache),
-      .rel_ar_prot_i     (rel_ar_prot),
-      .rel_ar_id_i       (rel_ar_id),
-      .rel_ar_slot_i     (rel_ar_slot),
-      .rel_ar_logged_i   (rel_ar_logged),
-      .rel_ar_space_o    (rel_ar_space),
-      .ar_log_handshake_o(ar_log_handshake),
-      .log_push_idx_i    (log_push_idx_i),
-      .answer_valid_i    (answer_valid),
-      .answer_slot_i     (answer_slot),
-      .answer_data_i     (answer_data),
-      .answer_resp_i     (answer_resp),
-      .m_data_arvalid    (m_data_arvalid),
-      .m_data_arready    (m_data_arready),
-      .m_data_arid       (m_data_arid),
-      .m_data_araddr     (m_data_araddr),
-      .m_data_arlen      (m_data_arlen),
-      .m_data_arsize     (m_data_arsize),
-      .m_data_arburst    (m_data_arburst),
-      .m_data_arlock     (m_data_arlock),
-      .m_data_arcache    (m_data_arcache),
-      .m_data_arprot     (m_data_arprot),
-      .m_data_rvalid     (m_data_rvalid),
-      .m_data_rready     (m_data_rready),
-      .m_data_rid        (m_data_rid),
-      .m_data_rdata      (m_data_rdata),
-      .m_data_rresp      (m_data_rresp),
-      .m_data_rlast      (m_data_rlast),
-      .s_data_rvalid     (s_data_rvalid),
-      .s_data_rready     (s_data_rready),
-      .s_data_rid        (s_data_rid),
-      .s_data_rdata      (s_data_rdata),
-      .s_data_rresp      (s_data_rresp),
-      .s_data_rlast      (s_data_rlast),
-      .log_resp_valid_o  (log_resp_valid_o),
-      .log_resp_idx_o    (log_resp_idx_o),
-      .log_resp_data_o   (log_resp_data_o),
-      .log_resp_resp_o   (log_resp_resp_o),
-      .err_set_o         (err_set),
-      .err_idx_o         (err_idx)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable_i        (enable),
+      .frozen_i        (frozen),
+      .discard_i       (discard),
+      .alloc_i         (ar_handshake),
+      .alloc_issue_i   (ar_direct),
+      .alloc_id_i      (s_data_arid),
+      .alloc_seq_i     (next_seq_reg[3:0]),
+      .alloc_len_i     (s_data_arlen),
+      .alloc_addr_i    (s_data_araddr),
+      .alloc_size_i    (s_data_arsize),
+      .alloc_burst_i   (s_data_arburst),
+      .alloc_lock_i    (s_data_arlock),
+      .alloc_cache_i   (s_data_arcache),
+      .alloc_prot_i    (s_data_arprot),
+      .alloc_mask_i    (ar_normal ? fwd_mask : {`KSL_STRB_W{1'b0}}),
+      .alloc_data_i    (fwd_data),
+      .alloc_slot_o    (read_slot),
+      .full_o          (reads_full),
+      .empty_o         (reads_empty),
+      .issue_space_o   (issue_space),
+      .rel_ar_i        (rel_ar),
+      .rel_ar_addr_i   (rel_ar_addr),
+      .rel_ar_size_i   (rel_ar_size),
+      .rel_ar_burst_i  (rel_ar_burst),
+      .rel_ar_lock_i   (rel_ar_lock),
+      .rel_ar_cache_i  (rel_ar_cache),
+      .rel_ar_prot_i   (rel_ar_prot),
+      .rel_ar_id_i     (rel_ar_id),
+      .rel_ar_slot_i   (rel_ar_slot),
+      .rel_ar_logged_i (rel_ar_logged),
+      .rel_ar_space_o  (rel_ar_space),
+      .log_push_idx_i  (log_push_idx_i),
+      .answer_valid_i  (answer_valid),
+      .answer_slot_i   (answer_slot),
+      .answer_data_i   (answer_data),
+      .answer_resp_i   (answer_resp),
+      .m_data_arvalid  (m_data_arvalid),
+      .m_data_arready  (m_data_arready),
+      .m_data_arid     (m_data_arid),
+      .m_data_araddr   (m_data_araddr),
+      .m_data_arlen    (m_data_arlen),
+      .m_data_arsize   (m_data_arsize),
+      .m_data_arburst  (m_data_arburst),
+      .m_data_arlock   (m_data_arlock),
+      .m_data_arcache  (m_data_arcache),
+      .m_data_arprot   (m_data_arprot),
+      .m_data_rvalid   (m_data_rvalid),
+      .m_data_rready   (m_data_rready),
+      .m_data_rid      (m_data_rid),
+      .m_data_rdata    (m_data_rdata),
+      .m_data_rresp    (m_data_rresp),
+      .m_data_rlast    (m_data_rlast),
+      .s_data_rvalid   (s_data_rvalid),
+      .s_data_rready   (s_data_rready),
+      .s_data_rid      (s_data_rid),
+      .s_data_rdata    (s_data_rdata),
+      .s_data_rresp    (s_data_rresp),
+      .s_data_rlast    (s_data_rlast),
+      .log_resp_valid_o(log_resp_valid_o),
+      .log_resp_idx_o  (log_resp_idx_o),
+      .log_resp_data_o (log_resp_data_o),
+      .log_resp_resp_o (log_resp_resp_o),
+      .err_set_o       (err_set),
+      .err_idx_o       (err_idx)
   );
 
   // ---------------------------------------------------------------------------
@@ -736,7 +732,7 @@ module ksl_commit_gate (
     if (!rst_n) begin
       drain_done_reg <= 1'b0;
     end else begin
-      drain_done_reg <= hold_empty && reads_empty && fetch_idle && !log_pending;
+      drain_done_reg <= hold_empty && reads_empty && fetch_idle;
     end
   end
 

@@ -64,6 +64,9 @@ module ksl_gate_fetch (
   localparam integer AR_W = `KSL_ADDR_W + `KSL_LEN_W + `KSL_SIZE_W + `KSL_BURST_W + 1 +
       `KSL_CACHE_W + `KSL_PROT_W + `KSL_ID_W;
   localparam integer R_W = `KSL_ID_W + `KSL_DATA_W + `KSL_RESP_W + 1;
+  // Queued fetches are legal, so the size is implied, the length fits four
+  // bits and the burst is INCR or WRAP.
+  localparam integer Q_W = `KSL_ADDR_W + 4 + 1 + 1 + `KSL_CACHE_W + `KSL_PROT_W + `KSL_ID_W;
 
   // ---------------------------------------------------------------------------
   // Request classification
@@ -153,7 +156,10 @@ module ksl_gate_fetch (
   wire                   held_local_start;
   wire                   held_clear;
   wire                   ar_valid;
-  wire [       AR_W-1:0] ar_head;
+  wire [        Q_W-1:0] ar_head;
+  wire [       AR_W-1:0] queue_source;
+  wire [        Q_W-1:0] queue_entry;
+  wire                   ar_wrap;
   wire [            1:0] ar_count;
   wire                   r_handshake;
   wire                   r_last;
@@ -211,14 +217,11 @@ module ksl_gate_fetch (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      held_reg         <= 1'b0;
-      held_compare_reg <= 1'b0;
-      held_illegal_reg <= 1'b0;
-      held_ok_reg      <= 1'b0;
-      held_bad_reg     <= 1'b0;
-      pipe_reg         <= 3'b000;
-      local_reg        <= 1'b0;
-      local_beat_reg   <= {`KSL_LEN_W{1'b0}};
+      held_reg     <= 1'b0;
+      held_ok_reg  <= 1'b0;
+      held_bad_reg <= 1'b0;
+      pipe_reg     <= 3'b000;
+      local_reg    <= 1'b0;
     end else begin
       pipe_reg <= {pipe_reg[1:0], accept && !direct};
       if (held_clear) begin
@@ -228,10 +231,6 @@ module ksl_gate_fetch (
       end else begin
         if (accept && !direct) begin
           held_reg <= 1'b1;
-          held_compare_reg <= !legal || !in_window(
-              s_instr_araddr[`KSL_ADDR_W-1:12], win_base_i, win_mask_i
-          );
-          held_illegal_reg <= !legal;
           held_ok_reg <= 1'b0;
           held_bad_reg <= 1'b0;
         end
@@ -243,17 +242,25 @@ module ksl_gate_fetch (
           held_reg <= 1'b0;
         end
         if (held_local_start) begin
-          local_reg      <= 1'b1;
-          local_beat_reg <= {`KSL_LEN_W{1'b0}};
+          local_reg <= 1'b1;
         end
         if (local_push) begin
-          local_beat_reg <= local_beat_reg + 1'b1;
           if (local_last) begin
             local_reg <= 1'b0;
             held_reg  <= 1'b0;
           end
         end
       end
+    end
+  end
+
+  // The beat count is loaded when a local answer starts and read only while
+  // it runs, so it carries no reset.
+  always @(posedge clk) begin
+    if (held_local_start) begin
+      local_beat_reg <= {`KSL_LEN_W{1'b0}};
+    end else if (local_push) begin
+      local_beat_reg <= local_beat_reg + 1'b1;
     end
   end
 
@@ -265,25 +272,45 @@ module ksl_gate_fetch (
       .clk_o(held_clk)
   );
 
+  // The held fetch's class flags are loaded with it and read only while it
+  // is held, so they carry no reset.
   always @(posedge held_clk) begin
     held_request_reg <= request;
+    held_compare_reg <= !legal || !in_window(
+        s_instr_araddr[`KSL_ADDR_W-1:12], win_base_i, win_mask_i
+    );
+    held_illegal_reg <= !legal;
   end
 
   // ---------------------------------------------------------------------------
   // Request queue toward the system
   // ---------------------------------------------------------------------------
+  // A fetch is never accepted while one is held, so the held and the direct
+  // fetch share one push port, selected by the held flag.
+  assign queue_source = held_reg ? held_request_reg : request;
+  assign queue_entry = {
+    queue_source[AR_W-1-:`KSL_ID_W+`KSL_PROT_W+`KSL_CACHE_W+1],
+    queue_source[`KSL_ADDR_W+`KSL_LEN_W+`KSL_SIZE_W+1],
+    queue_source[`KSL_ADDR_W+:4],
+    queue_source[`KSL_ADDR_W-1:0]
+  };
+
+  // size, INCR bit and upper length bits are implied
+  wire unused_queue_fields = |queue_source[`KSL_ADDR_W+`KSL_LEN_W+`KSL_SIZE_W:`KSL_ADDR_W+4];
+
   ksl_gate_fifo #(
-      .WIDTH(AR_W),
+      .WIDTH(Q_W),
       .DEPTH(2),
-      .PTR_W(1)
+      .PTR_W(1),
+      .PORTS(1)
   ) u_ar_fifo (
       .clk     (clk),
       .rst_n   (rst_n),
       .flush_i (1'b0),
-      .push_a_i(held_release),
-      .data_a_i(held_request_reg),
-      .push_b_i(accept && direct),
-      .data_b_i(request),
+      .push_a_i(held_release || (accept && direct)),
+      .data_a_i(queue_entry),
+      .push_b_i(1'b0),
+      .data_b_i({Q_W{1'b0}}),
       .pop_i   (m_instr_arvalid && m_instr_arready),
       .valid_o (ar_valid),
       .data_o  (ar_head),
@@ -291,8 +318,11 @@ module ksl_gate_fetch (
   );
 
   assign m_instr_arvalid = ar_valid;
-  assign {m_instr_arid, m_instr_arprot, m_instr_arcache, m_instr_arlock, m_instr_arburst,
-          m_instr_arsize, m_instr_arlen, m_instr_araddr} = ar_head;
+  assign {m_instr_arid, m_instr_arprot, m_instr_arcache, m_instr_arlock, ar_wrap,
+          m_instr_arlen[3:0], m_instr_araddr} = ar_head;
+  assign m_instr_arlen[`KSL_LEN_W-1:4] = {(`KSL_LEN_W - 4) {1'b0}};
+  assign m_instr_arsize = `KSL_FETCH_SIZE;
+  assign m_instr_arburst = ar_wrap ? `KSL_BURST_WRAP : `KSL_BURST_INCR;
 
   // ---------------------------------------------------------------------------
   // Outstanding fetches
@@ -319,22 +349,26 @@ module ksl_gate_fetch (
   assign local_push = local_reg && !frozen_i && !flush_i && (resp_count != 2'd2);
   assign local_last = (local_beat_reg == held_len);
 
+  // System beats are not taken during a local answer, so both share one
+  // push port, selected by the local flag.
   ksl_gate_fifo #(
       .WIDTH(R_W),
       .DEPTH(2),
-      .PTR_W(1)
+      .PTR_W(1),
+      .PORTS(1)
   ) u_r_fifo (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .flush_i (frozen_i || flush_i),
-      .push_a_i(r_handshake && !frozen_i),
-      .data_a_i({m_instr_rid, m_instr_rdata, m_instr_rresp, m_instr_rlast}),
-      .push_b_i(local_push),
-      .data_b_i({held_id, {`KSL_DATA_W{1'b0}}, `KSL_RESP_SLVERR, local_last}),
-      .pop_i   (s_instr_rvalid && s_instr_rready),
-      .valid_o (resp_valid),
-      .data_o  (resp_head),
-      .count_o (resp_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush_i(frozen_i || flush_i),
+      .push_a_i((r_handshake && !frozen_i) || local_push),
+      .data_a_i(local_reg ? {held_id, {`KSL_DATA_W{1'b0}}, `KSL_RESP_SLVERR, local_last} :
+                            {m_instr_rid, m_instr_rdata, m_instr_rresp, m_instr_rlast}),
+      .push_b_i(1'b0),
+      .data_b_i({R_W{1'b0}}),
+      .pop_i(s_instr_rvalid && s_instr_rready),
+      .valid_o(resp_valid),
+      .data_o(resp_head),
+      .count_o(resp_count)
   );
 
   // A beat already shown stays up while the shadow write queue is high.
@@ -360,10 +394,16 @@ module ksl_gate_fetch (
     end
   end
 
-  always @(posedge clk) begin
-    if (held_local_start) begin
-      src_protocol_info_o <= held_addr;
-    end
+  wire info_clk;
+
+  ksl_clock_gate u_info_gate (
+      .clk_i(clk),
+      .en_i (held_local_start),
+      .clk_o(info_clk)
+  );
+
+  always @(posedge info_clk) begin
+    src_protocol_info_o <= held_addr;
   end
 
 endmodule

@@ -4,7 +4,8 @@
 module ksl_gate_fifo #(
     parameter integer WIDTH = 8,
     parameter integer DEPTH = 2,
-    parameter integer PTR_W = 1
+    parameter integer PTR_W = 1,
+    parameter integer PORTS = 2
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -32,8 +33,11 @@ module ksl_gate_fifo #(
   wire [  PTR_W:0] push_count;
   wire             pop_ok;
 
+  wire             push_b;
+
+  assign push_b          = (PORTS > 1) && push_b_i;
   assign write_ptr_next1 = write_ptr_reg + 1'b1;
-  assign push_count      = {{PTR_W{1'b0}}, push_a_i} + {{PTR_W{1'b0}}, push_b_i};
+  assign push_count      = {{PTR_W{1'b0}}, push_a_i} + {{PTR_W{1'b0}}, push_b};
   assign pop_ok          = pop_i && (count_reg != {(PTR_W + 1) {1'b0}});
 
   assign valid_o         = (count_reg != {(PTR_W + 1) {1'b0}});
@@ -69,8 +73,8 @@ module ksl_gate_fifo #(
       reg  [WIDTH-1:0] data_reg;
 
       assign take_a = push_a_i && (write_ptr_reg == g[PTR_W-1:0]);
-      assign take_b = push_b_i && (push_a_i ? (write_ptr_next1 == g[PTR_W-1:0]) :
-                                              (write_ptr_reg == g[PTR_W-1:0]));
+      assign take_b = push_b && (push_a_i ? (write_ptr_next1 == g[PTR_W-1:0]) :
+                                            (write_ptr_reg == g[PTR_W-1:0]));
 
       ksl_clock_gate u_gate (
           .clk_i(clk),
@@ -78,12 +82,21 @@ module ksl_gate_fifo #(
           .clk_o(entry_clk)
       );
 
-      always @(posedge entry_clk) begin
-        data_reg <= take_a ? data_a_i : data_b_i;
+      if (PORTS > 1) begin : g_two_ports
+        always @(posedge entry_clk) begin
+          data_reg <= take_a ? data_a_i : data_b_i;
+        end
+      end else begin : g_one_port
+        always @(posedge entry_clk) begin
+          data_reg <= data_a_i;
+        end
       end
 
       assign entry[g] = data_reg;
     end
   endgenerate
+
+  // Port b is left open in the one-port form
+  wire unused_port_b = (PORTS < 2) && (push_b_i || (|data_b_i));
 
 endmodule

@@ -2,6 +2,7 @@
 // ksl_gate_hold.v : data hold buffer, release and write channels
 // =============================================================================
 `include "ksl_defs.vh"
+`include "ksl_seq.vh"
 
 module ksl_gate_hold (
     input  wire                          clk,
@@ -56,7 +57,6 @@ module ksl_gate_hold (
     output wire [         `KSL_ID_W-1:0] rel_ar_id_o,
     output wire [   `KSL_HOLD_IDX_W-1:0] rel_ar_slot_o,
     output wire                          rel_ar_logged_o,
-    input  wire                          ar_log_handshake_i,
     // local and replay answers to reads
     output wire                          answer_valid_o,
     output wire [   `KSL_HOLD_IDX_W-1:0] answer_slot_o,
@@ -95,7 +95,6 @@ module ksl_gate_hold (
     output wire [       `KSL_STRB_W-1:0] log_strb_o,
     output wire [       `KSL_DATA_W-1:0] log_data_o,
     output wire [         `KSL_ID_W-1:0] log_id_o,
-    output wire                          log_pending_o,
     // I/O log replay
     input  wire                          replay_active_i,
     input  wire [        `KSL_SEQ_W-1:0] replay_seq_i,
@@ -114,9 +113,9 @@ module ksl_gate_hold (
     output wire                          rq_take_o,
     // collector sources
     output reg                           src_wr_buserr_o,
-    output reg  [       `KSL_ADDR_W-1:0] src_wr_buserr_info_o,
+    output wire [       `KSL_ADDR_W-1:0] src_wr_buserr_info_o,
     output reg                           src_protocol_o,
-    output reg  [       `KSL_ADDR_W-1:0] src_protocol_info_o
+    output wire [       `KSL_ADDR_W-1:0] src_protocol_info_o
 );
 
   // ---------------------------------------------------------------------------
@@ -127,20 +126,8 @@ module ksl_gate_hold (
   localparam integer ORD_W = 4;
   localparam integer BLK_W = 26;
   localparam integer ID_N = (1 << `KSL_ID_W);
-  localparam integer AW_W = `KSL_ADDR_W + `KSL_SIZE_W + `KSL_BURST_W + 1 + `KSL_CACHE_W +
-      `KSL_PROT_W + 1;
-  localparam integer W_W = `KSL_DATA_W + `KSL_STRB_W;
 
-  // a is older than b within the sequence window
-  function automatic seq_older;
-    input [`KSL_SEQ_W-1:0] a;
-    input [`KSL_SEQ_W-1:0] b;
-    reg [`KSL_SEQ_W-1:0] diff;
-    begin
-      diff      = b - a - 1'b1;
-      seq_older = (diff < 8'd128);
-    end
-  endfunction
+  `KSL_SEQ_FUNCTIONS
 
   // ---------------------------------------------------------------------------
   // Entry state
@@ -181,16 +168,6 @@ module ksl_gate_hold (
   reg  [             2:0] pipe_valid_reg;
   reg  [             2:0] pipe_write_reg;
   reg  [     IDX_W*3-1:0] pipe_idx_reg;
-
-  // log record of the one logged request in flight
-  reg                     log_pend_reg;
-  reg  [  `KSL_SEQ_W-1:0] log_seq_reg;
-  reg                     log_write_reg;
-  reg  [ `KSL_ADDR_W-1:0] log_addr_reg;
-  reg  [ `KSL_SIZE_W-1:0] log_size_reg;
-  reg  [ `KSL_STRB_W-1:0] log_strb_reg;
-  reg  [ `KSL_DATA_W-1:0] log_data_reg;
-  reg  [   `KSL_ID_W-1:0] log_id_reg;
 
 
   // ---------------------------------------------------------------------------
@@ -259,8 +236,8 @@ module ksl_gate_hold (
   // The log is kept in sequence order, so the commit test here uses the
   // count itself and not the committed flag, which lags it by a cycle.
   // Normal reads are never logged, also when replay holds them.
-  assign log_needed = (cand_write || cand_device) && !seq_older(cand_seq, commit_mem_count_i);
-  assign log_ok = !log_needed || (log_ready_i && !log_pend_reg);
+  assign log_needed = (cand_write || cand_device) && !ksl_seq_older(cand_seq, commit_mem_count_i);
+  assign log_ok = !log_needed || log_ready_i;
 
   // The log answers the request combinationally, and its answer is
   // registered here to keep the log compare out of the release decision. An
@@ -268,16 +245,14 @@ module ksl_gate_hold (
   // only a request older than the log's replay entry was never logged and
   // may be sent. One at the entry waits for the log's answer, and a newer
   // one is a departure and stays.
-  reg                   rq_seen_reg;
-  reg                   rq_hit_reg;
-  reg                   rq_match_reg;
-  reg                   rq_done_reg;
-  reg [`KSL_DATA_W-1:0] rq_rdata_reg;
-  reg [`KSL_RESP_W-1:0] rq_rresp_reg;
+  reg rq_seen_reg;
+  reg rq_hit_reg;
+  reg rq_match_reg;
+  reg rq_done_reg;
 
   assign replay_check = replay_active_i && cand_eligible && !cand_illegal && freeze_ok;
   assign replay_take = replay_check && rq_seen_reg && rq_hit_reg && rq_match_reg && rq_done_reg;
-  assign cand_unlogged = seq_older(cand_seq, replay_seq_i);
+  assign cand_unlogged = ksl_seq_older(cand_seq, replay_seq_i);
   assign replay_block = replay_active_i && !cand_unlogged;
 
   assign release_local = cand_eligible && cand_illegal && freeze_ok;
@@ -302,8 +277,10 @@ module ksl_gate_hold (
   // ---------------------------------------------------------------------------
   assign answer_valid_o = (release_local || replay_take) && !cand_write;
   assign answer_slot_o = entry_slot[release_reg];
-  assign answer_data_o = release_local ? {`KSL_DATA_W{1'b0}} : rq_rdata_reg;
-  assign answer_resp_o = release_local ? `KSL_RESP_SLVERR : rq_rresp_reg;
+  // The log's replay entry does not change between its registered answer and
+  // the take, so its data is read directly in the take cycle.
+  assign answer_data_o = release_local ? {`KSL_DATA_W{1'b0}} : rq_rdata_i;
+  assign answer_resp_o = release_local ? `KSL_RESP_SLVERR : rq_rresp_i;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -317,8 +294,6 @@ module ksl_gate_hold (
     rq_hit_reg   <= rq_hit_i;
     rq_match_reg <= rq_match_i;
     rq_done_reg  <= rq_done_i;
-    rq_rdata_reg <= rq_rdata_i;
-    rq_rresp_reg <= rq_rresp_i;
   end
 
   // ---------------------------------------------------------------------------
@@ -338,60 +313,57 @@ module ksl_gate_hold (
   // ---------------------------------------------------------------------------
   // System write channels
   // ---------------------------------------------------------------------------
-  wire            aw_push;
-  wire            aw_valid;
-  wire [AW_W-1:0] aw_head;
-  wire [     1:0] aw_count;
-  wire            w_valid;
-  wire [ W_W-1:0] w_head;
-  wire [     1:0] w_count;
-  wire            aw_handshake;
+  // The queues hold entry indices only. A released write stays in the buffer
+  // until its response, which comes after both of its handshakes, so the
+  // entry fields are stable while the system reads them.
+  wire             aw_push;
+  wire             aw_valid;
+  wire [IDX_W-1:0] aw_idx;
+  wire [      1:0] aw_count;
+  wire             w_valid;
+  wire [IDX_W-1:0] w_idx;
+  wire [      1:0] w_count;
+  wire             aw_handshake;
 
   assign aw_push  = release_system && cand_write;
   assign aw_space = (aw_count != 2'd2);
   assign w_space  = (w_count != 2'd2);
 
   ksl_gate_fifo #(
-      .WIDTH(AW_W),
+      .WIDTH(IDX_W),
       .DEPTH(2),
-      .PTR_W(1)
+      .PTR_W(1),
+      .PORTS(1)
   ) u_aw_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush_i(1'b0),
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush_i (1'b0),
       .push_a_i(aw_push),
-      .data_a_i({
-        log_needed,
-        entry_prot[release_reg],
-        entry_cache[release_reg],
-        entry_lock[release_reg],
-        entry_burst[release_reg],
-        entry_size[release_reg],
-        entry_addr[release_reg]
-      }),
+      .data_a_i(release_reg),
       .push_b_i(1'b0),
-      .data_b_i({AW_W{1'b0}}),
-      .pop_i(aw_handshake),
-      .valid_o(aw_valid),
-      .data_o(aw_head),
-      .count_o(aw_count)
+      .data_b_i({IDX_W{1'b0}}),
+      .pop_i   (aw_handshake),
+      .valid_o (aw_valid),
+      .data_o  (aw_idx),
+      .count_o (aw_count)
   );
 
   ksl_gate_fifo #(
-      .WIDTH(W_W),
+      .WIDTH(IDX_W),
       .DEPTH(2),
-      .PTR_W(1)
+      .PTR_W(1),
+      .PORTS(1)
   ) u_w_fifo (
       .clk     (clk),
       .rst_n   (rst_n),
       .flush_i (1'b0),
       .push_a_i(aw_push),
-      .data_a_i({entry_strb[release_reg], entry_data[release_reg]}),
+      .data_a_i(release_reg),
       .push_b_i(1'b0),
-      .data_b_i({W_W{1'b0}}),
+      .data_b_i({IDX_W{1'b0}}),
       .pop_i   (m_data_wvalid && m_data_wready),
       .valid_o (w_valid),
-      .data_o  (w_head),
+      .data_o  (w_idx),
       .count_o (w_count)
   );
 
@@ -400,10 +372,15 @@ module ksl_gate_hold (
   assign m_data_awvalid = aw_valid;
   assign m_data_awid = {`KSL_ID_W{1'b0}};
   assign m_data_awlen = {`KSL_LEN_W{1'b0}};
-  assign {m_data_awprot, m_data_awcache, m_data_awlock, m_data_awburst, m_data_awsize,
-          m_data_awaddr} = aw_head[AW_W-2:0];
+  assign m_data_awaddr = entry_addr[aw_idx];
+  assign m_data_awsize = entry_size[aw_idx];
+  assign m_data_awburst = entry_burst[aw_idx];
+  assign m_data_awlock = entry_lock[aw_idx];
+  assign m_data_awcache = entry_cache[aw_idx];
+  assign m_data_awprot = entry_prot[aw_idx];
   assign m_data_wvalid = w_valid;
-  assign {m_data_wstrb, m_data_wdata} = w_head;
+  assign m_data_wdata = entry_data[w_idx];
+  assign m_data_wstrb = entry_strb[w_idx];
   assign m_data_wlast = 1'b1;
   assign m_data_bready = enable_i;
 
@@ -432,44 +409,14 @@ module ksl_gate_hold (
   // ---------------------------------------------------------------------------
   // Log record
   // ---------------------------------------------------------------------------
-  assign log_push_o = log_pend_reg &&
-      (log_write_reg ? (aw_handshake && aw_head[AW_W-1]) : ar_log_handshake_i);
-  assign log_seq_o = log_seq_reg;
-  assign log_kind_o = log_write_reg ? `KSL_KIND_WRITE : `KSL_KIND_READ;
-  assign log_addr_o = log_addr_reg;
-  assign log_size_o = log_size_reg;
-  assign log_strb_o = log_strb_reg;
-  assign log_data_o = log_data_reg;
-  assign log_id_o = log_id_reg;
-  assign log_pending_o = log_pend_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      log_pend_reg <= 1'b0;
-    end else if (release_system && log_needed) begin
-      log_pend_reg <= 1'b1;
-    end else if (log_push_o) begin
-      log_pend_reg <= 1'b0;
-    end
-  end
-
-  wire log_clk;
-
-  ksl_clock_gate u_log_gate (
-      .clk_i(clk),
-      .en_i (release_system && log_needed),
-      .clk_o(log_clk)
-  );
-
-  always @(posedge log_clk) begin
-    log_seq_reg   <= cand_seq;
-    log_write_reg <= cand_write;
-    log_addr_reg  <= entry_addr[release_reg];
-    log_size_reg  <= entry_size[release_reg];
-    log_strb_reg  <= cand_write ? entry_strb[release_reg] : {`KSL_STRB_W{1'b0}};
-    log_data_reg  <= cand_write ? entry_data[release_reg] : {`KSL_DATA_W{1'b0}};
-    log_id_reg    <= entry_id[release_reg];
-  end
+  assign log_push_o = release_system && log_needed;
+  assign log_seq_o = cand_seq;
+  assign log_kind_o = rq_kind_o;
+  assign log_addr_o = entry_addr[release_reg];
+  assign log_size_o = entry_size[release_reg];
+  assign log_strb_o = rq_strb_o;
+  assign log_data_o = cand_write ? entry_data[release_reg] : {`KSL_DATA_W{1'b0}};
+  assign log_id_o = entry_id[release_reg];
 
   // ---------------------------------------------------------------------------
   // Forwarding lookup
@@ -626,7 +573,7 @@ module ksl_gate_hold (
           checked_reg[k] <= 1'b1;
         end
 
-        committed_reg[k] <= valid_reg[k] && seq_older(entry_seq[k], commit_mem_count_i);
+        committed_reg[k] <= valid_reg[k] && ksl_seq_older(entry_seq[k], commit_mem_count_i);
 
         // uncommitted entries die once the freeze has settled
         if (discard_i && valid_reg[k] && !released_reg[k] && !committed_reg[k]) begin
@@ -745,9 +692,6 @@ module ksl_gate_hold (
     end
   end
 
-  wire [`KSL_ADDR_W-1:0] b_addr;
-  assign b_addr = entry_addr[b_idx];
-
   always @(posedge clk) begin
     if (!rst_n) begin
       src_wr_buserr_o <= 1'b0;
@@ -758,13 +702,22 @@ module ksl_gate_hold (
     end
   end
 
+  // The information words are read from the entry in the pulse cycle. Its
+  // done flag was set only at the event, so it cannot have been popped and
+  // allocated again yet.
+  reg [IDX_W-1:0] buserr_idx_reg;
+  reg [IDX_W-1:0] protocol_idx_reg;
+
   always @(posedge clk) begin
     if (b_handshake) begin
-      src_wr_buserr_info_o <= b_addr;
+      buserr_idx_reg <= b_idx;
     end
     if (release_local) begin
-      src_protocol_info_o <= entry_addr[release_reg];
+      protocol_idx_reg <= release_reg;
     end
   end
+
+  assign src_wr_buserr_info_o = entry_addr[buserr_idx_reg];
+  assign src_protocol_info_o  = entry_addr[protocol_idx_reg];
 
 endmodule

@@ -39,7 +39,6 @@ module ksl_gate_reads (
     input  wire [`KSL_HOLD_IDX_W-1:0] rel_ar_slot_i,
     input  wire                       rel_ar_logged_i,
     output wire                       rel_ar_space_o,
-    output wire                       ar_log_handshake_o,
     input  wire [ `KSL_LOG_IDX_W-1:0] log_push_idx_i,
     // answers made inside the gate
     input  wire                       answer_valid_i,
@@ -89,7 +88,7 @@ module ksl_gate_reads (
   localparam integer SLOTS = `KSL_OUTSTANDING;
   localparam integer IDX_W = `KSL_HOLD_IDX_W;
   localparam integer AR_W = `KSL_ADDR_W + `KSL_SIZE_W + `KSL_BURST_W + 1 + `KSL_CACHE_W +
-      `KSL_PROT_W + `KSL_ID_W + IDX_W + 1;
+      `KSL_PROT_W + `KSL_ID_W;
 
   // ---------------------------------------------------------------------------
   // Slot state
@@ -104,8 +103,8 @@ module ksl_gate_reads (
   wire [               3:0] slot_seq    [0:SLOTS-1];
   wire [    `KSL_LEN_W-1:0] slot_len    [0:SLOTS-1];
   wire [   `KSL_STRB_W-1:0] slot_mask   [0:SLOTS-1];
-  reg  [   `KSL_DATA_W-1:0] data_reg    [0:SLOTS-1];
-  reg  [   `KSL_RESP_W-1:0] resp_reg    [0:SLOTS-1];
+  wire [   `KSL_DATA_W-1:0] data_reg    [0:SLOTS-1];
+  wire [   `KSL_RESP_W-1:0] resp_reg    [0:SLOTS-1];
   reg  [`KSL_LOG_IDX_W-1:0] log_idx_reg [0:SLOTS-1];
 
   reg  [         IDX_W-1:0] head_reg;
@@ -121,27 +120,27 @@ module ksl_gate_reads (
   // ---------------------------------------------------------------------------
   // Request queue toward the system
   // ---------------------------------------------------------------------------
-  // Port a takes the held read, which is older than a read accepted in the
-  // same cycle.
-  wire             ar_valid;
-  wire [ AR_W-1:0] ar_head;
-  wire [      1:0] ar_count;
-  wire             ar_handshake;
-  wire             ar_head_logged;
-  wire [IDX_W-1:0] ar_head_slot;
+  wire            ar_valid;
+  wire [AR_W-1:0] ar_head;
+  wire [     1:0] ar_count;
+  wire            ar_handshake;
+
+  // A held read is not released in a cycle that accepts a direct read, so
+  // both share one push port.
+  wire            issue_direct;
+  assign issue_direct = alloc_i && alloc_issue_i;
 
   ksl_gate_fifo #(
       .WIDTH(AR_W),
       .DEPTH(2),
-      .PTR_W(1)
+      .PTR_W(1),
+      .PORTS(1)
   ) u_ar_fifo (
       .clk(clk),
       .rst_n(rst_n),
       .flush_i(1'b0),
-      .push_a_i(rel_ar_i),
-      .data_a_i({
-        rel_ar_logged_i,
-        rel_ar_slot_i,
+      .push_a_i(rel_ar_i || issue_direct),
+      .data_a_i(rel_ar_i ? {
         rel_ar_id_i,
         rel_ar_prot_i,
         rel_ar_cache_i,
@@ -149,11 +148,7 @@ module ksl_gate_reads (
         rel_ar_burst_i,
         rel_ar_size_i,
         rel_ar_addr_i
-      }),
-      .push_b_i(alloc_i && alloc_issue_i),
-      .data_b_i({
-        1'b0,
-        tail_reg,
+      } : {
         alloc_id_i,
         alloc_prot_i,
         alloc_cache_i,
@@ -162,23 +157,27 @@ module ksl_gate_reads (
         alloc_size_i,
         alloc_addr_i
       }),
+      .push_b_i(1'b0),
+      .data_b_i({AR_W{1'b0}}),
       .pop_i(ar_handshake),
       .valid_o(ar_valid),
       .data_o(ar_head),
       .count_o(ar_count)
   );
 
-  // A held read needs the queue empty, because a read accepted in the same
-  // cycle takes the second entry.
-  assign issue_space_o = (ar_count != 2'd2);
-  assign rel_ar_space_o = (ar_count == 2'd0);
+  // A held read needs the queue empty and no direct read in the same cycle.
+  assign issue_space_o  = (ar_count != 2'd2);
+  assign rel_ar_space_o = (ar_count == 2'd0) && !issue_direct;
 
-  assign ar_handshake = m_data_arvalid && m_data_arready;
-  assign {ar_head_logged, ar_head_slot, m_data_arid, m_data_arprot, m_data_arcache,
-          m_data_arlock, m_data_arburst, m_data_arsize, m_data_araddr} = ar_head;
+  assign ar_handshake   = m_data_arvalid && m_data_arready;
+
+  // A logged read takes its log index at release, when the log records it.
+  wire ar_log_take;
+  assign ar_log_take = rel_ar_i && rel_ar_logged_i;
+  assign {m_data_arid, m_data_arprot, m_data_arcache, m_data_arlock, m_data_arburst,
+          m_data_arsize, m_data_araddr} = ar_head;
   assign m_data_arvalid = ar_valid;
   assign m_data_arlen = {`KSL_LEN_W{1'b0}};
-  assign ar_log_handshake_o = ar_handshake && ar_head_logged;
 
   // ---------------------------------------------------------------------------
   // System read data match
@@ -208,7 +207,9 @@ module ksl_gate_reads (
   end
 
   wire r_handshake;
-  assign m_data_rready = enable_i;
+  // No system beat is taken in the cycle of an answer made here, so both
+  // reach the slots over one data bus.
+  assign m_data_rready = enable_i && !answer_valid_i;
   assign r_handshake   = m_data_rvalid && m_data_rready;
 
   reg [`KSL_LOG_IDX_W-1:0] r_log_idx;
@@ -234,12 +235,18 @@ module ksl_gate_reads (
     end
   end
 
-  always @(posedge clk) begin
-    if (r_handshake) begin
-      log_resp_idx_o  <= r_log_idx;
-      log_resp_data_o <= m_data_rdata;
-      log_resp_resp_o <= m_data_rresp;
-    end
+  wire log_resp_clk;
+
+  ksl_clock_gate u_log_resp_gate (
+      .clk_i(clk),
+      .en_i (r_handshake && r_logged),
+      .clk_o(log_resp_clk)
+  );
+
+  always @(posedge log_resp_clk) begin
+    log_resp_idx_o  <= r_log_idx;
+    log_resp_data_o <= m_data_rdata;
+    log_resp_resp_o <= m_data_rresp;
   end
 
   // ---------------------------------------------------------------------------
@@ -296,8 +303,8 @@ module ksl_gate_reads (
         issued_reg[rel_ar_slot_i] <= 1'b1;
       end
 
-      if (ar_log_handshake_o) begin
-        logged_reg[ar_head_slot] <= 1'b1;
+      if (ar_log_take) begin
+        logged_reg[rel_ar_slot_i] <= 1'b1;
       end
 
       for (k = 0; k < SLOTS; k = k + 1) begin
@@ -336,36 +343,68 @@ module ksl_gate_reads (
   // ---------------------------------------------------------------------------
   // Slot payload and byte merge
   // ---------------------------------------------------------------------------
-  // Forwarded bytes are kept in the data word and win over the system data.
-  always @(posedge clk) begin : slot_merge
-    integer k, b;
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      if (r_handshake && r_match[k]) begin
-        for (b = 0; b < `KSL_STRB_W; b = b + 1) begin
-          if (!slot_mask[k][b]) begin
-            data_reg[k][b*8+:8] <= m_data_rdata[b*8+:8];
-          end
-        end
-        resp_reg[k] <= m_data_rresp;
-      end
-    end
+  // Each byte of a slot's data loads through its own clock gate. Forwarded
+  // bytes are kept, because a system beat does not open their gates.
+  wire [`KSL_DATA_W-1:0] resp_data;
+  wire [`KSL_RESP_W-1:0] resp_code;
 
-    if (answer_valid_i) begin
-      data_reg[answer_slot_i] <= answer_data_i;
-      resp_reg[answer_slot_i] <= answer_resp_i;
-    end
+  assign resp_data = answer_valid_i ? answer_data_i : m_data_rdata;
+  assign resp_code = answer_valid_i ? answer_resp_i : m_data_rresp;
 
-    if (ar_log_handshake_o) begin
-      log_idx_reg[ar_head_slot] <= log_push_idx_i;
-    end
-
-    if (alloc_i) begin
-      data_reg[tail_reg] <= alloc_data_i;
+  always @(posedge clk) begin
+    if (ar_log_take) begin
+      log_idx_reg[rel_ar_slot_i] <= log_push_idx_i;
     end
   end
 
-  // request fields, one clock gate per slot
   genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_data
+      wire                   take_alloc;
+      wire                   take_answer;
+      wire                   take_system;
+      wire [`KSL_DATA_W-1:0] data_next;
+      wire                   resp_clk;
+      reg  [`KSL_RESP_W-1:0] resp_value_reg;
+
+      assign take_alloc  = alloc_i && (tail_reg == g[IDX_W-1:0]);
+      assign take_answer = answer_valid_i && (answer_slot_i == g[IDX_W-1:0]);
+      assign take_system = r_handshake && r_match[g];
+      assign data_next   = take_alloc ? alloc_data_i : resp_data;
+
+      genvar b;
+      for (b = 0; b < `KSL_STRB_W; b = b + 1) begin : g_byte
+        wire       byte_clk;
+        reg  [7:0] byte_reg;
+
+        ksl_clock_gate u_gate (
+            .clk_i(clk),
+            .en_i (take_alloc || take_answer || (take_system && !slot_mask[g][b])),
+            .clk_o(byte_clk)
+        );
+
+        always @(posedge byte_clk) begin
+          byte_reg <= data_next[b*8+:8];
+        end
+
+        assign data_reg[g][b*8+:8] = byte_reg;
+      end
+
+      ksl_clock_gate u_resp_gate (
+          .clk_i(clk),
+          .en_i (take_answer || take_system),
+          .clk_o(resp_clk)
+      );
+
+      always @(posedge resp_clk) begin
+        resp_value_reg <= resp_code;
+      end
+
+      assign resp_reg[g] = resp_value_reg;
+    end
+  endgenerate
+
+  // request fields, one clock gate per slot
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
       wire slot_clk;

@@ -97,7 +97,14 @@ module ksl_commit_gate_sva (
     input wire                        release_local,
     input wire                        replay_take,
     input wire [`KSL_OUTSTANDING-1:0] reads_valid,
-    input wire [   `KSL_HOLD_IDX_W:0] reads_count
+    input wire [   `KSL_HOLD_IDX_W:0] reads_count,
+    input wire [ `KSL_HOLD_DEPTH-1:0] hold_write,
+    input wire                        aw_queue_valid,
+    input wire [ `KSL_HOLD_IDX_W-1:0] aw_queue_idx,
+    input wire                        w_queue_valid,
+    input wire [ `KSL_HOLD_IDX_W-1:0] w_queue_idx,
+    input wire                        log_needed,
+    input wire                        answer_valid
 );
 
   // a is older than b within the sequence window
@@ -381,6 +388,36 @@ module ksl_commit_gate_sva (
   c_device_wait :
   cover property (@(posedge clk) disable iff (!rst_n)
       cand_valid && cand_device && cand_cmp_ok && older_write_open);
+  // ---------------------------------------------------------------------------
+  // Write queues by index, log record and shared slot data
+  // ---------------------------------------------------------------------------
+  // The system write channels read the entry named by the queue head, so that
+  // entry must stay a released write without its response.
+  a_aw_entry_live :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_queue_valid |->
+      hold_valid[aw_queue_idx] && hold_released[aw_queue_idx] && hold_write[aw_queue_idx] &&
+      !hold_done[aw_queue_idx]);
+
+  a_w_entry_live :
+  assert property (@(posedge clk) disable iff (!rst_n) w_queue_valid |->
+      hold_valid[w_queue_idx] && hold_released[w_queue_idx] && hold_write[w_queue_idx] &&
+      !hold_done[w_queue_idx]);
+
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_data_awvalid && !m_data_awready |=>
+      $stable(
+      m_data_awaddr
+  ) && $stable(
+      m_data_awsize
+  ));
+
+  a_log_push_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_push_o == (release_system && log_needed));
+
+  a_answer_holds_system_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_valid |-> !m_data_rready);
+
   c_local_answer :
   cover property (@(posedge clk) disable iff (!rst_n) release_local);
   c_replay_take :
@@ -413,5 +450,12 @@ bind ksl_commit_gate ksl_commit_gate_sva u_sva (
     .release_local   (u_hold.release_local),
     .replay_take     (u_hold.replay_take),
     .reads_valid     (u_reads.valid_reg),
-    .reads_count     (u_reads.count_reg)
+    .reads_count     (u_reads.count_reg),
+    .hold_write      (u_hold.write_reg),
+    .aw_queue_valid  (u_hold.aw_valid),
+    .aw_queue_idx    (u_hold.aw_idx),
+    .w_queue_valid   (u_hold.w_valid),
+    .w_queue_idx     (u_hold.w_idx),
+    .log_needed      (u_hold.log_needed),
+    .answer_valid    (u_hold.answer_valid_o)
 );
