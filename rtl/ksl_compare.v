@@ -15,6 +15,7 @@ module ksl_compare (
     input  wire                        st_inj_valid_i,
     input  wire [`KSL_FIELD_IDX_W-1:0] st_inj_field_i,
     output reg                         st_hit_o,
+    output wire [  `KSL_ST_IDLE_W-1:0] st_idle_o,
     output wire                        eq_instr_ar_o,
     output wire                        eq_data_aw_o,
     output wire                        eq_data_w_o,
@@ -234,10 +235,17 @@ module ksl_compare (
   // ---------------------------------------------------------------------------
   // Per-field compare, cycle t+2
   // ---------------------------------------------------------------------------
+  // An injection flips the lowest bit of core 1's field ahead of the XNOR, so
+  // the self-test exercises the compare itself. Each field's result is split
+  // into that bit and the rest. On the self-test field a real difference in
+  // the rest is still an ordinary event, and one in the lowest bit cancels the
+  // flip and so the hit, so no real difference can hide behind an injection.
   wire [FIELD_N-1:0] sw_select;
   wire [FIELD_N-1:0] st_select;
-  wire [FIELD_N-1:0] raw_diff;
+  wire [FIELD_N-1:0] low_diff;
+  wire [FIELD_N-1:0] upper_diff;
   wire [FIELD_N-1:0] real_diff;
+  wire [FIELD_N-1:0] status_diff;
 
   genvar field;
   generate
@@ -245,9 +253,11 @@ module ksl_compare (
       localparam integer LSB = field_lsb(field);
       localparam integer FIELD_W = field_lsb(field + 1) - field_lsb(field);
       localparam [`KSL_FIELD_IDX_W-1:0] INDEX = field;
+
       localparam [FIELD_W:0] LOW_BIT = {{FIELD_W{1'b0}}, 1'b1};
 
       wire [FIELD_W-1:0] flip;
+      wire [FIELD_W-1:0] bit_diff;
 
       // A software injection is a real difference and wins over a self-test
       // injection of the same field in the same cycle.
@@ -255,14 +265,32 @@ module ksl_compare (
       assign st_select[field] = st_inj_valid_i & (st_inj_field_i == INDEX) & ~sw_select[field];
 
       assign flip = LOW_BIT[FIELD_W-1:0] & {FIELD_W{sw_select[field] | st_select[field]}};
-      assign raw_diff[field] = |(~(align2_reg[LSB+:FIELD_W] ^ trail_i[LSB+:FIELD_W]) ^ flip);
+      assign bit_diff = ~(align2_reg[LSB+:FIELD_W] ^ trail_i[LSB+:FIELD_W] ^ flip);
+
+      assign low_diff[field] = bit_diff[0];
+      if (FIELD_W > 1) begin : g_upper
+        assign upper_diff[field] = |bit_diff[FIELD_W-1:1];
+      end else begin : g_single
+        assign upper_diff[field] = 1'b0;
+      end
     end
   endgenerate
 
-  // The self-test field leaves the event path only. The status outputs keep
-  // it as a difference, so no request or record passes on an injected
-  // compare.
-  assign real_diff = raw_diff & ~st_select;
+  assign real_diff   = upper_diff | (low_diff & ~st_select);
+  assign status_diff = real_diff | st_select;
+
+  // The ready and halt fields feed no status output
+  wire unused_status = status_diff[`KSL_FLD_I_FIRST+9] | status_diff[`KSL_FLD_W_FIRST+4] |
+      status_diff[`KSL_FLD_AR_FIRST+9] | status_diff[`KSL_FLD_HALT_ACK];
+
+  // Idle channels of this frame
+  // Stage 2 holds core 0 inverted, so a high bit there is a low valid.
+  assign st_idle_o[`KSL_ST_IDLE_INSTR]   = align2_reg[`KSL_CO_I_ARVALID] & ~trail_i[`KSL_CO_I_ARVALID];
+  assign st_idle_o[`KSL_ST_IDLE_DATA_AW] = align2_reg[`KSL_CO_D_AWVALID] & ~trail_i[`KSL_CO_D_AWVALID];
+  assign st_idle_o[`KSL_ST_IDLE_DATA_W] = align2_reg[`KSL_CO_D_WVALID] & ~trail_i[`KSL_CO_D_WVALID];
+  assign st_idle_o[`KSL_ST_IDLE_DATA_AR] = align2_reg[`KSL_CO_D_ARVALID] & ~trail_i[`KSL_CO_D_ARVALID];
+  assign st_idle_o[`KSL_ST_IDLE_RETIRE] = align2_reg[`KSL_CO_R_VALID] & ~trail_i[`KSL_CO_R_VALID];
+  assign st_idle_o[`KSL_ST_IDLE_RESTORE] = align2_reg[`KSL_CO_HALT_ACK] & ~trail_i[`KSL_CO_HALT_ACK];
 
   // Channel groups
   wire instr_ar_diff;
@@ -272,11 +300,13 @@ module ksl_compare (
   wire retire_diff;
   wire both_retire_valid;
 
-  assign instr_ar_diff     = |raw_diff[`KSL_FLD_I_FIRST+8:`KSL_FLD_I_FIRST];
-  assign data_aw_diff      = |raw_diff[`KSL_FLD_AW_FIRST+8:`KSL_FLD_AW_FIRST];
-  assign data_w_diff       = |raw_diff[`KSL_FLD_W_FIRST+3:`KSL_FLD_W_FIRST];
-  assign data_ar_diff      = |raw_diff[`KSL_FLD_AR_FIRST+8:`KSL_FLD_AR_FIRST];
-  assign retire_diff       = |raw_diff[`KSL_FLD_R_FIRST+9:`KSL_FLD_R_FIRST];
+  // The self-test field counts as a difference here, so no request or record
+  // passes on an injected compare.
+  assign instr_ar_diff     = |status_diff[`KSL_FLD_I_FIRST+8:`KSL_FLD_I_FIRST];
+  assign data_aw_diff      = |status_diff[`KSL_FLD_AW_FIRST+8:`KSL_FLD_AW_FIRST];
+  assign data_w_diff       = |status_diff[`KSL_FLD_W_FIRST+3:`KSL_FLD_W_FIRST];
+  assign data_ar_diff      = |status_diff[`KSL_FLD_AR_FIRST+8:`KSL_FLD_AR_FIRST];
+  assign retire_diff       = |status_diff[`KSL_FLD_R_FIRST+9:`KSL_FLD_R_FIRST];
   assign both_retire_valid = ~align2_reg[`KSL_CO_R_VALID] & trail_i[`KSL_CO_R_VALID];
 
   // ---------------------------------------------------------------------------
@@ -313,8 +343,8 @@ module ksl_compare (
       diff_any_reg    <= (|real_diff) & ~suppress;
       rec_valid_reg   <= trail_i[`KSL_CO_R_VALID] & ~suppress;
       rec_checked_reg <= both_retire_valid & ~retire_diff & ~suppress;
-      rec_pc_eq_reg   <= both_retire_valid & ~raw_diff[`KSL_FLD_R_FIRST+1] & ~suppress;
-      st_hit_o        <= (|(raw_diff & st_select)) & ~suppress;
+      rec_pc_eq_reg   <= both_retire_valid & ~status_diff[`KSL_FLD_R_FIRST+1] & ~suppress;
+      st_hit_o        <= (|(st_select & low_diff)) & ~suppress;
     end
   end
 

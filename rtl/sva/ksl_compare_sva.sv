@@ -15,6 +15,7 @@ module ksl_compare_sva (
     input wire                        st_inj_valid_i,
     input wire [`KSL_FIELD_IDX_W-1:0] st_inj_field_i,
     input wire                        st_hit_o,
+    input wire [  `KSL_ST_IDLE_W-1:0] st_idle_o,
     input wire                        eq_instr_ar_o,
     input wire                        eq_data_aw_o,
     input wire                        eq_data_w_o,
@@ -159,6 +160,16 @@ module ksl_compare_sva (
     end
   endfunction
 
+  function automatic [WIDTH-1:0] bits_of(input [5:0] field);
+    integer position;
+    begin
+      bits_of = {WIDTH{1'b0}};
+      for (position = 0; position < WIDTH; position = position + 1) begin
+        if (field_of_bit(position) == field) bits_of[position] = 1'b1;
+      end
+    end
+  endfunction
+
   function automatic [FIELD_N-1:0] fields_of(input [WIDTH-1:0] diff);
     integer position;
     begin
@@ -198,29 +209,45 @@ module ksl_compare_sva (
   end
 
   wire               st_effective;
-  wire [  WIDTH-1:0] flip;
+  wire [  WIDTH-1:0] sw_flip;
+  wire [  WIDTH-1:0] st_low;
+  wire [  WIDTH-1:0] true_diff;
   wire [FIELD_N-1:0] fields_all;
   wire [FIELD_N-1:0] st_field_mask;
   wire [FIELD_N-1:0] fields_real;
+  wire [FIELD_N-1:0] fields_status;
+  wire               st_low_real;
   wire               quiet;
   wire               both_valid;
   wire [        7:0] ref_code;
   wire               ref_multi;
+  wire [        5:0] ref_idle;
 
+  // The self-test field keeps every real difference but the one in its
+  // flipped bit, which instead cancels the hit. Status sees the field as
+  // differing whatever its bits.
   assign st_effective = st_inj_valid_i && (st_inj_field_i < 6'd45)
                      && !(sw_inj_valid_i && (sw_inj_field_i == st_inj_field_i));
-  assign flip = (sw_inj_valid_i ? low_bit_of(
-      sw_inj_field_i
-  ) : {WIDTH{1'b0}}) | (st_effective ? low_bit_of(
-      st_inj_field_i
-  ) : {WIDTH{1'b0}});
-  assign fields_all = fields_of(lead_d2_reg ^ trail_i ^ flip);
+  assign sw_flip = sw_inj_valid_i ? low_bit_of(sw_inj_field_i) : {WIDTH{1'b0}};
+  assign st_low = st_effective ? low_bit_of(st_inj_field_i) : {WIDTH{1'b0}};
+  assign true_diff = lead_d2_reg ^ trail_i;
+  assign fields_all = fields_of(true_diff ^ sw_flip);
   assign st_field_mask = st_effective ? ({{(FIELD_N-1){1'b0}}, 1'b1} << st_inj_field_i) : {FIELD_N{1'b0}};
-  assign fields_real = fields_all & ~st_field_mask;
+  assign fields_real = fields_of((true_diff ^ sw_flip) & ~st_low);
+  assign fields_status = fields_all | st_field_mask;
+  assign st_low_real = |(true_diff & st_low);
   assign quiet = (warm_reg >= 4'd2) && !flush_i && (flush_hist_reg == 2'b00);
   assign both_valid = lead_d2_reg[`KSL_CO_R_VALID] && trail_i[`KSL_CO_R_VALID];
   assign ref_code = lowest_code(fields_real);
   assign ref_multi = $countones(fields_real) > 1;
+  assign ref_idle = {
+    !lead_d2_reg[`KSL_CO_HALT_ACK] && !trail_i[`KSL_CO_HALT_ACK],
+    !lead_d2_reg[`KSL_CO_R_VALID] && !trail_i[`KSL_CO_R_VALID],
+    !lead_d2_reg[`KSL_CO_D_ARVALID] && !trail_i[`KSL_CO_D_ARVALID],
+    !lead_d2_reg[`KSL_CO_D_WVALID] && !trail_i[`KSL_CO_D_WVALID],
+    !lead_d2_reg[`KSL_CO_D_AWVALID] && !trail_i[`KSL_CO_D_AWVALID],
+    !lead_d2_reg[`KSL_CO_I_ARVALID] && !trail_i[`KSL_CO_I_ARVALID]
+  };
 
   // ---------------------------------------------------------------------------
   // Realignment polarity
@@ -237,19 +264,19 @@ module ksl_compare_sva (
   assert property (@(posedge clk) disable iff (!rst_n) quiet |=> (diff_any_o == $past(
       |fields_real
   )) && (eq_instr_ar_o == $past(
-      fields_all[8:0] == 9'd0
+      fields_status[8:0] == 9'd0
   )) && (eq_data_aw_o == $past(
-      fields_all[18:10] == 9'd0
+      fields_status[18:10] == 9'd0
   )) && (eq_data_w_o == $past(
-      fields_all[22:19] == 4'd0
+      fields_status[22:19] == 4'd0
   )) && (eq_data_ar_o == $past(
-      fields_all[32:24] == 9'd0
+      fields_status[32:24] == 9'd0
   )) && (rec_valid_o == $past(
       trail_i[`KSL_CO_R_VALID]
   )) && (rec_checked_o == $past(
-      both_valid && (fields_all[43:34] == 10'd0)
+      both_valid && (fields_status[43:34] == 10'd0)
   )) && (rec_pc_eq_o == $past(
-      both_valid && !fields_all[35]
+      both_valid && !fields_status[35]
   )))
   else $error("status outputs differ from the reference compare");
 
@@ -261,7 +288,7 @@ module ksl_compare_sva (
 
   a_selftest_hit :
   assert property (@(posedge clk) disable iff (!rst_n) quiet |=> st_hit_o == $past(
-      st_effective && |(fields_all & st_field_mask)
+      st_effective && !st_low_real
   ))
   else $error("self-test hit differs from the reference");
 
@@ -300,6 +327,24 @@ module ksl_compare_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     (quiet && st_effective && |(fields_all & ~st_field_mask)) ##1 !flush_i |=> mm_valid_o)
   else $error("real difference hidden by a self-test injection");
+
+  a_selftest_keeps_upper :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (quiet && st_effective && |(true_diff & bits_of(
+      st_inj_field_i
+  ) & ~st_low)) ##1 !flush_i |=> mm_valid_o)
+  else $error("real difference in the injected field hidden by the injection");
+
+  a_selftest_low_cancels :
+  assert property (@(posedge clk) disable iff (!rst_n) (quiet && st_effective && st_low_real) |=> !st_hit_o)
+  else $error("self-test hit despite a real difference in the flipped bit");
+
+  // ---------------------------------------------------------------------------
+  // Idle channels of the compare frame
+  // ---------------------------------------------------------------------------
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (warm_reg >= 4'd2) |-> st_idle_o == ref_idle)
+  else $error("idle flags differ from the valids of the compare frame");
 
   a_multi_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) mm_multi_o |-> mm_valid_o)
@@ -379,6 +424,7 @@ bind ksl_compare ksl_compare_sva u_ksl_compare_sva (
     .st_inj_valid_i(st_inj_valid_i),
     .st_inj_field_i(st_inj_field_i),
     .st_hit_o      (st_hit_o),
+    .st_idle_o     (st_idle_o),
     .eq_instr_ar_o (eq_instr_ar_o),
     .eq_data_aw_o  (eq_data_aw_o),
     .eq_data_w_o   (eq_data_w_o),

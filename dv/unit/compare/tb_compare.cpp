@@ -121,6 +121,8 @@ public:
     Rng& rng() { return rng_; }
     uint64_t events_seen() const { return event_total_; }
     uint64_t st_hits_seen() const { return st_hit_total_; }
+    unsigned idle_seen() const { return idle_seen_; }
+    unsigned busy_seen() const { return busy_seen_; }
     uint64_t last_code() const { return last_code_; }
     bool     last_multi() const { return last_multi_; }
 
@@ -205,20 +207,26 @@ private:
         frame.known = true;
         Bundle lead  = inputs_[inputs_.size() - 3].lead;
         Bundle trail = now.trail;
-        frame.retire_touched = (now.sw_inj && now.sw_field >= kRetireFirst && now.sw_field < 44) ||
-                               (now.st_inj && now.st_field >= kRetireFirst && now.st_field < 44);
+        frame.retire_touched = now.sw_inj && now.sw_field >= kRetireFirst && now.sw_field < 44;
         if (now.sw_inj && now.sw_field < kFieldCount) trail.flip(kFields[now.sw_field].lo);
         bool st_own = now.st_inj && now.st_field < kFieldCount &&
                       !(now.sw_inj && now.sw_field == now.st_field);
-        if (st_own) trail.flip(kFields[now.st_field].lo);
         for (unsigned f = 0; f < kFieldCount; f++)
             if (lead.field(f) != trail.field(f)) frame.raw_diff |= 1ull << f;
         frame.diff = frame.raw_diff;
+        // The injected field: a real difference above its lowest bit stays an
+        // ordinary event, one in its lowest bit cancels the hit, and the
+        // status outputs see the field as differing in any case.
         if (st_own) {
+            unsigned f      = now.st_field;
+            uint64_t upper  = (lead.field(f) ^ trail.field(f)) >> 1;
+            bool     low    = (lead.field(f) ^ trail.field(f)) & 1;
             frame.st_active = true;
-            frame.st_field  = now.st_field;
-            frame.st_hit    = (frame.raw_diff >> now.st_field) & 1;
-            frame.diff &= ~(1ull << now.st_field);
+            frame.st_field  = f;
+            frame.st_hit    = !low;
+            frame.diff &= ~(1ull << f);
+            if (upper) frame.diff |= 1ull << f;
+            frame.raw_diff |= 1ull << f;
         }
         frame.lead_valid  = lead.field(kRetireFirst);
         frame.trail_valid = trail.field(kRetireFirst);
@@ -260,15 +268,26 @@ private:
             return;
         }
 
+        // idle channels of this frame, from the valids of both copies
+        if (inputs_.size() >= 3 && cycles_since_reset_ >= 2) {
+            const Bundle& lead  = inputs_[inputs_.size() - 3].lead;
+            const Bundle& trail = now.trail;
+            const unsigned valid_field[6] = {0, 10, 19, 24, kRetireFirst, 44};
+            unsigned idle = 0;
+            for (unsigned c = 0; c < 6; c++)
+                if (!lead.field(valid_field[c]) && !trail.field(valid_field[c])) idle |= 1u << c;
+            check_.eq("st_idle_o", dut_->st_idle_o, idle);
+            idle_seen_ |= idle;
+            busy_seen_ |= ~idle & 0x3F;
+        }
+
         // status of frame k-1
         const Frame* status = frame_at(1);
         bool status_disputed = now.flush && status && !status->suppressed;
         if (status && status->known && !status_disputed) {
             bool quiet = status->suppressed;
             uint64_t raw = status->raw_diff;
-            uint64_t st_group = status->st_active ? (1ull << status->st_field) : 0;
             auto group_eq = [&](const char* name, unsigned seen, uint64_t mask) {
-                if (st_group & mask) return;
                 check_.eq(name, seen, quiet ? 0 : ((raw & mask) == 0));
             };
             group_eq("eq_instr_ar_o", dut_->eq_instr_ar_o, kInstrArMask);
@@ -280,7 +299,7 @@ private:
             if (dut_->st_hit_o) st_hit_total_++;
             if (!status->retire_touched)
                 check_.eq("rec_valid_o", dut_->rec_valid_o, quiet ? 0 : status->trail_valid);
-            if (!(st_group & kRetireMask) && !status->retire_touched) {
+            if (!status->retire_touched) {
                 bool both = status->lead_valid && status->trail_valid;
                 check_.eq("rec_checked_o", dut_->rec_checked_o,
                           quiet ? 0 : (both && !(raw & kRetireMask)));
@@ -371,6 +390,8 @@ private:
     uint64_t                      st_hit_total_       = 0;
     unsigned                      last_code_          = 0;
     bool                          last_multi_         = false;
+    unsigned                      idle_seen_          = 0;
+    unsigned                      busy_seen_          = 0;
 };
 
 // -----------------------------------------------------------------------------
@@ -525,6 +546,47 @@ KSL_TEST(compare_r9_inject, 100000) {
         check.eq("multi without the injected field", bench.last_multi(), 0);
         check.eq("test flag beside real event", bench.st_hits_seen() - hits, 1);
     }
+
+    // real difference inside the injected field, above and in the flipped bit
+    for (unsigned f = 0; f < kFieldCount; f++) {
+        for (unsigned where = 0; where < 2; where++) {
+            if (where == 0 && kFields[f].width == 1) continue;
+            uint64_t events = bench.events_seen(), hits = bench.st_hits_seen();
+            CycleInput in = bench.clean_cycle();
+            in.st_inj   = true;
+            in.st_field = f;
+            unsigned bit = where == 0 ? 1 + rng.below(kFields[f].width - 1) : 0;
+            in.trail.flip(kFields[f].lo + bit);
+            bench.step(in);
+            bench.idle(3);
+            if (where == 0) {
+                check.eq("upper-bit difference in the injected field: events",
+                         bench.events_seen() - events, 1);
+                check.eq("upper-bit difference in the injected field: code", bench.last_code(),
+                         code_of(f));
+                check.eq("upper-bit difference in the injected field: st_hit",
+                         bench.st_hits_seen() - hits, 1);
+            } else {
+                check.eq("flipped-bit difference: events", bench.events_seen() - events, 0);
+                check.eq("flipped-bit difference: st_hit", bench.st_hits_seen() - hits, 0);
+            }
+        }
+    }
+
+    // idle flags over random valids
+    for (unsigned n = 0; n < 2000; n++) {
+        CycleInput in = bench.clean_cycle();
+        const unsigned valid_field[6] = {0, 10, 19, 24, kRetireFirst, 44};
+        for (unsigned c = 0; c < 6; c++) {
+            if (rng.pct(60)) in.lead.set_field(valid_field[c], 0);
+            if (rng.pct(60)) in.trail.set_field(valid_field[c], 0);
+            else if (rng.pct(50)) in.trail.set_field(valid_field[c], 1);
+        }
+        bench.step(in);
+    }
+    bench.idle(3);
+    check.eq("every channel seen idle", bench.idle_seen(), 0x3F);
+    check.eq("every channel seen busy", bench.busy_seen(), 0x3F);
 
     // software injection is a real difference
     for (unsigned f = 0; f < kFieldCount; f++) {
