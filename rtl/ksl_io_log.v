@@ -3,6 +3,7 @@
 // =============================================================================
 
 `include "ksl_defs.vh"
+`include "ksl_seq.vh"
 
 module ksl_io_log (
     input  wire                      clk,
@@ -55,6 +56,8 @@ module ksl_io_log (
   localparam integer CNT_W = `KSL_LOG_IDX_W + 1;
   localparam integer SEQ_W = `KSL_SEQ_W;
 
+  `KSL_SEQ_FUNCTIONS
+
   // Departure reasons in departure_info_o[19:16]
   localparam [3:0] REASON_FIELD = 4'd1;
   localparam [3:0] REASON_NEWER = 4'd2;
@@ -99,12 +102,14 @@ module ksl_io_log (
   wire full = (count_reg == DEPTH[CNT_W-1:0]);
   wire empty = (count_reg == {CNT_W{1'b0}});
 
-  wire push = push_i & rst_n & ~full;
+  // A push waits out a response cycle, so that both share one data input.
+  wire ready = rst_n & ~full & ~resp_valid_i;
+  wire push = push_i & ready;
+  wire [`KSL_DATA_W-1:0] data_in = resp_valid_i ? resp_data_i : data_i;
 
   // Head is committed when its number is older than the committed count
   wire [SEQ_W-1:0] head_seq = entry_seq[head_reg];
-  wire [SEQ_W-1:0] head_age = commit_mem_count_i - head_seq;
-  wire pop = ~empty & (head_age != {SEQ_W{1'b0}}) & ~head_age[SEQ_W-1];
+  wire pop = ~empty & ksl_seq_older(head_seq, commit_mem_count_i);
 
   // ---------------------------------------------------------------------------
   // Replay entry
@@ -114,22 +119,21 @@ module ksl_io_log (
   wire replay_kind = entry_kind[replay_idx] == `KSL_KIND_WRITE;
 
   // Request number compared with the replay entry, modulo the window
-  wire [SEQ_W-1:0] rq_delta = rq_seq_i - replay_seq;
-  wire rq_same = (rq_delta == {SEQ_W{1'b0}});
-  wire rq_newer = ~rq_same & ~rq_delta[SEQ_W-1];
-  wire [SEQ_W-1:0] nr_delta = nr_seq_i - replay_seq;
-  wire nr_not_old = ~nr_delta[SEQ_W-1];
+  wire rq_same = (rq_seq_i == replay_seq);
+  wire rq_newer = ksl_seq_older(replay_seq, rq_seq_i);
+  wire nr_not_old = (nr_seq_i == replay_seq) | ksl_seq_older(replay_seq, nr_seq_i);
 
+  wire [`KSL_DATA_W-1:0] replay_data = entry_data[replay_idx];
   wire field_match = (rq_kind_i == entry_kind[replay_idx]) &
                      (rq_addr_i == entry_addr[replay_idx]) &
                      (rq_size_i == entry_size[replay_idx]) &
                      (rq_strb_i == entry_strb[replay_idx]) &
-                     (~replay_kind | (rq_data_i == entry_data[replay_idx]));
+                     (~replay_kind | (rq_data_i == replay_data));
 
   assign rq_hit_o   = replay_reg & rq_valid_i & rq_same;
   assign rq_match_o = field_match;
   assign rq_done_o  = replay_kind | arrived_reg[replay_idx];
-  assign rq_rdata_o = entry_data[replay_idx];
+  assign rq_rdata_o = replay_data;
   assign rq_rresp_o = entry_rresp[replay_idx];
 
   // ---------------------------------------------------------------------------
@@ -215,16 +219,15 @@ module ksl_io_log (
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
-      head_reg           <= {IDX_W{1'b0}};
-      tail_reg           <= {IDX_W{1'b0}};
-      count_reg          <= {CNT_W{1'b0}};
-      arrived_reg        <= {DEPTH{1'b0}};
-      replay_reg         <= 1'b0;
-      replay_at_reg      <= {CNT_W{1'b0}};
-      replay_end_reg     <= {CNT_W{1'b0}};
-      departed_reg       <= 1'b0;
-      departure_reg      <= 1'b0;
-      departure_info_reg <= {`KSL_INFO_W{1'b0}};
+      head_reg       <= {IDX_W{1'b0}};
+      tail_reg       <= {IDX_W{1'b0}};
+      count_reg      <= {CNT_W{1'b0}};
+      arrived_reg    <= {DEPTH{1'b0}};
+      replay_reg     <= 1'b0;
+      replay_at_reg  <= {CNT_W{1'b0}};
+      replay_end_reg <= {CNT_W{1'b0}};
+      departed_reg   <= 1'b0;
+      departure_reg  <= 1'b0;
     end else begin
       if (push) begin
         tail_reg <= tail_reg + 1'b1;
@@ -246,10 +249,20 @@ module ksl_io_log (
       end
 
       departure_reg <= departs & ~replay_arm_i;
-      if (departs) begin
-        departure_info_reg <= {12'd0, depart_reason, replay_seq, depart_seq};
-      end
     end
+  end
+
+  // Information word, read only with the departure pulse
+  wire departure_clk;
+
+  ksl_clock_gate u_departure_gate (
+      .clk_i(clk),
+      .en_i (departs),
+      .clk_o(departure_clk)
+  );
+
+  always @(posedge departure_clk) begin
+    departure_info_reg <= {12'd0, depart_reason, replay_seq, depart_seq};
   end
 
   // ---------------------------------------------------------------------------
@@ -298,9 +311,8 @@ module ksl_io_log (
         strb_reg <= strb_i;
       end
 
-      // An entry's response always arrives after its push.
       always @(posedge data_clk) begin
-        data_reg <= request ? data_i : resp_data_i;
+        data_reg <= data_in;
       end
 
       always @(posedge response_clk) begin
@@ -320,7 +332,7 @@ module ksl_io_log (
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign ready_o          = rst_n & ~full;
+  assign ready_o          = ready;
   assign push_idx_o       = tail_reg;
   assign replay_active_o  = replay_reg;
   assign replay_seq_o     = replay_seq;

@@ -109,7 +109,11 @@ module ksl_io_log_sva (
                    replay_active_o && !replay_arm_i && pop |-> replay_at_reg != '0);
 
   a_ready_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) count_reg != DEPTH[`KSL_LOG_IDX_W:0] |-> ready_o);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   count_reg != DEPTH[`KSL_LOG_IDX_W:0] && !resp_valid_i |-> ready_o);
+
+  a_no_push_with_response :
+  assert property (@(posedge clk) disable iff (!rst_n) resp_valid_i |-> !ready_o);
 
   a_departure_once :
   assert property (@(posedge clk) disable iff (!rst_n) departure_o |-> !departed);

@@ -94,10 +94,12 @@ public:
     // One cycle: drive, check the combinational answers and the state, clock.
     void step(LogInput in) {
         in.commit_count = commit_count;
+        // ready_o is low in a response cycle, so a gate holds its push there
+        if (in.resp) in.push = false;
         drive(in);
         dut_->eval();
 
-        if (in.rst_n && reset_seen_ && (since_reset_ > 0 || check_first_cycle)) check_state();
+        if (in.rst_n && reset_seen_ && (since_reset_ > 0 || check_first_cycle)) check_state(in.resp);
         last_ready = dut_->ready_o;
 
         // replay answers of this cycle
@@ -283,9 +285,10 @@ private:
         dut_->nr_seq_i     = in.nr_seq;
     }
 
-    void check_state() {
+    // A response cycle takes the data input, so no push is accepted in it.
+    void check_state(bool response) {
         check_.eq("occupancy_o", dut_->occupancy_o, entries_.size());
-        check_.eq("ready_o", dut_->ready_o, entries_.size() < kDepth);
+        check_.eq("ready_o", dut_->ready_o, entries_.size() < kDepth && !response);
         check_.eq("replay_active_o", dut_->replay_active_o, replay_active());
         if (replay_active()) check_.eq("replay_seq_o", dut_->replay_seq_o, entries_[replay_pos_].seq);
     }
@@ -314,11 +317,15 @@ static void commit_through(LogBench& bench, unsigned seq) {
     }
 }
 
+// Count push cycles only, because a response cycle takes no push.
 static void fill(LogBench& bench, unsigned count, unsigned respond_pct) {
-    for (unsigned n = 0; n < count; n++) {
+    for (unsigned n = 0; n < count;) {
         LogInput in;
-        if (bench.can_push()) bench.push_next(in);
         if (bench.rng().pct(respond_pct)) bench.respond_random(in);
+        if (!in.resp) {
+            if (bench.can_push()) bench.push_next(in);
+            n++;
+        }
         bench.step(in);
     }
 }
