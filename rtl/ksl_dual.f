@@ -16,7 +16,11 @@ rtl/ksl_shadow_store.v
 rtl/ksl_shadow_commit.v
 rtl/ksl_shadow.v
 rtl/ksl_rollback.v
+rtl/ksl_alarm_leaf.v
+rtl/ksl_alarm_router.v
+rtl/ksl_alarm_tree.v
 rtl/ksl_fault_collector.v
+rtl/ksl_selftest.v
 rtl/ksl_config_regs.v
 rtl/ksl_config.v
 rtl/ksl_dual_top.v

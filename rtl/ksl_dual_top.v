@@ -308,6 +308,7 @@ module ksl_dual_top #(
   wire                                  cmp_rec_pc_eq;
   wire                                  cmp_mm_multi;
   wire                                  cmp_st_hit;
+  wire [             `KSL_ST_IDLE_W-1:0] cmp_st_idle;
   wire [            `KSL_MM_CODE_W-1:0] cmp_first_code;
   wire [                          15:0] cmp_event_count;
 
@@ -332,6 +333,7 @@ module ksl_dual_top #(
   wire [               `KSL_INFO_W-1:0] seq_escalate_info;
   wire                                  seq_drain_tmo;
   wire                                  seq_halt_tmo;
+  wire                                  seq_restore_tmo;
   wire [                          15:0] seq_rb_count;
   wire [                          15:0] seq_rb_last_dur;
 
@@ -403,6 +405,25 @@ module ksl_dual_top #(
   wire [                          15:0] sh_ce_count;
   wire [                          15:0] sh_ue_count;
 
+  // self-test ECC check
+  wire                                  st_ecc_valid;
+  wire                                  st_ecc_ready;
+  wire [           `KSL_ECC_CODE_W-1:0] st_ecc_flip;
+  wire                                  st_ecc_done;
+  wire [               `KSL_DATA_W-1:0] st_ecc_data;
+  wire                                  st_ecc_ce;
+  wire                                  st_ecc_ue;
+
+  // self-test
+  wire                                  st_busy;
+  wire                                  st_inj_valid;
+  wire [          `KSL_FIELD_IDX_W-1:0] st_inj_field;
+  wire [                           1:0] st_inj_copy;
+  wire                                  st_lb_valid;
+  wire [            `KSL_ALM_SRC_W-1:0] st_lb_leaf;
+  wire                                  st_src_fail;
+  wire [               `KSL_INFO_W-1:0] st_src_fail_info;
+
   // configuration
   wire [                          31:0] cfg_ctrl;
   wire [                          31:0] cfg_rb_window;
@@ -410,6 +431,8 @@ module ksl_dual_top #(
   wire [                          15:0] cfg_halt_tmo;
   wire [                          15:0] cfg_scrub_rate;
   wire [                          15:0] cfg_selftest_period;
+  wire [                          15:0] cfg_restore_tmo;
+  wire [                          15:0] cfg_hb_period;
   wire [                          31:0] cfg_wdg_open;
   wire [                          31:0] cfg_wdg_close;
   wire [             `KSL_WIN_N*32-1:0] cfg_win_base;
@@ -432,6 +455,22 @@ module ksl_dual_top #(
   wire                                  cfg_inj_ecc_valid;
   wire [          `KSL_SRAM_ADDR_W-1:0] cfg_inj_ecc_word;
   wire [           `KSL_ECC_CODE_W-1:0] cfg_inj_ecc_flip;
+  wire                                  cfg_inj_alarm_valid;
+  wire [            `KSL_ALM_SRC_W-1:0] cfg_inj_alarm_leaf;
+  wire [                          31:0] st_status;
+  wire [                          31:0] vote_status;
+
+  // no voter in the dual build
+  assign vote_status = 32'd0;
+
+  // alarm network
+  wire                                  alm_valid;
+  wire [            `KSL_ALM_SRC_W-1:0] alm_src;
+  wire [           `KSL_ALM_KIND_W-1:0] alm_kind;
+  wire                                  alm_src_dead;
+  wire [               `KSL_INFO_W-1:0] alm_src_dead_info;
+  wire                                  alm_src_parity;
+  wire [               `KSL_INFO_W-1:0] alm_src_parity_info;
 
   // fault collector
   wire [            `KSL_SRC_INT_N-1:0] src_int;
@@ -684,9 +723,10 @@ module ksl_dual_top #(
       .flush_i       (seq_cmp_flush),
       .sw_inj_valid_i(cfg_inj_cmp_valid),
       .sw_inj_field_i(cfg_inj_cmp_field),
-      .st_inj_valid_i(1'b0),
-      .st_inj_field_i({`KSL_FIELD_IDX_W{1'b0}}),
+      .st_inj_valid_i(st_inj_valid),
+      .st_inj_field_i(st_inj_field),
       .st_hit_o      (cmp_st_hit),
+      .st_idle_o     (cmp_st_idle),
       .eq_instr_ar_o (cmp_eq_instr_ar),
       .eq_data_aw_o  (cmp_eq_data_aw),
       .eq_data_w_o   (cmp_eq_data_w),
@@ -947,6 +987,13 @@ module ksl_dual_top #(
       .inj_valid_i        (cfg_inj_ecc_valid),
       .inj_word_i         (cfg_inj_ecc_word),
       .inj_flip_i         (cfg_inj_ecc_flip),
+      .st_ecc_valid_i     (st_ecc_valid),
+      .st_ecc_ready_o     (st_ecc_ready),
+      .st_ecc_flip_i      (st_ecc_flip),
+      .st_ecc_done_o      (st_ecc_done),
+      .st_ecc_data_o      (st_ecc_data),
+      .st_ecc_ce_o        (st_ecc_ce),
+      .st_ecc_ue_o        (st_ecc_ue),
       .src_ce_o           (sh_src_ce),
       .src_ue_o           (sh_src_ue),
       .src_ecc_info_o     (sh_src_ecc_info),
@@ -972,6 +1019,7 @@ module ksl_dual_top #(
       .rb_window_i        (cfg_rb_window),
       .drain_tmo_i        (cfg_drain_tmo),
       .halt_tmo_i         (cfg_halt_tmo),
+      .restore_tmo_i      (cfg_restore_tmo),
       .halt_ack0_i        (c0_halt_ack_i),
       .halt_ack1_i        (c1_halt_ack_i),
       .drain_done_i       (gate_drain_done),
@@ -1003,22 +1051,59 @@ module ksl_dual_top #(
       .src_escalate_info_o(seq_escalate_info),
       .src_drain_tmo_o    (seq_drain_tmo),
       .src_halt_tmo_o     (seq_halt_tmo),
+      .src_restore_tmo_o  (seq_restore_tmo),
       .rb_count_o         (seq_rb_count),
       .rb_last_dur_o      (seq_rb_last_dur)
   );
 
   // ===========================================================================
+  // Latent-fault self-test
+  // ===========================================================================
+  assign st_busy = rollback_busy | log_replay_active;
+
+  ksl_selftest #(
+      .COPIES(2)
+  ) u_selftest (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable_i        (cfg_ctrl[2]),
+      .period_i        (cfg_selftest_period),
+      .busy_i          (st_busy),
+      .st_inj_valid_o  (st_inj_valid),
+      .st_inj_field_o  (st_inj_field),
+      .st_inj_copy_o   (st_inj_copy),
+      .st_idle_i       (cmp_st_idle),
+      .st_hit_i        (cmp_st_hit),
+      .st_ecc_valid_o  (st_ecc_valid),
+      .st_ecc_ready_i  (st_ecc_ready),
+      .st_ecc_flip_o   (st_ecc_flip),
+      .st_ecc_done_i   (st_ecc_done),
+      .st_ecc_data_i   (st_ecc_data),
+      .st_ecc_ce_i     (st_ecc_ce),
+      .st_ecc_ue_i     (st_ecc_ue),
+      .lb_valid_o      (st_lb_valid),
+      .lb_leaf_o       (st_lb_leaf),
+      .loopback_valid_i(fc_loopback_valid),
+      .loopback_src_i  (fc_loopback_src),
+      .src_fail_o      (st_src_fail),
+      .src_fail_info_o (st_src_fail_info),
+      .status_o        (st_status)
+  );
+
+  // ===========================================================================
   // Fault sources
   // ===========================================================================
-  // Watchdog is raised inside the collector. Dead link, self-test and the
-  // voter sources belong to units that this build does not contain yet.
+  // Watchdog is raised inside the collector. Dead link and the voter sources
+  // belong to units that this build does not contain yet.
   assign src_int = {
-    14'd0,
+    12'd0,
+    seq_restore_tmo,
+    alm_src_parity,
     1'b0,
     1'b0,
     cfg_sw_alarm,
-    1'b0,
-    1'b0,
+    st_src_fail,
+    alm_src_dead,
     1'b0,
     seq_halt_tmo,
     seq_drain_tmo,
@@ -1035,7 +1120,12 @@ module ksl_dual_top #(
   };
 
   assign src_info = {
-    {(`KSL_SRC_INT_N - 10) * `KSL_INFO_W{1'b0}},
+    {(`KSL_SRC_INT_N - 19) * `KSL_INFO_W{1'b0}},
+    alm_src_parity_info,
+    {3 * `KSL_INFO_W{1'b0}},
+    st_src_fail_info,
+    alm_src_dead_info,
+    {3 * `KSL_INFO_W{1'b0}},
     cfg_src_integ_info,
     gate_src_protocol_info,
     gate_src_wr_buserr_info,
@@ -1049,18 +1139,39 @@ module ksl_dual_top #(
   };
 
   // ===========================================================================
+  // Alarm network
+  // ===========================================================================
+  ksl_alarm_tree u_alarm_tree (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alarm_i          (alarm_i),
+      .inj_valid_i      (cfg_inj_alarm_valid),
+      .inj_leaf_i       (cfg_inj_alarm_leaf),
+      .lb_valid_i       (st_lb_valid),
+      .lb_leaf_i        (st_lb_leaf),
+      .hb_period_i      (cfg_hb_period),
+      .alarm_valid_o    (alm_valid),
+      .alarm_ack_i      (fc_alarm_ack),
+      .alarm_src_o      (alm_src),
+      .alarm_kind_o     (alm_kind),
+      .src_dead_o       (alm_src_dead),
+      .src_dead_info_o  (alm_src_dead_info),
+      .src_parity_o     (alm_src_parity),
+      .src_parity_info_o(alm_src_parity_info)
+  );
+
+  // ===========================================================================
   // Fault collector
   // ===========================================================================
-  // The alarm network lands later; its root port is held idle.
   ksl_fault_collector u_collector (
       .clk               (clk),
       .rst_n             (rst_n),
       .src_int_i         (src_int),
       .src_info_i        (src_info),
-      .alarm_valid_i     (1'b0),
+      .alarm_valid_i     (alm_valid),
       .alarm_ack_o       (fc_alarm_ack),
-      .alarm_src_i       (7'd0),
-      .alarm_kind_i      (2'd0),
+      .alarm_src_i       (alm_src),
+      .alarm_kind_i      (alm_kind),
       .loopback_valid_o  (fc_loopback_valid),
       .loopback_src_o    (fc_loopback_src),
       .react_i           (cfg_react),
@@ -1112,6 +1223,8 @@ module ksl_dual_top #(
       .halt_tmo_o          (cfg_halt_tmo),
       .scrub_rate_o        (cfg_scrub_rate),
       .selftest_period_o   (cfg_selftest_period),
+      .restore_tmo_o       (cfg_restore_tmo),
+      .hb_period_o         (cfg_hb_period),
       .wdg_open_o          (cfg_wdg_open),
       .wdg_close_o         (cfg_wdg_close),
       .win_base_o          (cfg_win_base),
@@ -1134,6 +1247,8 @@ module ksl_dual_top #(
       .inj_ecc_valid_o     (cfg_inj_ecc_valid),
       .inj_ecc_word_o      (cfg_inj_ecc_word),
       .inj_ecc_flip_o      (cfg_inj_ecc_flip),
+      .inj_alarm_valid_o   (cfg_inj_alarm_valid),
+      .inj_alarm_leaf_o    (cfg_inj_alarm_leaf),
       .mm_first_code_i     (cmp_first_code),
       .mm_count_i          (cmp_event_count),
       .rb_count_i          (seq_rb_count),
@@ -1151,7 +1266,9 @@ module ksl_dual_top #(
       .fail_safe_i         (fc_fail_safe_active),
       .reset_req_i         (reset_req_o),
       .sticky_int_i        (fc_sticky_int),
-      .sticky_ext_i        (fc_sticky_ext)
+      .sticky_ext_i        (fc_sticky_ext),
+      .st_status_i         (st_status),
+      .vote_status_i       (vote_status)
   );
 
 endmodule

@@ -3,13 +3,9 @@
 // =============================================================================
 `verilator_config
 
-// The alarm network and the self-test land later, so the top leaves the
-// alarm pins, the loopback port and the self-test hit flag unread.
-lint_off -rule UNUSEDSIGNAL -file "*/ksl_dual_top.v" -match "*alarm_i*"
-lint_off -rule UNUSEDSIGNAL -file "*/ksl_dual_top.v" -match "*fc_alarm_ack*"
-lint_off -rule UNUSEDSIGNAL -file "*/ksl_dual_top.v" -match "*fc_loopback*"
-lint_off -rule UNUSEDSIGNAL -file "*/ksl_dual_top.v" -match "*cmp_st_hit*"
-lint_off -rule UNUSEDSIGNAL -file "*/ksl_dual_top.v" -match "*cfg_selftest_period*"
+// The dual build has one checked copy, so the self-test copy number has no
+// reader.
+lint_off -rule UNUSEDSIGNAL -file "*/ksl_dual_top.v" -match "*st_inj_copy*"
 
 // Status nets kept for debug visibility at the top; nothing reads them yet.
 lint_off -rule UNUSEDSIGNAL -file "*/ksl_dual_top.v" -match "*cmp_mm_multi*"
@@ -17,5 +13,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/ksl_dual_top.v" -match "*sh_commit_pc*"
 lint_off -rule UNUSEDSIGNAL -file "*/ksl_dual_top.v" -match "*sh_commit_count*"
 lint_off -rule UNUSEDSIGNAL -file "*/ksl_dual_top.v" -match "*fan_nmi_pending*"
 
-// Only CTRL bits 0, 1 and 3 have a consumer in the dual build.
+// Only CTRL bits 0 to 3 have a consumer in the dual build.
 lint_off -rule UNUSEDSIGNAL -file "*/ksl_dual_top.v" -match "*cfg_ctrl*"
+
+// Routers above level 1 insert no heartbeat, and the root uses two of its
+// four inputs.
+lint_off -rule UNUSEDSIGNAL -file "*/ksl_alarm_router.v" -match "*hb_slot_i*"
+lint_off -rule UNUSEDSIGNAL -file "*/ksl_alarm_tree.v" -match "*root_in_ack*"
