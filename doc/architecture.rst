@@ -39,6 +39,9 @@ Shadow state               ``ksl_shadow``,                  Commit of the checke
                            ``ksl_secded_dec``
 Rollback sequencer         ``ksl_rollback``                 Freeze, reset, restore, drain, resume,
                                                             escalation
+Alarm network              ``ksl_alarm_tree``,              Leaf synchronizers, router tree,
+                           ``ksl_alarm_router``,            heartbeat, dead-link monitor, root
+                           ``ksl_alarm_leaf``               parity check
 Fault collector            ``ksl_fault_collector``          Reactions, capture, watchdog, fail-safe
                                                             pair
 Configuration              ``ksl_config``,                  APB4 registers, key, safety settings held
@@ -48,9 +51,9 @@ Wrappers                   ``ksl_ram_sp``,                  SRAM macro, clock ga
                            ``ksl_sync``
 =========================  ===============================  =========================================
 
-The alarm network, the latent-fault self-test and the triple voter are not
-part of the delivered RTL. The collector's alarm port and the compare's
-self-test injection port are present and held idle at the top.
+The latent-fault self-test is not part of the delivered RTL. The triple
+build is described in its own section. The compare's self-test injection
+port is present and held idle at the top.
 
 Data Path Timing
 ================
@@ -299,7 +302,8 @@ Suppression below).
    * - ``eq_data_ar_o``
      - Fields 24 to 32 equal
    * - ``diff_any_o``
-     - Any field differs, the self-test field excluded
+     - Any field differs. The self-test field counts only for a difference
+       above its flipped bit
    * - ``rec_valid_o``
      - Core 1's retire valid
    * - ``rec_checked_o``
@@ -309,7 +313,7 @@ Suppression below).
    * - ``rec_o``
      - Core 1's retire record, registered without suppression
    * - ``st_hit_o``
-     - The self-test field differed
+     - The self-test injection was seen (see Injection below)
 
 The ``rec_o`` bus is a plain register of core 1's record, so its bit 0 is
 not suppressed. Consumers qualify it with ``rec_valid_o``.
@@ -324,16 +328,82 @@ bundle. An index of 45 or more selects no field.
 A software injection (``sw_inj_valid_i``) is a real difference. It reaches
 every output and takes the real reactions.
 
-A self-test injection (``st_inj_valid_i``) is a field mask. The chosen
-field's result is removed from the event path and from ``diff_any_o`` and is
-reported on ``st_hit_o`` instead. A difference in any other field in the same
-cycle raises an ordinary event with its own code. The status outputs keep
-the injected field as a difference, so no request is released and no record
-is checked on an injected compare. The self-test must therefore inject only
-into a channel that is idle in both copies in the compare frame. When both
+A self-test injection (``st_inj_valid_i``) is removed from the event path
+and from ``diff_any_o`` and is reported on ``st_hit_o`` instead. The flip is
+applied ahead of the XNOR, so ``st_hit_o`` is the compare result of the flipped
+bit and a compare bit stuck at equal is found by the self-test. Each field's
+result is formed from its lowest bit, the one that is flipped, and the rest.
+For the injected field the results are as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Real difference in the injected field
+     - Event
+     - ``st_hit_o``
+   * - None
+     - None
+     - 1
+   * - In a bit other than the lowest
+     - Ordinary event with the field's own code
+     - 1
+   * - In the lowest bit
+     - None from this field
+     - 0, so the self-test reports a failure
+
+A real difference is therefore never hidden by an injection. It is either an
+ordinary event or a self-test failure. A difference in any other field in
+the same cycle raises an ordinary event with its own code. The status
+outputs always count the injected field as differing, so no request is
+released and no record is checked on an injected compare. When both
 injections select the same field in one cycle, the bit is flipped once and
 the software injection wins, so the event is ordinary and ``st_hit_o`` stays
 0.
+
+The self-test must inject only into a channel that is idle in both copies.
+``st_idle_o`` gives this for the frame that an injection in the same cycle
+acts on, combinationally from realignment stage 2 and ``trail_i``, so the
+self-test may gate ``st_inj_valid_i`` with it in the same cycle. The
+channels and their idle conditions are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Channel
+     - Fields
+     - Idle when
+   * - 0
+     - Instruction AR and R
+     - 0 to 9
+     - ``ARVALID`` low in both copies
+   * - 1
+     - Data AW
+     - 10 to 18
+     - ``AWVALID`` low in both copies
+   * - 2
+     - Data W and B
+     - 19 to 23
+     - ``WVALID`` low in both copies
+   * - 3
+     - Data AR and R
+     - 24 to 33
+     - ``ARVALID`` low in both copies
+   * - 4
+     - Retire
+     - 34 to 43
+     - Retire valid low in both copies
+   * - 5
+     - Restore
+     - 44
+     - Halt acknowledge low in both copies
+
+An injection into an idle channel cannot hold back a real request or
+record. The gate reads a status output only in the frame of a request that it
+accepted, and that request's valid is high in core 0's copy. A record is
+checked only with retire valid high in both copies. The ready fields (9, 23
+and 33) are read by no status output, so their idle bit tests only the
+valid of their channel.
 
 Suppression
 -----------
@@ -409,7 +479,8 @@ Module                    Content
                           response order toward the core, log responses
 ``ksl_gate_fetch``        Instruction port: classification, held fetch, local
                           answers, response throttle
-``ksl_gate_fifo``         Register FIFO of 2 or 4 entries with two push ports
+``ksl_gate_fifo``         Register FIFO of 2 or 4 entries with one or two push
+                          ports
 ========================  =====================================================
 
 Request classes
@@ -543,16 +614,23 @@ count, so pulses of stores that were never accepted are dropped with the
 rollback.
 
 The release decision is made from registered entry state, ``commit_mem_count_i``
-and ``replay_seq_i``, and the released request is written into a 2-entry
-system queue (AW and W) or the 2-entry system read queue. A held read needs the
-read queue empty, because a normal read accepted in the same cycle takes the
-second entry. All system writes use AWID 0 and single beats, so two writes can
-never pass each other. A device access waits while any released write has not
-received its response.
+and ``replay_seq_i``. A released write puts its entry index into two 2-entry
+queues, one for AW and one for W, and ``m_data_aw*`` and ``m_data_w*`` are read
+from the entry at the head index. This is safe because a released write stays
+in the buffer until its write response, which the system gives only after both
+handshakes. A released read is written into the 2-entry system read queue.
+A held read needs the read queue empty and is not released in a cycle in which
+a normal read is accepted, so the two share one push port. All system writes
+use AWID 0 and single beats, so two writes can never pass each other. A device
+access waits while any released write has not received its response.
 
 The system write response belongs to the oldest released write without one. A
 response other than OKAY pulses ``src_wr_buserr_o`` one cycle later, with the
-write's address in ``src_wr_buserr_info_o``.
+write's address in ``src_wr_buserr_info_o``. That address, and the address of
+``src_protocol_o`` for the data port, are read from the entry in the pulse
+cycle through a registered index. The entry cannot have been popped and
+allocated again by then, because its done flag was set only at the event. Both
+words are valid only in the pulse cycle.
 
 Forwarding
 ----------
@@ -683,8 +761,7 @@ dropped. The wait lets ``commit_mem_count_i`` settle, because the shadow state
 may still commit in the first cycle of a freeze started by ``freeze_i``.
 
 ``drain_done_o`` is a register that is high when the hold buffer and the read
-tracker are empty, no fetch is outstanding and no logged request is waiting for
-its system handshake. ``core_flush_i`` clears the posted-response queue, the
+tracker are empty and no fetch is outstanding. ``core_flush_i`` clears the posted-response queue, the
 fetch response queue, the acceptance-order state, the compare delay lines, the
 held fetch and any illegal-burst write beats still expected. Read tracker slots
 are not cleared, because they still wait for system data, and while frozen each
@@ -698,13 +775,12 @@ A write or device read released while its sequence number is not committed is
 logged. Normal reads are never logged, also when replay holds them. The commit
 test compares the sequence number with ``commit_mem_count_i`` itself, so the
 log receives its entries in sequence order and never an entry that is already
-committed. A logged request is released only when ``log_ready_i`` is high and
-no other logged request is waiting in a system queue, so the log cannot fill
-between release and handshake. ``log_push_o`` is asserted in the cycle of the
-system AW or AR handshake, with the record fields from a register loaded at
-release. A read is recorded with strobes and data of zero. For a logged read,
-the returning beat is passed to ``log_resp_valid_o`` one cycle after the system
-handshake, with the index that ``log_push_idx_i`` gave, also while frozen.
+committed. A logged request is released only when ``log_ready_i`` is high, and
+``log_push_o`` is asserted in the release cycle with the record fields taken
+from the entry. A read is recorded with strobes and data of zero, and the
+read tracker keeps the index that ``log_push_idx_i`` gave in that cycle. For a
+logged read, the returning beat is passed to ``log_resp_valid_o`` one cycle
+after the system handshake, with that index, also while frozen.
 
 While ``replay_active_i`` is high, every data read is held like a device read,
 and ``replay_seq_i`` carries the sequence number of the log's replay entry. The
@@ -727,11 +803,14 @@ A request is shown on ``rq_*`` once it is eligible (compared, and checked for a
 write) and not of an illegal shape, so a departure is only raised for an access
 on which both copies agree. A difference between the copies is an ordinary
 mismatch. For a read ``rq_strb_o`` is zero, as in its log record. The log's
-combinational answer is registered, and it is used in the next cycle if the
-request shown has not changed. When the registered answer is hit, match and
-done, a read is answered from the registered ``rq_rdata_i`` and ``rq_rresp_i``
-through the tracker, a write is dropped as complete, and ``rq_take_o`` is
-pulsed. A hit without a match, or an entry whose data has not returned, is
+hit, match and done flags are registered, and they are used in the next cycle
+if the request shown has not changed. When the registered flags are hit, match
+and done, a read is answered with ``rq_rdata_i`` and ``rq_rresp_i`` of that
+cycle through the tracker, a write is dropped as complete, and ``rq_take_o`` is
+pulsed. The data can be taken live because the log's replay entry does not
+change until the take. ``m_data_rready`` is low in the cycle of any answer made
+inside the gate, because that answer and a system beat share the data input of
+the tracker slots. A hit without a match, or an entry whose data has not returned, is
 held.
 
 The gate relies on the log keeping the entry at its replay pointer until the
@@ -781,11 +860,13 @@ Recording
 ---------
 
 The log is a FIFO of ``KSL_LOG_DEPTH`` (8) entries in sequence-number order.
-The gate pushes an entry in the cycle it issues a write or device read to the
-system for a sequence number that has not committed, and only while
-``ready_o`` is high. ``ready_o`` is low when the log is full and in every cycle
-in which ``rst_n`` is low, and high in the first cycle in which ``rst_n`` is
-high again. The entry index is ``push_idx_o`` in the same cycle. A logged
+The gate pushes an entry in the cycle it releases a write or device read to
+the system for a sequence number that has not committed, and only while
+``ready_o`` is high. ``ready_o`` is low when the log is full, in a cycle with
+``resp_valid_i`` high, and in every cycle in which ``rst_n`` is low, and high in
+the first cycle in which ``rst_n`` is high again. The response cycle is
+excluded because the request and the response share one data input of the
+entries. The entry index is ``push_idx_o`` in the same cycle. A logged
 read's response is written by index from ``resp_valid_i``, also while the gate
 is frozen, and marks the entry as arrived.
 
@@ -998,10 +1079,11 @@ mstatus    3      MPP = 3           Trap entry, mret, CSR write to mstatus
 
 The flop words are decoded where they are read, as listed below. A
 correctable error in the count, mtvec or mstatus word is written back
-corrected in the next cycle unless the word is being updated, and it is
-reported once. An uncorrectable error in one of them is reported once until
-the word is checked clean. An error in the pc word is reported by each restore
-that reads it and stays until the next commit rewrites the word.
+corrected in the next cycle in which that word is decoded, unless the word is
+being updated, and it is reported once. An uncorrectable error in one of them
+is reported once until the word is checked clean. An error in the pc word is
+reported by each restore that reads it and stays until the next commit
+rewrites the word.
 
 =========  ====================================================================
 Flop word  Decoded
@@ -1009,10 +1091,25 @@ Flop word  Decoded
 pc         Only in the pc slot of the restore read-out, by the SRAM decoder.
            The pc is rewritten by every commit, and the value read by the
            restore is corrected on the fly like an SRAM word.
-count      Every cycle, by its own decoder, ahead of the increment
-mtvec      Every cycle, by its own decoder, which also feeds the trap vector
-mstatus    Every cycle, by its own decoder
+count      By the decoder shared with mtvec, in every cycle in which that
+           decoder does not take mtvec, ahead of the increment
+mtvec      By the shared decoder, while a trap entry at the head of the
+           record queue waits for its vector, and in every second cycle while
+           the record queue is empty
+mstatus    Every cycle, by its own decoder for a 4-bit word
 =========  ====================================================================
+
+No commit can happen in a cycle in which the shared decoder takes mtvec, so
+the count is always decoded when it is incremented. The shared decoder's
+select comes from registers only. An error in mtvec is found at the latest
+when the next trap entry reaches the head of the queue or the queue empties.
+The mstatus decoder treats its 28 unstored data bits as zero and never
+corrects them, so a syndrome that names one of them is reported as
+uncorrectable. Single and double errors are handled as in a full word.
+
+The pc encoder also encodes ``RESET_VECTOR`` while reset is held, and the
+write-queue encoder also encodes the self-test pattern while the queue is
+empty.
 
 ``commit_pc_o`` and ``commit_count_o`` show the stored data bits of the pc and
 count words without correction. They are status outputs that nothing inside
@@ -1054,11 +1151,14 @@ Priority  User                                Access
 ========  ==================================  ================================
 1         Reset fill                          Write
 2         Error injection, write and check    Write, then read
-3         Restore read-out                    Read
-4         Write queue                         Write
-5         Scrub write-back                    Write, only with the queue empty
-6         Error injection, first read         Read, only with the queue empty
-7         Scrub read                          Read, only with the queue empty
+3         Self-test check read                Read
+4         Restore read-out                    Read
+5         Write queue                         Write
+6         Scrub write-back                    Write, only with the queue empty
+7         Error injection, first read         Read, only with the queue empty
+8         Scrub read                          Read, only with the queue empty
+9         Self-test write                     Write, only with the queue
+                                              empty and no scrub in flight
 ========  ==================================  ================================
 
 Read data is decoded and corrected in the cycle after the read and registered,
@@ -1087,6 +1187,41 @@ flipped in the next cycle, and reads it once more in the cycle after. That
 check read reports its result like a scrub read, so a single flip gives a
 correctable report and a double flip an uncorrectable one. A request that
 arrives while an injection is in progress is ignored.
+
+Self-test check
+---------------
+
+The self-test checks the shadow decoder through the port listed below. The
+request follows a valid/ready handshake. ``st_ecc_valid_i`` and
+``st_ecc_flip_i`` must be held until ``st_ecc_ready_o``, and ``st_ecc_ready_o``
+does not depend on ``st_ecc_valid_i``.
+
+====================  =====  ====  =========================================
+Port                  Dir    Bits  Function
+====================  =====  ====  =========================================
+``st_ecc_valid_i``    in     1     Request
+``st_ecc_ready_o``    out    1     Request accepted in this cycle when valid
+``st_ecc_flip_i``     in     39    Codeword bits to flip
+``st_ecc_done_o``     out    1     One-cycle answer pulse
+``st_ecc_data_o``     out    32    Corrected data
+``st_ecc_ce_o``       out    1     Correctable error, valid with the answer
+``st_ecc_ue_o``       out    1     Uncorrectable error, valid with the answer
+====================  =====  ====  =========================================
+
+In the handshake cycle the unit writes the codeword of ``KSL_ST_ECC_PATTERN``
+(``0xA5C3_0F96``), with the bits of ``st_ecc_flip_i`` flipped, into word 62.
+It reads the word in the next cycle and gives the decoded result with
+``st_ecc_done_o`` three cycles after the handshake. The write shares the
+write-queue encoder, and the read the one SRAM decoder.
+
+``st_ecc_ready_o`` is high only in a cycle that no other user wants: the
+write queue is empty, no restore or injection is running, no scrub is
+between its read and its write-back, and no scrub read waits. The read takes
+the next cycle ahead of the restore read-out, so nothing can reach word 62
+between the write and the read. A restore that starts during a check is
+therefore delayed by at most one cycle. The answer never counts in
+``ce_count_o`` or ``ue_count_o`` and never raises ``src_ce_o`` or
+``src_ue_o``. A reset drops a check in flight, and no answer follows it.
 
 Restore read-out
 ----------------
@@ -1191,7 +1326,15 @@ Checker                         Properties
                                 queue never overflows, watermark timing, one
                                 SRAM user per cycle, fill before any queue or
                                 restore access, atomic injection, scrub never
-                                reads words 62 and 63, scrub writes back only
+                                reads words 62 and 63, self-test request held
+                                until ready, self-test write of the encoded
+                                pattern to word 62 only on the handshake and
+                                its read in the next cycle, answer three
+                                cycles after the handshake and never
+                                reported, restore delayed by at most one
+                                cycle, shared flop-decoder select equal to
+                                its definition and never high in a commit
+                                cycle, scrub writes back only
                                 a corrected word, to its own word, with the
                                 corrected data and only if no other write
                                 reached the word, contiguous restore stream
@@ -1239,7 +1382,8 @@ mismatch and takes its configured reaction. The states are listed below.
    * - Drain wait
      - 4
      - Freeze, halt request
-     - ``drain_done_i`` high (to idle, with ``resume_o``)
+     - ``drain_done_i`` high, the pc written and both halt acknowledges
+       still high (to idle, with ``resume_o``)
    * - Escalated
      - 5
      - Freeze, halt request
@@ -1256,6 +1400,14 @@ only waits for it in the drain state.
 The halt wait ignores the acknowledges in its first two cycles, because
 core 1 leaves reset two cycles after core 0 and an acknowledge from before
 its reset must not be taken.
+
+The restore step covers the restore and drain wait states. Its timer starts
+at 0 in the cycle of ``rs_start_o`` and is not cleared when the drain wait is
+entered. When it reaches ``restore_tmo_i`` the sequencer escalates with cause
+5 and pulses ``src_restore_tmo_o``, unless the resume was decided in an
+earlier cycle. A stream that never delivers its last item, a pc item that
+never arrives and a core that drops its halt acknowledge during the restore
+therefore all end in the escalated state.
 
 In the restore state ``rs_start_o`` is pulsed in the first cycle. Each stream
 item is forwarded to core 0's restore port one cycle after it arrives, with
@@ -1298,8 +1450,8 @@ Resume comes one cycle after the pc write or one to two cycles after
 at cycle 58. The specification's limit from detection to resume is 200
 cycles.
 
-``rb_last_dur_o`` holds the number of cycles from the trigger to ``resume_o``
-of the last completed rollback, restarts included. In the sequence above it
+From the cycle after ``resume_o``, ``rb_last_dur_o`` holds the number of
+cycles from the trigger to ``resume_o`` of that rollback, restarts included. In the sequence above it
 reads 99.
 
 Absorption and restarts
@@ -1340,6 +1492,10 @@ gate stays frozen until ``rst_n``. The cause is reported in bits [3:0] of
        cycle as ``src_escalate_o``.
    * - 4
      - ``departure_i`` from the I/O log, in any state
+   * - 5
+     - Restore time-out. The restore step has lasted ``restore_tmo_i``
+       cycles without a resume. It also pulses ``src_restore_tmo_o`` in the
+       same cycle as ``src_escalate_o``.
 
 When several causes are present in one cycle, the lowest cause number is
 reported. The rollback that hits the window is counted before the
@@ -1367,6 +1523,488 @@ with the outputs below.
    * - ``busy_o``
      - Sequencer not idle, from the cycle after the trigger to the cycle
        before ``resume_o``, and while escalated
+
+Triple Build
+============
+
+Structure
+---------
+
+The triple build (``ksl_triple_top``, file list ``rtl/ksl_triple.f``) shares
+every unit file with the dual build except four of its own. The compare
+unit, the I/O log and the rollback sequencer are left out. The units that
+differ are listed in the table below.
+
+=========================  ===============================  =========================================
+Unit                       Module                           Role in the triple build
+=========================  ===============================  =========================================
+Input fan-out and skew     ``ksl_fanout``                   ``COPIES`` 3, ``STEP`` 1, replay mask
+                                                            tied low
+Voter                      ``ksl_voter``                    Realignment, bitwise two-of-three vote,
+                                                            pair compares, reports, self-test flag
+Input queues               ``ksl_gate_skid``                Readies toward core 0, voted requests
+                                                            queued in front of the gate
+Commit gate                ``ksl_commit_gate``              Fed from the input queues, compare
+                                                            inputs tied high, log port idle
+Restore controller         ``ksl_voter_restore``            Quiesce, freeze, reset, restore, resume,
+                                                            escalation
+Shadow state               ``ksl_shadow``                   Voted retire stream, no replay
+=========================  ===============================  =========================================
+
+Voter pipeline
+--------------
+
+Cycle *T* is the frame of core 2. Copy 0 passes a true stage and an
+inverted stage and copy 1 one true stage, so in *T* the voter holds copy 0
+inverted, copy 1 in true polarity and copy 2 straight from its port. The
+pipeline is given below.
+
+=====  ======================================================================
+Cycle  Work
+=====  ======================================================================
+*T*    Bitwise majority of the three copies (``vote_o``, not registered).
+       Pair differences 0-1, 1-2 and 0-2 per bit, ORed per field. Per-field
+       no-majority flags for the request channels. Idle flags for the
+       self-test. Registered at the end of the cycle: the three pair
+       difference vectors (45 bits each), the voted retire record with its
+       checked and pc flags, the voted halt acknowledge and the self-test
+       flag.
+*T+1*  A copy stands alone on a field when its two pairs differ and the
+       third agrees, and a field has no majority when all three pairs
+       differ. Two six-level trees pick the lowest lone field (with its
+       copy) and the lowest three-way field. Registered at the end of the
+       cycle.
+*T+2*  Sources 16, 17 and 20 with their information words
+=====  ======================================================================
+
+The vote itself is never registered. The input queues and the no-majority
+flags take it in *T*, and the longest path of *T* is a 32-bit field's
+compare tree into the pair registers. A no-majority flag of a request
+channel blocks the push of that request in the same cycle, so a request
+that the vote cannot decide never reaches the gate. Frames in which core 0
+was in reset two cycles earlier are masked out of the pair registers and
+the retire record.
+
+A software injection (INJ_CMP) flips the field's lowest bit of copy 1 ahead
+of the vote and of the pair compares. A self-test injection flips it only at
+the input of the pair compares, and the reported pair differences are taken
+from the true compare, so the vote and the reports never see it. The
+self-test flag is set when the injected copy stands alone on the lowest bit
+of the field in the injected compare.
+
+Input queues
+------------
+
+``ksl_gate_skid`` gives the readies to core 0 and puts the voted requests
+into two ``ksl_gate_fifo`` queues of four entries, one for the instruction
+port and one for the data port. A data entry holds a read or a write with
+its W beat, so reads and writes keep one order. A ready given in cycle *t*
+is resolved by the vote of *t+2*, so the readies of the last two cycles are
+counted against the queue together with its entries. Four entries are
+enough for one request per cycle when the gate takes one per cycle.
+
+The instruction ready does not depend on core 0's ARVALID. The data readies
+follow the gate's acceptance rule on core 0's valids: AWREADY and WREADY
+together only with both valids, and the older of a waiting read and a
+waiting write first. A voted handshake is the voted valid in *T* together
+with the ready of *T-2*. A write whose voted AW and W do not meet the same
+ready cannot be ordered against a younger read and is dropped and reported.
+
+Commit gate in triple use
+-------------------------
+
+The gate sees every request after the vote, so its compare inputs are tied
+high and each request is compared in the cycle it is accepted. Normal reads
+and fetches leave at once on the voted request, and held requests follow
+the dual build's rules. The store-checked count is kept unchanged: the
+shadow state's ``store_checked_o`` comes from the voted, checked retire
+stream, so every accepted write meets its own store record as in the dual
+build. The I/O log port is tied ready with no replay, and its record outputs
+are left unread. ``mm_valid_i`` is tied low, and the restore controller
+drives ``freeze_i``, ``core_flush_i`` and ``resume_i``.
+
+The shadow state's ``next_seq_i`` is the gate's next sequence number plus
+the entries of the data input queue, so a store commits once its write is
+queued. Core 0's handshake only puts the write into the queue, and a stand-in
+that retires from its fetch buffer keeps retiring while the gate is busy. With
+the gate's own number, the records behind a queued store filled the record
+queue and raised the write-queue overflow source in a fault-free random run.
+The fetch throttle on ``wq_high_o`` cannot prevent that, because it only
+withholds new instruction data.
+
+Restore controller
+------------------
+
+``ksl_voter_restore`` is an eight-state machine, listed in the table below.
+
+==========  ================================================================
+State       Action and exit
+==========  ================================================================
+Idle        Leaves on a disagreement event, a collector restore reaction or
+            a software request while CTRL bit 0 is set
+Quiesce     Halt request high, gate and commit running. Leaves at the
+            quiesce point: voted halt acknowledge high, data queue and its
+            pending readies empty, committed memory count equal to the
+            gate's next sequence number
+Drain       Gate frozen, commit stopped. Leaves once ``drain_done_o`` is
+            high, read from the third frozen cycle on
+Reset       Core reset for four cycles, gate and queues flushed
+Halt        Leaves when all three halt acknowledges are high, from the third
+            cycle on, and the previous restore stream has ended
+Restore     Restore stream forwarded one cycle after arrival
+Finish      Resume once the pc is written, the gate has drained and all three
+            acknowledges are high
+Fail        Cores held in reset and halted until ``rst_n``
+==========  ================================================================
+
+A disagreement reported during Restore or Finish, or a halt time-out,
+restarts from Reset and counts. ``start_o`` is high in the cycle in which a
+restore starts or restarts, and the voter reports no disagreement from the
+frame encoded in that cycle. The window, restore time-out, quiesce
+time-out and restore uncorrectable-word escalations follow the rollback
+sequencer's scheme, with the same window counters and escalation
+information.
+
+Checkers
+--------
+
+``rtl/sva/ksl_voter_sva.sv`` binds three checkers, listed in the table
+below.
+
+=============================  ===============================================
+Checker                        Properties
+=============================  ===============================================
+``ksl_voter_sva``              Vote equal to the majority of the checker's own
+                               delayed copies, vote equal to copies 0 and 2
+                               wherever they agree (also under a software
+                               injection), source 16 or 20 in *T+2* for every
+                               lone copy with the lowest field and its copy,
+                               source 17 in *T+2* for every three-way field,
+                               no report without a cause, no retire record
+                               from a frame in reset, self-test flag in *T+1*
+                               and never without an injection
+``ksl_gate_skid_sva``          No queue overflow, every ready backed by queue
+                               space, every push backed by a ready two cycles
+                               before, one data push per frame, paired and
+                               exclusive readies, no ready while held or in
+                               reset, requests held stable toward the gate
+``ksl_voter_restore_sva``      Freeze only at the quiesce point, halt request
+                               through the whole restore, reset only while
+                               frozen, stream start after all acknowledges,
+                               restore writes only in the restore step and
+                               one at a time, resume only when complete and
+                               as a one-cycle pulse, cores held after an
+                               escalation
+=============================  ===============================================
+
+Alarm Network
+=============
+
+The alarm network (``ksl_alarm_tree``) carries the 128 alarm pins, the
+self-test loopbacks and a heartbeat per subtree to the collector's alarm
+port. Each pin has a leaf (``ksl_alarm_leaf``), and the leaves feed a tree of
+43 four-input routers (``ksl_alarm_router``) with fixed routing toward the
+root. The router follows the low-cost router of *Redes-em-Chip de Baixo
+Custo* (R. da Silva Cardozo, UFRGS, 2005), chapter 3, in four points:
+handshake flow control on every link (sections 3.3 and 3.4), distributed
+round-robin arbitration that cannot starve an input (section 3.1.4),
+deterministic routing (section 3.1.2), and one internal channel shared by
+all inputs (section 3.1.1). Every packet moves toward the root and never
+waits for a packet further from it, so the tree can neither deadlock nor
+livelock.
+
+The modules are listed in the table below.
+
+======================  =================================================
+Module                  Content
+======================  =================================================
+``ksl_alarm_tree``      Leaves, routers, heartbeat counter and slot
+                        decode, dead-link monitor, parity check at the
+                        root, injection and loopback decode
+``ksl_alarm_router``    Four input links, round-robin arbiter, two-entry
+                        output stage, heartbeat insertion at level 1
+``ksl_alarm_leaf``      Synchronizer, edge detector, alarm and loopback
+                        pending bits, leaf link
+======================  =================================================
+
+Tree
+----
+
+The tree has four levels, given in the table below. Leaf ``k`` drives input
+``k mod 4`` of level-1 router ``k/4``, and router ``j`` of one level drives
+input ``j mod 4`` of router ``j/4`` of the next. The root uses inputs 0 and
+1, and its inputs 2 and 3 are tied idle.
+
+=======  =======  ==============================  =====================
+Level    Routers  Inputs                          Input payload (bits)
+=======  =======  ==============================  =====================
+1        32       Leaves ``4r`` to ``4r+3``        3
+2        8        Level-1 routers ``4q`` to        10
+                  ``4q+3``
+3        2        Level-2 routers ``4p`` to        10
+                  ``4p+3``
+Root     1        Level-3 routers 0 and 1         10
+=======  =======  ==============================  =====================
+
+A packet holds ``[6:0]`` source, ``[8:7]`` kind and ``[9]`` parity, even
+over all ten bits. A leaf link carries ``[1:0]`` kind and ``[2]`` parity,
+even over its three bits. The level-1 router adds the source from its own
+number and the input port, and folds the parity of the source bits into the
+parity bit instead of recomputing it, so a bit flipped on a leaf link still
+shows at the root.
+
+Links
+-----
+
+Every link has a valid from the sender and an acknowledge from the receiver.
+A transfer happens in a cycle in which both are high. The sender holds valid
+and its payload stable until the transfer. The receiver drives the
+acknowledge from a register and raises it only toward an input that held
+valid in the previous cycle without a transfer, which by the sender's rule
+still holds it. The acknowledge is therefore never high without valid, and
+one input can transfer at most every second cycle. Throughput comes from
+alternating between inputs.
+
+Router ports
+------------
+
+The router takes the parameters below.
+
+=============  =======  ======================================================
+Parameter      Default  Meaning
+=============  =======  ======================================================
+``LEVEL1``     0        1 for a level-1 router: inputs are leaf links and it
+                        inserts heartbeats
+``ROUTER_ID``  0        Level-1 router number ``r`` (leaves ``4r`` to
+                        ``4r+3``), unused at other levels
+``IN_W``       10       Input payload width, ``KSL_ALM_LEAF_PKT_W`` (3) at
+                        level 1 and ``KSL_ALM_PKT_W`` (10) elsewhere
+=============  =======  ======================================================
+
+The router has the ports below.
+
+================  =========  ==========  ============================================
+Port              Direction  Width       Description
+================  =========  ==========  ============================================
+``clk``           in         1           Clock
+``rst_n``         in         1           Synchronous reset, active low
+``in_valid_i``    in         4           Valid of each input
+``in_ack_o``      out        4           Acknowledge of each input, from a register
+``in_pkt_i``      in         4 x IN_W    Payload of input ``k`` at
+                                         ``[IN_W*k +: IN_W]``
+``out_valid_o``   out        1           Output stage holds a packet
+``out_ack_i``     in         1           Acknowledge from the next level
+``out_pkt_o``     out        10          Oldest packet of the output stage
+``hb_slot_i``     in         1           Level 1 only, one-cycle pulse in this
+                                         router's heartbeat slot
+================  =========  ==========  ============================================
+
+Router rules
+------------
+
+The router keeps the rules below, which its testbench checks.
+
+1. A transfer on any link happens in a cycle in which valid and acknowledge
+   are both high, and the sender holds valid and payload stable until then.
+   ``in_ack_o[k]`` is high only while ``in_valid_i[k]`` is high, and the
+   router raises it only toward an input that held valid in the previous
+   cycle without a transfer.
+2. The output stage holds two packets, first in first out.
+   ``out_valid_o`` is high while it holds a packet, and ``out_pkt_o`` is the
+   oldest one. A packet accepted on an input in cycle *t* can be presented
+   from cycle *t+1*. No packet is lost, duplicated or changed. A level-1
+   router builds source ``{ROUTER_ID, k}`` for input ``k``, takes the kind
+   from the leaf payload, and sets the parity to the leaf parity XOR
+   ``^source``.
+3. With ``out_ack_i`` held high and at least two inputs holding valid, the
+   router transfers one packet per cycle after the first.
+4. While input ``k`` holds valid, at most three transfers of other inputs
+   happen before its own. Packets of one input leave in arrival order.
+5. At level 1, ``hb_slot_i`` sets a pending heartbeat only if no input
+   packet was transferred since the previous ``hb_slot_i`` pulse, counting
+   the cycle of the pulse itself. The pending heartbeat (source
+   ``{ROUTER_ID, 2'b00}``, kind 2, correct parity) enters the output stage
+   only in a cycle in which no input holds valid and the stage has room, so
+   it delays an input packet by at most one transfer. A pulse while a
+   heartbeat is still pending adds nothing.
+6. ``in_ack_o`` and ``out_valid_o`` are low from the first clock edge that
+   samples ``rst_n`` low up to and including the first cycle after the edge
+   that samples it high again, and the output stage is empty after reset.
+   Reset is synchronous, so in the cycle in which ``rst_n`` is low but not
+   yet sampled the router still behaves as before.
+
+Router design
+-------------
+
+The arbiter works one cycle ahead. At the end of cycle *t* it takes the
+inputs that are valid in *t* and not acknowledged in *t*, and grants the
+first of them after the last granted input, in the order 0, 1, 2, 3. The
+grant is a fixed priority table for each of the four values of the
+last-granted pointer. It is loaded into the acknowledge register only if the
+output stage will have room in *t+1*, that is when the stage will not hold
+two packets after the pushes and the pop of cycle *t*. The last-granted
+pointer moves only with a grant. The one-hot acknowledge register also
+selects the input payload that is written into the output stage, so the
+shared internal channel is one four-way AND-OR selection.
+
+The output stage is a head entry, which drives ``out_pkt_o``, and a tail
+entry, each with a valid bit. A push writes the tail entry in every case and
+also the head entry when the head is empty or being popped. A pop moves the
+tail into the head when the tail is valid. The tail valid bit is set only
+while the head is valid. Only the two valid bits are reset, because an entry
+is always written before it is read. A level-1 router stores the input
+number, the kind and the leaf parity, five bits per entry, and forms the
+source and the parity at the output from ``ROUTER_ID``.
+
+Every output of the router comes from a register, apart from
+``out_pkt_o`` of a level-1 router, which passes the parity fold. Every path
+from one level to the next therefore starts at a register of one router and
+ends at a register of the other.
+
+Leaf
+----
+
+The leaf has the ports below.
+
+===============  =========  =====  ===============================================
+Port             Direction  Width  Description
+===============  =========  =====  ===============================================
+``clk``          in         1      Clock
+``rst_n``        in         1      Synchronous reset, active low
+``pin_i``        in         1      Asynchronous alarm pin
+``inj_i``        in         1      Software injection (one cycle)
+``lb_i``         in         1      Self-test loopback request (one cycle)
+``out_valid_o``  out        1      Leaf link valid
+``out_ack_i``    in         1      Leaf link acknowledge
+``out_pkt_o``    out        3      Leaf link payload ``{parity, kind}``
+===============  =========  =====  ===============================================
+
+The pin passes through ``ksl_sync`` with ``KSL_ALM_SYNC_STAGES`` (2) stages.
+A flop behind the synchronizer keeps the previous synchronized value, and a
+rising edge between the two, or ``inj_i``, sets the alarm pending bit.
+The previous-value flop has no reset, because reset holds the synchronizer
+output at 0, which masks the edge until the flop has taken that 0.
+``lb_i`` sets the loopback pending bit, so a loopback never passes the
+synchronizer and never depends on the pin. The link is valid while either
+bit is set. It offers the alarm when the alarm bit is set and no loopback is
+already on offer. A third flop records that a loopback is on offer and
+keeps the payload stable until its transfer, even if an alarm arrives
+meanwhile. A transfer clears the bit of the kind sent, unless an event sets
+it again in the same cycle.
+
+Heartbeat counter and slots
+---------------------------
+
+One 16-bit counter serves all routers. It counts from 0 to *P*-1, where *P*
+is ``hb_period_i`` or 256 if that is lower, and restarts at 0 when it is at
+or above *P*-1. The restart is decoded from the incremented count, which
+must reach both ``hb_period_i`` and 256, so no decrement or clamp of
+``hb_period_i`` is built. Slot ``s`` is the cycle in which the counter equals ``8s``.
+The tree decodes counter bits [7:3] once, gated by bits [15:8] and [2:0]
+being zero, into one slot pulse per level-1 router. Because *P* is at least
+256, all 32 slots fall in one period, eight cycles apart.
+
+Dead-link monitor
+-----------------
+
+The monitor keeps two bits of state per subtree and moves them as listed in
+the table below. A sign of life is a packet of correct parity accepted by
+the collector, registered once with its subtree number (source bits [6:2]),
+so it acts one cycle after the acceptance. The check of subtree ``s`` runs in
+slot ``s``, the same cycle as its heartbeat.
+
+=======  ============================  ==============  ===================
+State    Meaning                       Sign of life    Check, no sign
+=======  ============================  ==============  ===================
+0        Heard in this period          0               1
+1        Heard in the period before    0               2
+2        One whole period silent       0               3, raise source 13
+3        Reported                      0               3
+=======  ============================  ==============  ===================
+
+A sign of life in the cycle of a check wins. Source 13 is registered, and
+its information word is the counter bits [7:3] of the check cycle, which is
+the subtree number. The subtree registers carry no reset, because each is
+read only together with a valid flop that is written in the same cycle. Only one subtree is checked per cycle, so no two reports
+can collide. Reset puts every subtree in state 0.
+
+Parity check at the root
+------------------------
+
+The root router's output packet is checked for even parity. A good packet
+goes to the collector with ``alarm_valid_i`` and waits for its
+acknowledge. A bad packet is acknowledged by the tree itself in the cycle it
+is presented, never reaches the collector, and raises source 18 one cycle
+later with the packet in bits [9:0] of the information word. The packet
+register has no reset, because the collector reads an information word only
+with its source pulse.
+
+Tree ports
+----------
+
+The tree has the ports below. The information words are 32 bits, with the
+unused high bits at 0.
+
+=======================  =========  =====  =====================================
+Port                     Direction  Width  Description
+=======================  =========  =====  =====================================
+``alarm_i``              in         128    Asynchronous alarm pins
+``inj_valid_i``          in         1      Software injection (INJ_ALARM)
+``inj_leaf_i``           in         7      Injected leaf
+``lb_valid_i``           in         1      Self-test loopback request
+``lb_leaf_i``            in         7      Loopback leaf
+``hb_period_i``          in         16     HB_PERIOD[15:0]
+``alarm_valid_o``        out        1      Packet toward the collector
+``alarm_ack_i``          in         1      Collector acknowledge
+``alarm_src_o``          out        7      Packet source
+``alarm_kind_o``         out        2      Packet kind
+``src_dead_o``           out        1      Source 13 pulse
+``src_dead_info_o``      out        32     [4:0] subtree
+``src_parity_o``         out        1      Source 18 pulse
+``src_parity_info_o``    out        32     [9:0] received packet
+=======================  =========  =====  =====================================
+
+Latency of all alarms
+---------------------
+
+With all 128 pins rising in cycle 0, the first alarm moves as listed in the
+table below. Each level adds two cycles, one for the registered acknowledge
+and one for the output stage.
+
+=====  =========================================================
+Cycle  Step
+=====  =========================================================
+0      Pins sampled high at the end of the cycle
+2      Synchronized value high, rising edge seen
+3      Alarm pending, leaf link valid
+4      Level-1 acknowledge, transfer
+6      Level-2 transfer
+8      Level-3 transfer
+10     Root transfer
+11     Collector accepts the first alarm
+=====  =========================================================
+
+From cycle 11 the root alternates between its two inputs and passes one
+packet per cycle, because every level-3 router needs only one packet every
+second cycle and has four inputs to draw from. The last of 128 alarms is
+then accepted in cycle 138, plus one cycle for each heartbeat or loopback
+accepted in between and for each cycle in which the collector holds its
+acknowledge low. No router further from the root limits the rate, so the
+bound stated in the interface specification holds for any acknowledge
+pattern of the collector.
+
+Alarm network checkers
+----------------------
+
+``ksl_alarm_sva`` binds to every router and leaf. It checks on each input
+and output link that valid is held and the payload stable until the
+transfer, that no acknowledge is high without valid, and that the router
+raises an acknowledge only toward an input that held valid in the previous
+cycle without a transfer. It keeps a two-entry reference queue of the
+output stage and checks the occupancy, the order and the contents of every
+packet leaving it, and the reset state of rule 6. It also checks that the
+tail valid bit is set only with the head valid bit and that the two bits
+count the packets of the reference queue.
 
 Fault Collector
 ===============
@@ -1431,10 +2069,15 @@ its ``alarm_en_i`` bit is set. A disabled alarm is accepted and dropped. The
 watchdog raises source 12 from inside the collector, in addition to
 ``src_int_i[12]``.
 
+Sources 21 to 31 are reserved. Their ``src_int_i`` bits are ignored, and
+their sticky bits read 0.
+
 In cycle *t+1* the sticky bit of every source that fired in *t* is set. The
 first-fault register captures when it is empty: it takes the lowest source
-number that fired and that source's information word. External sources carry
-information word 0, and so does the watchdog. The multiple-fault flag is set
+number that fired and that source's information word. Only the bits that the
+source table of the Interface Specification defines for that source are
+kept, and the others read 0. External sources carry information word 0, and
+so does the watchdog. The multiple-fault flag is set
 when a source fires while a first fault is already held, or when two or more
 sources fire in one cycle. Both stay until FAULT_CLEAR bit 0.
 
@@ -1533,6 +2176,130 @@ reset-request reaction
 Fail-safe and any clear             Fail-safe is kept until ``rst_n``
 ==================================  ===============================================
 
+Latent-Fault Self-Test
+======================
+
+Operation
+---------
+
+The self-test (``ksl_selftest``) is one small scheduler that serves both
+builds through its parameter ``COPIES`` (2 or 3). It runs one check at a
+time and keeps no table: the round position is a check code, an index and,
+in the triple build, a copy number. The order of the checks, their bounds
+and the information word are given in the self-test section of Kaslo-DCLS
+Interface Specification.
+
+The unit has the ports below. Every output is a register except
+``st_inj_valid_o`` and ``lb_valid_o``, which are gated by the idle inputs of
+the same cycle.
+
+======================  =========  =====  ==============================================
+Port                    Direction  Width  Description
+======================  =========  =====  ==============================================
+``enable_i``            in         1      CTRL bit 2
+``period_i``            in         16     SELFTEST_CFG[15:0]
+``busy_i``              in         1      Rollback, restore or replay running
+``st_inj_valid_o``      out        1      Comparator injection for this compare frame
+``st_inj_field_o``      out        6      Field of the injection
+``st_inj_copy_o``       out        2      Copy of the injection (triple build)
+``st_idle_i``           in         6      Channel idle flags of this compare frame
+``st_hit_i``            in         1      Test flag of the compare or voter
+``st_ecc_valid_o``      out        1      Self-test SRAM access request
+``st_ecc_ready_i``      in         1      Request accepted
+``st_ecc_flip_o``       out        39     Codeword bits to flip
+``st_ecc_done_i``       in         1      Answer (one cycle)
+``st_ecc_data_i``       in         32     Decoded data of the answer
+``st_ecc_ce_i``         in         1      Correctable error in the answer
+``st_ecc_ue_i``         in         1      Uncorrectable error in the answer
+``lb_valid_o``          out        1      Loopback request (one cycle)
+``lb_leaf_o``           out        7      Leaf of the loopback request
+``loopback_valid_i``    in         1      Loopback packet at the collector
+``loopback_src_i``      in         7      Leaf number of that packet
+``src_fail_o``          out        1      Source 14 pulse
+``src_fail_info_o``     out        32     Source 14 information word
+``status_o``            out        32     ST_STATUS
+======================  =========  =====  ==============================================
+
+Scheduler
+---------
+
+A 16-bit counter holds the cycles since the last round start and saturates.
+A round starts when it reaches SELFTEST_CFG, so a change of the period takes
+effect at once. The check code register doubles as the phase of the round
+(1 comparator, 2 ECC correction, 3 ECC detection, 4 loopback), and a wait
+flag separates issue from judgement. An abort flag is set in any cycle in
+which an ECC or loopback check is outstanding while ``busy_i`` is high or
+``enable_i`` is low, and turns the judgement into a repeat of the same check.
+
+The comparator check drives ``st_inj_valid_o`` in the cycle in which the
+field's ``st_idle_i`` bit is high, without a register in between, because
+the idle flags belong to the frame on which the injection acts. The field
+maps to its channel by fixed index ranges (0 to 9, 10 to 18, 19 to 23, 24 to
+33, 34 to 43 and 44). ``st_hit_i`` is sampled one cycle later, which is the
+status timing of the compare (t+3 for a t+2 frame). A rollback that starts
+in the injection cycle suppresses that compare, and ``busy_i`` is then high
+in the judgement cycle, so the check is repeated rather than failed.
+
+The ECC checks hold ``st_ecc_valid_o`` from a register until
+``st_ecc_ready_i``, with ``st_ecc_flip_o`` stable, and judge the next
+``st_ecc_done_i`` pulse. The flip mask is a one-hot decode of the bit
+position, ORed with the same decode rotated by one for the detection check.
+The position register steps at the end of every round.
+
+The loopback check pulses ``lb_valid_o`` and runs a 9-bit timer from 1. It
+passes on ``loopback_valid_i`` with a matching ``loopback_src_i`` and fails
+when the timer reaches ``KSL_ST_LB_TMO`` (320) without one.
+
+A failure loads the information word into a register and pulses
+``src_fail_o`` in the next cycle. ST_STATUS is built from the round count,
+the low twelve bits of that register and the running flag.
+
+Non-interference
+----------------
+
+The self-test cannot delay normal work. A comparator injection lands only
+in a channel that is idle in every copy, whose status no release or check
+decision uses in that frame. The shadow state serves the ECC access only in
+an SRAM cycle that nothing else wants and never counts it. The loopback
+pending bit of a leaf is sent after its alarm, and only one loopback is in
+the network at a time, so a real alarm waits behind at most one test packet
+per router.
+
+Checker and latent faults
+-------------------------
+
+The bound checker ``ksl_selftest_sva`` rebuilds the outstanding checks from
+the ports alone. It asserts that an injection lands only in an idle channel
+and only while ``busy_i`` is low and ``enable_i`` high, that no check is
+issued while another is outstanding, that the ECC request is held stable
+until accepted, that source 14 fires exactly one cycle after a check that
+was judged without a report and not aborted, with that check's information
+word, and that the round count steps only at the end of a round.
+
+Three latent faults are provided for the top-level tests as force files in
+``dv/faults``, each bound into ``ksl_dual_top`` and armed by a plusarg, as
+listed below.
+
+==============================  ==============================  ==============================================
+File                            Plusarg                         Fault
+==============================  ==============================  ==============================================
+``ksl_fault_cmp_stuck.sv``      ``+ksl_fault_cmp_field=<f>``    Lowest-bit compare of field *f* stuck at equal
+``ksl_fault_lb_cut.sv``         ``+ksl_fault_lb_leaf=<k>``      Loopback pending bit of leaf *k* never sets
+``ksl_fault_ecc_nocorrect.sv``  ``+ksl_fault_ecc_nocorrect``    SRAM decoder passes the codeword uncorrected,
+                                                                with its error flags intact
+==============================  ==============================  ==============================================
+
+Limitations
+-----------
+
+Only the lowest bit of each field is flipped, so the compare of every other
+bit is never exercised by the self-test. The compare takes ``st_hit_o`` from
+the inverse of the unflipped lowest-bit compare, so a lowest-bit compare
+stuck at equal still produces the hit, and the comparator check does not find
+the fault of ``ksl_fault_cmp_stuck.sv``. The ECC checks find a decoder that
+no longer corrects only in rounds whose bit position falls on a data bit
+(positions 0 to 31), which includes the first round after reset.
+
 Configuration Unit
 ==================
 
@@ -1556,7 +2323,8 @@ access changes nothing.
 
 * a read or write of an unmapped address (the read returns 0),
 * a write to a read-only register,
-* a write to a P2 register, INJ_CMP, INJ_ECC or INJ_CFG while locked.
+* a write to a P2 register, INJ_CMP, INJ_ECC, INJ_CFG or INJ_ALARM while
+  locked.
 
 A read of a write-only register returns 0 without an error.
 
@@ -1584,8 +2352,8 @@ Safety settings
 ---------------
 
 Each P2 register is held twice: a true copy and a copy that stores the
-complement. The forty registers are numbered by the P2 index in the table
-below, which INJ_CFG uses and which the integrity source reports.
+complement. The forty-two registers are numbered by the P2 index in the
+table below, which INJ_CFG uses and which the integrity source reports.
 
 =========  ====================================
 Index      Register
@@ -1596,7 +2364,11 @@ Index      Register
 16 to 19   REACT_INT0 to REACT_INT3
 20 to 35   REACT_EXT0 to REACT_EXT15
 36 to 39   ALARM_EN0 to ALARM_EN3
+40, 41     RESTORE_TMO, HB_PERIOD
 =========  ====================================
+
+Each output carries the true copy, except ``hb_period_o``, which carries
+HB_PERIOD raised to 256 when it is below 256.
 
 A write updates both copies in the same cycle. Every cycle each register's
 copies are compared over all its stored bits. In the first cycle in which a
@@ -1622,10 +2394,12 @@ a write in access cycle *t*:
   nothing to the mask.
 * INJ_CFG rewrites the inverted copy of the chosen register at the end of
   *t+1* with the complement of its true copy, the chosen bit flipped.
-  ``src_cfg_integ_o`` pulses in *t+3*. An index above 39, or a bit that the
+  ``src_cfg_integ_o`` pulses in *t+3*. An index above 41, or a bit that the
   register does not store, changes nothing and raises nothing. Only the
   inverted copy changes, so the outputs and the read value keep the true
   copy.
+* INJ_ALARM pulses ``inj_alarm_valid_o`` in *t+1* with the leaf number on
+  ``inj_alarm_leaf_o``. The alarm network raises a real alarm at that leaf.
 
 Commands
 --------
@@ -1651,16 +2425,26 @@ Implementation
 ==============
 
 The P2 banks sit in ``ksl_config_regs``. Each copy of each register loads
-through its own clock gate (``ksl_clock_gate``), 80 gates in all, and only
-the named bits are stored, 936 bits per copy. The banks are reset because
-they are control state. The read multiplexer also supplies the true copy of
-the target register during an INJ_CFG, in the cycle after the access, which
-is never an access phase.
+through its own clock gate (``ksl_clock_gate``), 84 gates in all, and only
+the named bits are stored, 968 bits per copy. The table of stored bits and
+reset values is kept in ``ksl_config`` and passed to the banks as
+parameters, so the compare and the read path of the configuration unit see
+the bits that are not stored as constants even when the hierarchy is kept.
+The banks are reset because they are control state. One decoded register
+select serves the write enables, the read path and the injection, and
+during an INJ_CFG, in the cycle after the access, which is never an access
+phase, it selects the target register.
 
 The collector picks the lowest internal source with a two's-complement
 isolate of the lowest set bit, so no loop searches the sources, and it
 reduces the reaction decode of an alarm to a single 128-way selection
-because at most one packet arrives per cycle.
+because at most one packet arrives per cycle. The same selection gives the
+interrupt term of the alarm of the current cycle, so the interrupt level
+reads the registered sticky bits of the alarms. The first-fault information
+multiplexer carries only the bits that the source table defines, and
+reserved sources have no logic. One magnitude comparator serves the
+watchdog, against WDG_OPEN in a service cycle and against WDG_CLOSE in any
+other cycle.
 
 Both units carry bound SystemVerilog checkers (``ksl_fault_collector_sva``
 and ``ksl_config_sva``). They check the APB4 phases and that PSLVERR appears
@@ -1718,8 +2502,10 @@ and the sequencer checker the state register. The checked rules are summarised b
        No restart by a collector or software request. Restore start only
        after both acknowledges and core 1's reset. Restore writes one at a
        time and only while held. Resume only after the pc write and the
-       drain, as a one-cycle pulse. Duration register. Escalation on
-       departure, restore error and drain time-out. A reference window
+       drain, with both acknowledges high and within the restore time-out,
+       as a one-cycle pulse. Duration register. Escalation on departure,
+       restore error, drain time-out and restore time-out, the last exactly
+       ``restore_tmo_i`` plus one cycles after ``rs_start_o``. A reference window
        counter of the last two start cycles decides every cause 1
        escalation.
 
@@ -1729,10 +2515,6 @@ Sequencer limitations
 NMI stays asserted toward the cores from the request until its trap entry
 commits, which is at least three cycles after core 0 takes the trap. The
 cores must not take a second NMI trap in that time.
-
-The restore state has no time-out of its own. A shadow state that never
-delivers its last stream item leaves the sequencer waiting, while the drain
-time-out still covers a drain that does not finish.
 
 A restart orphans a running restore stream, and the next stream starts only
 when that one has ended, which adds up to the length of one stream (about 45

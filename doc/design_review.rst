@@ -15,7 +15,9 @@ Findings
 The plan of record was reviewed before design work by reviewers who had only
 the requirements and the plan, and it was read again later for the cases
 R12 to R17. The rows M1 to M7 come from the protocol models of ``make model``
-and from working the errored-load case through the rules. Each finding below
+and from working the errored-load case through the rules. The rows A1 to A3
+come from working the alarm network's cases through the plan, and the rows S1
+to S3 from working the self-test's. Each finding below
 was worked through the plan with a concrete case, and the plan now carries
 the fix. The last column names the test or
 run that would fail without the fix. The state of each test is in the
@@ -56,7 +58,8 @@ The findings are listed in the table below.
      - high
      - Two pending bits per leaf with the alarm first, edges taken from the
        synchronized pin only, loopback injected after the synchronizer.
-     - Alarm-leaf test, to be written with the alarm network
+     - No test yet places a loopback at the leaf of a rising alarm. The leaf
+       checker in ``ksl_alarm_sva`` checks the leaf link rules in every run.
    * - R4
      - Store AW accepted at *t*, its W at *t+2*, and a younger load's AR at
        *t+1*. Forwarding finds no data and the load returns the old value
@@ -227,4 +230,63 @@ The findings are listed in the table below.
        that retires, and at most four are accepted and not yet retired.
      - Contract rule kept by the stand-ins, no test (a conforming core cannot
        produce the case)
+   * - A1
+     - Leaf 37 offers a loopback on its link and alarm 37 rises before the
+       acknowledge. Sending the alarm first would change the payload under a
+       held valid and break the link handshake.
+     - low
+     - A loopback already on offer is sent first, and the alarm follows one
+       transfer later. The specification states this order.
+     - No test yet. The leaf checker in ``ksl_alarm_sva`` catches a payload
+       change under valid.
+   * - A2
+     - The plan's 4,500-cell budget for the alarm network. The 128 leaves
+       need six flops each and the 43 routers 22 to 30 each, about 1,850
+       flops before any logic, and the mapped network is about twice the
+       budget.
+     - medium
+     - None yet. The budget is kept as the target and the overrun is listed
+       as a known issue.
+     - ``make synth`` (per-unit figure of ``ksl_alarm_tree``)
+   * - A3
+     - Several subtrees go silent at once and all reach their second silent
+       period at one shared boundary. Source 13 carries one information word
+       per cycle, so all but one report would be lost.
+     - medium
+     - Each subtree is checked in its own heartbeat slot, eight cycles apart,
+       so at most one subtree is reported per cycle.
+     - ``top_alarm_dead_link`` covers one subtree. No test silences two.
+   * - S1
+     - R2 as it meets the self-test. The ECC check writes a planted double
+       error into word 62 in a cycle that a restore or a queue write wants,
+       so the restore waits. Scrub then reads the word and raises source 4,
+       and the correction check counts in ECC_STATUS.
+     - high
+     - The shadow state serves the self-test access only in SRAM cycles
+       that the write queue, the restore and scrub leave free. Scrub skips
+       words 62 and 63, and the answer goes to the self-test alone, never to
+       ECC_STATUS or sources 3 and 4.
+     - ``shadow_st_ecc``, ``shadow_r2_scrub_test_words``
+   * - S2
+     - R9 within the injected field. A comparator check flips the lowest bit
+       of the retire pc in the cycle in which core 1's pc really differs in
+       that bit. The flip cancels the real difference, so it is neither
+       reported nor tested.
+     - high
+     - A real difference in any other bit of the injected field raises an
+       ordinary event. One in the flipped bit cancels the hit, so the check
+       fails and raises source 14.
+     - ``compare_r9_inject``
+   * - S3
+     - The lowest-bit compare of a field is stuck at equal. The compare takes
+       the test hit from the inverse of that compare's own result, so the
+       hit still appears and the comparator check passes, while a real
+       difference in that bit is never reported.
+     - medium
+     - None in the compare yet. The flip has to enter core 1's bit ahead of
+       the per-bit compare, and the hit has to come from that compare's
+       output, so that the check exercises the gate that real differences
+       use.
+     - No test in the suite yet. A top-level run with
+       ``+ksl_fault_cmp_field`` must fail until the fix is made.
 

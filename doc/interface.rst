@@ -22,9 +22,9 @@ fail-safe pin pair.
 
 Two builds are defined. The dual build (top ``ksl_dual_top``) has the compare
 unit, the I/O log and the rollback sequencer. The triple build (top
-``ksl_triple_top``) replaces them with a two-of-three voter. The triple build,
-the alarm network and the latent-fault self-test are specified here but are
-not yet part of the delivered RTL, as the README states.
+``ksl_triple_top``) replaces them with a two-of-three voter. Both builds
+contain the alarm network, the fault collector, the latent-fault self-test
+and the configuration unit.
 
 Every port is synchronous to ``clk`` (96 MHz) except ``alarm_i``. The reset
 ``rst_n`` is active low and synchronous, and the integrator synchronizes it.
@@ -149,9 +149,15 @@ Port                    Direction  Description
 Triple build
 ------------
 
-``ksl_triple_top`` has the ports of ``ksl_dual_top`` plus a third core-side
-set with ``N`` equal to 2. Core 1 sees its inputs one cycle after core 0 and
-core 2 two cycles after core 0. Its BUILD register reads ``0x0000_0132``.
+``ksl_triple_top`` has the ports and parameters of ``ksl_dual_top`` plus a
+third core-side set with ``N`` equal to 2, which has exactly the names,
+widths and directions of the core 0 and core 1 sets (``s_c2_instr_*``,
+``s_c2_data_*``, ``c2_retire_*``, ``c2_irq_o``, ``c2_nmi_o``,
+``c2_rst_n_o``, ``c2_halt_req_o``, ``c2_halt_ack_i``, ``c2_restore_*`` and
+``c2_resume_o``). Core 1 sees its inputs one cycle after core 0 and core 2
+two cycles after core 0. Its BUILD register reads ``0x0000_0132``. The
+triple build is specified in its own section below, where it differs from
+the dual build.
 
 Core Interface Contract
 =======================
@@ -376,8 +382,9 @@ Reset    ``c0_rst_n_o`` pulses low with ``c0_halt_req_o`` held high. Core 1 foll
          two cycles later.
 Restore  After both halt acknowledges, registers x1 to x31, the table CSRs and the
          pc are written through the restore port, one item per cycle.
-Resume   ``c0_resume_o`` pulses once the restore is written and the system side has
-         drained. Core 1 resumes two cycles later.
+Resume   ``c0_resume_o`` pulses once the restore stream has ended, the pc is written,
+         the system side has drained and both halt acknowledges are still high.
+         Core 1 resumes two cycles later.
 =======  ============================================================================
 
 The specification's limit is 200 cycles from the mismatch event to core 0's
@@ -385,7 +392,346 @@ resume when memory answers within 32 cycles. A mismatch after both cores are
 held, an uncorrectable shadow word or a halt time-out restarts the sequence
 from the reset step and counts as another rollback. Three rollbacks within
 RB_WINDOW cycles, an uncorrectable shadow word during a restore, a drain
-time-out or a departure escalate to fail-safe.
+time-out, a restore time-out or a departure escalate to fail-safe.
+
+The restore step starts in the cycle after both halt acknowledges have been
+seen. If resume has not been given RESTORE_TMO cycles after that, source 19
+pulses and the rollback escalates with cause 5, so fail-safe is taken. A
+restore stream that never ends and a core that drops its halt acknowledge
+during the restore (a violation of the core contract) therefore end in
+fail-safe and never hang. In the triple build the restore controller applies
+the same time-out.
+
+Triple Build
+============
+
+The triple build runs three cores. Copy ``k`` (0, 1 or 2) receives every
+input ``k`` cycles after core 0, so a core output presented by core 0 in
+cycle *t* is presented by core 1 in *t+1* and by core 2 in *t+2*. The voter
+realigns the outputs of cores 0 and 1 to core 2's time frame and votes two
+of three, bit by bit, on every core output. The voted stream drives the
+commit gate and the shadow state. A disagreeing copy is reported and, at the
+next quiesce point, all three cores are restored from the shadow state. The
+triple build has no compare unit, no I/O log and no rollback sequencer, so
+MM_STATUS reads 0 and OCC_STATUS bits [11:8] and 16 read 0.
+
+Frames and latency
+------------------
+
+In this section *t* is the cycle in which core 0 presents an output and
+*T = t+2* the cycle in which core 2 presents it, which is the voter's frame.
+The voter's timing is listed in the table below.
+
+==========================================  ===================================
+Event                                       Cycle
+==========================================  ===================================
+Vote of the frame, voted request handed to  *T*
+the gate's input queue
+Voted retire record seen by the shadow      *T+1*
+state
+Self-test flag ``st_hit``                   *T+1*
+Disagreement or no-majority source raised   *T+2*, two cycles after the
+                                            trailing core presents the output
+==========================================  ===================================
+
+The specification's limit for detection is four cycles after the trailing
+core presents the output.
+
+Voted release
+-------------
+
+The commit gate works on the voted requests, never on core 0's request
+alone, because a response goes to all three cores and a faulty leading
+request must never reach the system. The readies toward core 0 are given
+ahead of the vote and are backed by space in the gate's input queue, four
+requests deep on the instruction port and four on the data port. The rules
+are listed in the table below.
+
+==============================  ===================================================
+Item                            Rule
+==============================  ===================================================
+ARREADY of the instruction      High in cycle *t* while the instruction queue has
+port toward core 0              room for every request that can still arrive,
+                                whatever core 0 presents. Cores 1 and 2 see the
+                                same value one and two cycles later.
+AWREADY and WREADY toward       High together, only while core 0 presents both
+core 0                          AWVALID and WVALID and the data queue has room,
+                                and not while an older read waits
+ARREADY of the data port        High while core 0 presents ARVALID, the data
+toward core 0                   queue has room and no older write waits
+Request order                   Data requests keep the order in which core 0 first
+                                presented them, as in the dual build
+Request into the gate           The voted request of frame *T*, when the voted
+                                valid is high and the ready given in *t* was high.
+                                The gate sees it in *T+1* at the earliest.
+Release to the system           By the dual build's release rules, with every
+                                request counted as compared equal in the cycle
+                                it enters the gate. A normal read or fetch leaves
+                                on the system port in *t+4* when every queue is
+                                empty.
+Response toward the cores       As in the dual build. The handshake is made with
+                                core 0's RREADY and BREADY, and cores 1 and 2 see
+                                the same responses one and two cycles later.
+==============================  ===================================================
+
+A write is still released only once its voted store record has been
+checked and every older memory instruction has committed, so the gate's
+store counting is unchanged. The triple build does not need these
+conditions, because a restore never re-executes work, but keeping them
+leaves the gate as it is and adds only the commit latency to a write. A
+store record counts its write as accepted once the write is in the data
+input queue, because every queued request enters the gate, in order, before
+the quiesce point.
+
+A data write burst (AWLEN not 0) is a contract violation. In the triple
+build the W beats after the first are never accepted, so the core that
+issued the burst stalls.
+
+Disagreement and no majority
+----------------------------
+
+Every field of the compare table in section Compare and Mismatch Codes is
+voted, with the same field index. A copy disagrees on a field when its value
+differs from the value on which the other two copies agree. A field on
+which all three copies differ has no majority. The reports are listed in the
+table below.
+
+==========  ========================================  ===================================
+Source      Raised when                               Information word
+==========  ========================================  ===================================
+16          A copy disagrees on a field while no      [5:0] field, [9:8] copy
+            restore runs
+17          A field has no majority, at any time      [5:0] field
+20          A copy disagrees on a field while the     [5:0] field, [9:8] copy
+            restore step runs, from the cycle after
+            all three halt acknowledges are seen
+            to resume
+==========  ========================================  ===================================
+
+When several fields are reported in one frame, the lowest field index is
+reported, and for source 16 and 20 the copy is that field's disagreeing
+copy. VOTE_STATUS holds the field and copy of the last source 16 or 20 and
+counts both, saturating at 65535. A request whose channel has no majority in
+any field is not handed to the gate, and a retire record with no majority in
+any retire field is not checked, so the shadow state stops committing.
+Source 17 takes fail-safe after reset.
+
+Frames in which any core was in its reset are not voted for reports. After
+``rst_n`` rises, and after the core reset of a restore, the first report can
+come from the frame in which core 2 leaves reset.
+
+Disagreements while a restore runs but before its restore step are not
+reported, because they come from the fault that started it. Whether a
+disagreement falls in a restore is decided in *T+1*, and a restore counts
+as running from the cycle in which its trigger is taken. A difference that
+lasts several frames is therefore reported once, by the source 16 pulse that
+starts the restore, and a source 20 pulse that restarts it is not followed
+by another for the same difference.
+
+INJ_CMP flips the lowest bit of the chosen field of core 1's copy in one
+frame. Core 1 then disagrees, the vote masks it, and source 16 is raised
+with the real reaction.
+
+A self-test injection flips the lowest bit of the chosen field of the chosen
+copy in the pair compares only. It never changes the vote or any collector
+source, and every real difference in the frame, in the flipped bit too,
+raises its ordinary source.
+
+Handshakes toward the cores are decided with core 0's own valids and
+readies, as in the dual build. A fault in core 0 that changes a request
+valid, RREADY or BREADY is reported as a disagreement, but all three cores
+see the handshake that core 0 made. When the other two cores cannot reach the
+quiesce point because of it, the drain time-out takes fail-safe. A voted
+write whose AW and W do not meet the same ready can only come from such a
+fault. It is dropped and raises source 17 with field 19 as information,
+because its order against a younger read is lost.
+
+Restore
+-------
+
+A restore starts on a disagreement (source 16), on a collector reaction of
+restore (code 3) or on a software request (SW_CMD bit 0), while CTRL bit 0
+is set and no restore is running. The cores see the steps below.
+
+========  ==========================================================================
+Step      Seen at the ports
+========  ==========================================================================
+Quiesce   ``c0_halt_req_o`` rises, core 1 and core 2 follow one and two cycles later.
+          Requests are still accepted, released and answered under the normal rules.
+          The quiesce point is the first cycle in which the voted halt acknowledge
+          is high, the data input queue holds no request and no data ready of the
+          last two cycles is unresolved, and every accepted data request belongs
+          to a committed instruction.
+Freeze    From the quiesce point, readies and responses toward the cores stop and
+          released transactions complete on the system side.
+Reset     ``c0_rst_n_o`` is low for four cycles with ``c0_halt_req_o`` held high.
+          Core 1 and core 2 follow one and two cycles later.
+Halt      The step ends when all three halt acknowledges are high.
+Restore   Registers x1 to x31, the table CSRs and the pc are written through the
+          restore port, one item per cycle. The pc is that of the voted halt
+          record, which is the confirmed next pc of the last committed
+          instruction.
+Resume    ``c0_resume_o`` pulses once the restore stream has ended, the pc is
+          written, the system side has drained and all three halt acknowledges are
+          still high. Core 1 and core 2 resume one and two cycles later.
+========  ==========================================================================
+
+Because every accepted access belongs to a committed instruction at the
+quiesce point, the cores resume after the last access that left the system
+side, and no access runs twice. A disagreement or collector reaction during a
+restore does not start a new one.
+
+The failures of a restore are listed in the table below. Each raises its own
+source, and those with an escalation also raise source 1 with the cause
+shown, which always takes fail-safe.
+
+===================================  =========  ===========  =====================================
+Failure                              Source     Escalation   Afterwards
+===================================  =========  ===========  =====================================
+Disagreement during the restore      20         none         Restart from the reset step, counted
+                                                             as another restore
+Halt acknowledges not all high       11         none         Restart from the reset step, counted
+within HALT_TMO cycles of the                                as another restore
+reset step's end
+No resume within RESTORE_TMO         19         cause 5      Cores held in reset
+cycles of the restore step's start
+Uncorrectable shadow word in the     4          cause 2      Cores held in reset
+restore stream
+Quiesce point or drain not reached   10         cause 3      Cores held in reset
+within DRAIN_TMO cycles of the
+start
+Third restore within RB_WINDOW       none       cause 1      Cores held in reset
+cycles
+===================================  =========  ===========  =====================================
+
+A core that drops its halt acknowledge during the restore step therefore
+ends in fail-safe through the restore time-out. RB_STATUS counts restores,
+restarts included, in bits [15:0], and gives in bits [31:16] the cycles from
+the start of the last completed restore to its resume. OCC_STATUS bit 17 is
+high while a restore runs.
+
+Escalation information for source 1 is ``{count[15:0], 12'd0, cause[3:0]}``
+as in the dual build.
+
+Alarm Network
+=============
+
+Each pin ``alarm_i[k]`` is an asynchronous input that is synchronized inside
+Kaslo-DCLS. A rising edge of the synchronized pin raises external source
+``32+k`` once, with the reaction set for that source in REACT_EXTk and only
+while its ALARM_EN bit is set. The alarms travel to the collector as packets
+through a tree of four-input routers, and the tree also carries self-test
+loopbacks and heartbeats that show each part of the tree to be alive.
+
+Pin capture
+-----------
+
+A pin is sampled at every rising edge of ``clk`` through two synchronizer
+flops. The alarm is raised by a rising edge of the synchronized value, so a
+level held high raises exactly one alarm, and the pin must fall and rise
+again for the next one. The capture rules are listed in the table below,
+where *T* is the clock period (10.417 ns).
+
+=======================================  ==========================================
+Pin waveform                             Result
+=======================================  ==========================================
+Low for at least 2 *T*, then high for    Always one alarm
+at least 2 *T*
+High for less than 2 *T*                 One alarm or none, never two
+Low for less than 2 *T* inside a high    A second alarm or none
+level
+High while ``rst_n`` is low and after    One alarm after reset
+reset
+=======================================  ==========================================
+
+A rising edge while that leaf's previous alarm is still waiting to be sent
+merges with it, so the collector sees one alarm. The same holds for two
+loopback requests at one leaf. An alarm is never merged with a loopback.
+
+A write of INJ_ALARM with bit 31 set raises an alarm at leaf [6:0] as a
+rising edge would, without touching the pin. It is sent, merged and reacted
+to like a pin alarm. A self-test loopback request enters the leaf after the
+synchronizer and reaches the collector as a loopback packet, which takes no
+reaction. When a leaf holds both an alarm and a loopback that have not been
+offered to the tree, the alarm is sent first. A loopback that has already
+been offered is sent before an alarm that arrives after it.
+
+Packets
+-------
+
+Every packet carries ten bits, laid out as in the table below. The parity bit
+makes the exclusive OR of all ten bits zero.
+
+=======  ========  =================================================
+Bits     Field     Meaning
+=======  ========  =================================================
+[6:0]    source    Leaf number, which is the alarm number
+[8:7]    kind      0 alarm, 1 loopback, 2 heartbeat (3 is never sent)
+[9]      parity    ``^{kind, source}``
+=======  ========  =================================================
+
+Packets with correct parity are handed to the collector. The collector
+raises source ``32+source`` for an alarm, reports a loopback to the
+self-test, and drops a heartbeat. A packet with wrong parity is removed by
+the network and raises source 18 with the received packet in bits [9:0] of
+the information word. It is not passed on as an alarm and does not count as
+a sign of life.
+
+Latency
+-------
+
+Let cycle 0 be the cycle that ends with the first clock edge at which a pin
+is sampled high, after a low of at least 2 *T*. With no other packets in the
+tree and the collector's acknowledge high, the collector accepts the alarm in
+cycle 11. The tree delivers at most one packet per cycle to the collector.
+
+When all 128 pins rise in cycle 0, the last alarm is accepted no later than
+cycle ``138 + H + L + S``. *H* is the number of heartbeats accepted in the
+same stretch, at most 4, *L* the number of loopbacks, at most 1 because the
+self-test keeps one loopback outstanding, and *S* the number of cycles in
+which the collector holds its acknowledge low while a packet waits. The
+design bound is therefore cycle 143 with the acknowledge always high, against
+the specification's limit of 160 cycles.
+
+Heartbeat and dead link
+-----------------------
+
+The leaves are grouped into 32 subtrees of four, subtree ``s`` holding leaves
+``4s`` to ``4s+3``. The heartbeat period is *P* = HB_PERIOD[15:0] cycles,
+or 256 when HB_PERIOD is below 256. A heartbeat counter runs from 0 to
+*P*-1 and restarts, starting at 0 in the first cycle after reset. Subtree
+``s`` has its slot in the cycle in which the counter equals ``8s``. In its
+slot, a subtree that has sent no alarm or loopback packet since its previous
+slot sends a heartbeat packet (source ``4s``, kind 2). A heartbeat waits
+while any leaf of the subtree has a packet to send, and it takes no reaction.
+
+Any packet of correct parity that the collector accepts from subtree ``s``
+(source bits [6:2] equal to ``s``) is a sign of life. In every slot of
+subtree ``s`` the network checks whether a sign of life arrived since the
+slot before. When none arrived in two consecutive whole periods between
+slots, source 13 is raised with ``s`` in bits [4:0] of the information word.
+It fires once, and again only after the subtree has been heard and has
+fallen silent again. Source 13 fires between 2 *P* + 3 and 3 *P* + 2 cycles
+after the cycle in which the collector accepted the last sign of life from
+the subtree. A subtree whose packets reach the collector within *P* cycles of
+being sent is never reported. Slots of
+different subtrees fall in different cycles, so at most one subtree is
+reported per cycle. After reset every subtree counts as heard in its first
+period.
+
+A change of HB_PERIOD takes effect at once. The counter restarts from 0 when
+it is at or above the new *P*-1, so the periods of that moment can be
+shorter or longer than either setting and must not be relied on for the
+dead-link bound.
+
+Reset
+-----
+
+While ``rst_n`` is low the network holds no packet, every pending alarm and
+loopback is cleared and the synchronizers hold 0. No packet is offered to
+the collector in the first cycle after reset. A pin that is high across
+reset raises one alarm, which reaches the collector in cycle 11 after
+``rst_n`` is first sampled high, counted as above.
 
 Fault Collector
 ===============
@@ -401,7 +747,7 @@ with the information word captured for the first fault.
 Source  Name                         Raised by               Information word
 ======  ===========================  ======================  ==========================
 0       Lockstep mismatch            Compare                 Mismatch code
-1       Rollback escalation          Sequencer               Cause and count
+1       Rollback escalation          Sequencer, voter        Cause and count
 2       Log departure                I/O log                 Sequence numbers, reason
 3       Shadow correctable error     Shadow state            Word and origin
 4       Shadow uncorrectable error   Shadow state            Word and origin
@@ -410,30 +756,47 @@ Source  Name                         Raised by               Information word
 7       Write bus error              Commit gate             Write address
 8       Protocol violation           Commit gate             Request address
 9       Configuration integrity      Configuration           P2 register index
-10      Drain time-out               Sequencer               0
-11      Halt time-out                Sequencer               0
+10      Drain time-out               Sequencer, voter        0
+11      Halt time-out                Sequencer, voter        0
 12      Watchdog                     Collector               0
 13      Dead link                    Alarm network           Subtree number
-14      Self-test failure            Self-test               Test number
+14      Self-test failure            Self-test               Index, check and copy
 15      Software alarm               Configuration           0
 16      Voter disagreement           Voter                   Field and copy
 17      Voter uncorrectable          Voter                   Field
-18-31   Reserved                     Never raised            0
+18      Alarm packet parity error    Alarm network           Received packet
+19      Restore time-out             Sequencer, voter        0
+20      Disagreement in a restore    Voter                   Field and copy
+21-31   Reserved                     Never raised            0
 ======  ===========================  ======================  ==========================
 
-Sources 13, 14, 16 and 17 belong to units that the delivered dual build does
-not contain yet. The packed information words are listed below.
+Sources 16, 17 and 20 are raised only in the triple build. The packed
+information words are listed below. FF_INFO holds only the bits that this
+table names for the captured source, the other bits read 0, and a source
+that the table does not list has information word 0.
 
 ======  ==============================================================================
 Source  Information word
 ======  ==============================================================================
+0       [7:0] mismatch code
 1       [3:0] cause (1 three rollbacks in the window, 2 uncorrectable word in a
-        restore, 3 drain time-out, 4 departure), [31:16] rollback count
+        restore, 3 drain time-out, 4 departure, 5 restore time-out), [31:16]
+        rollback count
 2       [7:0] the request's sequence number, [15:8] the replay entry's, [19:16]
         reason (1 field difference, 2 a held access passed the entry, 3 a read at
         a logged number)
 3, 4    [5:0] word, [7:6] origin (0 scrub, 1 restore, 2 injection check, 3
         protected flop with word 0 pc, 1 count, 2 mtvec, 3 mstatus)
+6       [11:0] CSR address
+7, 8    [31:0] address
+9       [5:0] P2 register index
+13      [4:0] level-1 subtree s, which holds leaves 4s to 4s+3
+14      [7:0] field, word or leaf index, [11:8] check (1 comparator, 2 ECC
+        correction, 3 ECC detection, 4 loopback), [13:12] copy (0 in the dual
+        build)
+16, 20  [5:0] field, [9:8] copy
+17      [5:0] field
+18      [9:0] the received packet {parity, kind, source}
 ======  ==============================================================================
 
 Reactions
@@ -468,6 +831,134 @@ The watchdog, when CTRL bit 3 is set, must be serviced by writing
 ``0x5AFE_C0DE`` to WDG_SERVICE. A service earlier than WDG_OPEN cycles after
 the previous one, no service within WDG_CLOSE cycles, or a write of any
 other value raises source 12.
+
+Latent-Fault Self-Test
+======================
+
+Operation
+---------
+
+While CTRL bit 2 is set, the self-test checks in idle cycles that the compare
+unit (the voter in the triple build), the SECDED decoder of the shadow state
+and every alarm leaf still detect a fault. Each check forces one fault and
+expects its report on a test path of the checked unit, so a test event never
+sets a sticky bit, never counts in MM_STATUS, ECC_STATUS or VOTE_STATUS, and
+never takes a reaction. A check whose report does not arrive raises source 14.
+
+The block is idle while no rollback (a restore in the triple build) is
+running and the I/O log is not replaying, that is while OCC_STATUS bits 16 and
+17 are both 0. A round starts in the first cycle in which CTRL bit 2 is set,
+the block is idle, no round is running, and at least SELFTEST_CFG[15:0]
+cycles have passed since the previous round started, or since reset for the
+first round. When a round runs longer than the period, the next one starts in
+the first idle cycle after it ends.
+
+Round order
+-----------
+
+A round runs its checks one at a time, in the order of the table below. A
+check is issued no earlier than the cycle after the previous check was
+judged.
+
+=====  ==============  =====  ========================================  =======  =======
+Order  Check           Code   Index                                     Dual     Triple
+=====  ==============  =====  ========================================  =======  =======
+1      Comparator      1      Field 0 to 44, in the triple build        45       135
+                              copies 0, 1 and 2 of each field in turn
+2      ECC correction  2      Word 62                                   1        1
+3      ECC detection   3      Word 62                                   1        1
+4      Loopback        4      Leaf 0 to 127                             128      128
+=====  ==============  =====  ========================================  =======  =======
+
+Checks
+------
+
+Each check is issued in an idle cycle and judged as given in the table below.
+
+===============  ==============================================  =====================================
+Check            Issued                                          Passes when
+===============  ==============================================  =====================================
+Comparator       In the first idle cycle *c* in which the        The compare (voter) reports the
+                 field's channel is idle in both copies (all     injected field on its test flag in
+                 three) in the compare frame. The lowest bit of  cycle *c+1*. The check is judged in
+                 the field is flipped in core 1's copy (in the   *c+1*.
+                 chosen copy in the triple build) for that
+                 compare cycle only.
+ECC correction   In the first idle cycle. The pattern            The answer carries the pattern,
+                 ``0xA5C3_0F96`` is encoded, codeword bit *p*    correctable set and uncorrectable
+                 is flipped, and the word is written into        clear. Judged in the cycle of the
+                 shadow word 62, read back and decoded.          answer.
+ECC detection    As ECC correction, with codeword bits *p* and   The answer has uncorrectable set and
+                 *(p+1) mod 39* flipped.                         correctable clear.
+Loopback         In the first idle cycle *r*. A loopback         The collector receives a loopback
+                 packet is requested at the leaf.                packet with the leaf's number in one
+                                                                 of the cycles *r+1* to *r+320*.
+                                                                 Judged in the cycle of arrival, or
+                                                                 in *r+320*.
+===============  ==============================================  =====================================
+
+The channels are the instruction port, data AW, data W and B, data AR and R,
+the retire port and the halt acknowledge, and a channel is idle as defined in
+the compare section of Kaslo-DCLS Microarchitecture. A comparator check waits
+without limit for its channel to be idle, and an ECC check waits without
+limit for a free SRAM cycle, because the write queue, the restore read-out
+and scrub keep priority. The bit position *p* is 0 after reset and steps by
+one, from 38 back to 0, at the end of every round. A loopback packet with
+another leaf's number does not end a loopback check, and one that arrives
+after its check was judged is ignored.
+
+A real difference in the flipped bit of the injected field, in the cycle of
+a comparator check, cancels the injection, so that check fails and raises
+source 14. A real difference in any other bit of the field, or in any other
+field, raises an ordinary mismatch event in the same cycle. An INJ_CMP of
+the same field in the injection cycle therefore also makes the check fail.
+
+Aborted checks
+--------------
+
+A check is aborted, with no failure, when the block stops being idle or
+CTRL bit 2 is cleared while it is outstanding. For a comparator check this
+is decided in the judgement cycle *c+1*. An ECC or loopback check is
+outstanding from the cycle after it is issued to its judgement cycle, and it
+is still awaited to its answer or time-out, so that at most one check of any
+kind is outstanding. The aborted check is issued again in the next idle
+cycle, and the round goes on from there. While CTRL bit 2 is clear, no check
+is issued, and a running round waits and keeps ST_STATUS bit 31 set.
+
+Failures
+--------
+
+A failed check raises source 14 in the cycle after its judgement, with the
+information word below, and the same word's bits [11:0] appear in
+ST_STATUS[27:16] from that cycle on. Source 14 takes the interrupt reaction
+after reset. A failed check does not stop the round.
+
+=======  =================================================================
+Bits     Source 14 information word
+=======  =================================================================
+[7:0]    Index: field, 62 for both ECC checks, or leaf
+[11:8]   Check code (1 comparator, 2 ECC correction, 3 ECC detection,
+         4 loopback)
+[13:12]  Copy of a comparator check in the triple build, otherwise 0
+[31:14]  0
+=======  =================================================================
+
+ST_STATUS[15:0] counts completed rounds, saturating at 65535, and increments
+in the cycle after the last loopback check of a round is judged. Bit 31 reads
+1 from the cycle after a round starts and returns to 0 in the cycle in which
+the count increments.
+
+Round time
+----------
+
+With every channel idle, no rollback and no alarm traffic, a dual-build round
+takes 95 + 2\ *E* + 128 (*L* + 1) cycles from its start to the cycle in
+which the round count increments. *E* is the number of cycles from the
+acceptance of a self-test access by the shadow state to its answer, and *L*
+the number of cycles from a loopback request to its arrival at the
+collector. The comparator checks take 90 of those cycles, and the triple
+build adds 180 for its 135 checks. A round therefore fits in the reset period
+of 4,096 cycles whenever *E* is at most 10 and *L* at most 30.
 
 Register Map
 ============
@@ -504,6 +995,9 @@ Offset          Name               Access  P2  Reset              Fields
 ``0x028``       WDG_OPEN           RW      P2  ``0x0000_0000``    Cycles from a service until the window opens
 ``0x02C``       WDG_CLOSE          RW      P2  ``0x0010_0000``    Cycles from a service until the window closes
 ``0x030``       WDG_SERVICE        WO                             ``0x5AFE_C0DE`` services the watchdog
+``0x034``       RESTORE_TMO        RW      P2  ``0x0000_0100``    [15:0] restore-step time-out, cycles
+``0x038``       HB_PERIOD          RW      P2  ``0x0000_0400``    [15:0] alarm heartbeat period, cycles
+``0x03C``       INJ_ALARM          WO                             Needs unlock. [6:0] alarm leaf, [31] go
 ``0x040+8n``    WINn_BASE          RW      P2  ``0``              n = 0 to 3. [31:12] base, [0] enable
 ``0x044+8n``    WINn_MASK          RW      P2  ``0``              [31:12] mask
 ``0x060``       SW_CMD             WO                             [0] rollback request, [1] clear mismatch capture,
@@ -524,6 +1018,12 @@ Offset          Name               Access  P2  Reset              Fields
                                                                   [1] clear reset request
 ``0x090``       SRC_INT            W1C         ``0``              Sticky status of sources 0 to 31
 ``0x0A0+4k``    SRC_EXTk           W1C         ``0``              k = 0 to 3, sticky status of sources 32+32k upward
+``0x0B0``       ST_STATUS          RO          ``0``              [15:0] completed self-test rounds, [27:16] bits
+                                                                  [11:0] of the last self-test failure's
+                                                                  information word, [31] round running
+``0x0B4``       VOTE_STATUS        RO          ``0``              [5:0] field of the last disagreement, [9:8] its
+                                                                  copy, [31:16] disagreement count. Reads 0 in the
+                                                                  dual build
 ``0x100+4k``    REACT_INTk         RW      P2  see below          k = 0 to 3, source 8k+j at bits [4j+2:4j]
 ``0x140+4k``    REACT_EXTk         RW      P2  ``0x1111_1111``    k = 0 to 15, external source 8k+j at bits [4j+2:4j]
 ``0x180+4k``    ALARM_ENk          RW      P2  ``0xFFFF_FFFF``    k = 0 to 3, enable of alarms 32k to 32k+31
@@ -537,19 +1037,47 @@ Register        Reset              Reactions of sources 8k to 8k+7
 ==============  =================  ================================================
 REACT_INT0      ``0x1151_1553``    3, 5, 5, 1, 1, 5, 1, 1
 REACT_INT1      ``0x1114_1551``    1, 5, 5, 1, 4, 1, 1, 1
-REACT_INT2      ``0x0000_0053``    3, 5, 0, 0, 0, 0, 0, 0
+REACT_INT2      ``0x0005_5153``    3, 5, 1, 5, 5, 0, 0, 0
 REACT_INT3      ``0x0000_0000``    0
 ==============  =================  ================================================
 
 INJ_CMP flips the lowest bit of the chosen field of core 1's copy for one
 compare cycle. The difference is real and takes the real reaction. INJ_ECC
 flips bit a, or bits a and b when bit 30 is set, of the stored codeword of
-one shadow word. INJ_CFG flips one bit of the inverted copy of a P2 register
-and so raises the configuration integrity source. The P2 index counts the
-P2 registers in offset order: CTRL 0, RB_WINDOW 1, DRAIN_TMO 2, HALT_TMO 3,
-SCRUB_RATE 4, SELFTEST_CFG 5, WDG_OPEN 6, WDG_CLOSE 7, WIN0_BASE 8 to
-WIN3_MASK 15, REACT_INT0 to REACT_INT3 16 to 19, REACT_EXT0 to REACT_EXT15
-20 to 35, ALARM_EN0 to ALARM_EN3 36 to 39.
+one shadow word. The self-test's ECC checks reach shadow word 62 through a
+port of their own and are answered 3 cycles after the shadow state accepts
+them (*E* = 3 in the round time). They are never counted in ECC_STATUS and
+never raise source 3 or 4, and one delays a restore by at most one cycle.
+INJ_ALARM raises a real alarm at the chosen leaf of the
+alarm network. It takes the configured reaction of source 32 plus the leaf
+number and is dropped while that leaf's ALARM_EN bit is clear. INJ_CFG flips
+one bit of the inverted copy of a P2 register and so raises the configuration
+integrity source. A flip of a bit that the register does not store, or an
+index of 42 or more, has no effect.
+
+HB_PERIOD reads back as written. A value below 256 is used as 256.
+
+INJ_CFG and the integrity source name a P2 register by its index, given in
+the table below.
+
+====================  ==========
+P2 register           Index
+====================  ==========
+CTRL                  0
+RB_WINDOW             1
+DRAIN_TMO             2
+HALT_TMO              3
+SCRUB_RATE            4
+SELFTEST_CFG          5
+WDG_OPEN              6
+WDG_CLOSE             7
+WINn_BASE, WINn_MASK  8+2n, 9+2n
+REACT_INTk            16+k
+REACT_EXTk            20+k
+ALARM_ENk             36+k
+RESTORE_TMO           40
+HB_PERIOD             41
+====================  ==========
 
 Concurrent Requests
 ===================
@@ -588,9 +1116,15 @@ Mismatch in the cycle of a halt           Absorbed if both cores are not yet hel
                                           the rollback restarts from reset and counts.
 Device read answered after the mismatch   The response is logged and replayed to the re-executed
                                           read.
-Alarm and loopback at one leaf            Both are delivered, the alarm first.
+Alarm and loopback at one leaf            Both are delivered. The alarm goes first unless the
+                                          loopback was already offered to the tree.
+Pin edge and INJ_ALARM at one leaf        One alarm.
 Scrub against a commit write to one word  The scrub write-back is cancelled, and the commit's
                                           value stays.
+INJ_ECC of word 62 against a self-test    The check's answer is not affected, because its
+ECC check                                 write and read of word 62 take consecutive cycles.
+                                          The injection's report depends on the codeword that
+                                          the last check left in the word.
 Rollback request during a rollback        A collector or software request is ignored. A
                                           mismatch before both cores are held belongs to the
                                           running rollback, and one after that restarts it.
