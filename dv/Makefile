@@ -26,11 +26,11 @@ ARCH_FLAGS  = -march=rv32imc_zicsr_zifencei -mabi=ilp32
 PROG_FLAGS  = $(ARCH_FLAGS) -nostdlib -nostartfiles -static -I$(CASES_DIR) -T $(CASES_DIR)/ksl_link.ld
 RAM_BASE    = 0x80000000
 RAM_SIZE    = 0x10000
-SPIKE_FLAGS = --isa=rv32imc --priv=m -m$(RAM_BASE):$(RAM_SIZE) \
+SPIKE_FLAGS = --isa=rv32imc_xkslirqen --priv=m -m$(RAM_BASE):$(RAM_SIZE) \
               --extlib=$(abspath $(BUILD))/progs/ksl_spike_device.so --device=ksl_device
-SPIKE_LOG_FLAGS = -l --log-commits --instructions=200000
+SPIKE_LOG_FLAGS = -l --log-commits --instructions=2000000
 
-PROGRAMS   := arith ldst device trap irq smc protocol
+PROGRAMS   := arith ldst device trap irq smc protocol irqlines stream
 PROG_OUT   := $(BUILD)/progs
 PROG_ELFS  := $(foreach p,$(PROGRAMS),$(PROG_OUT)/$(p).elf)
 
@@ -69,7 +69,10 @@ $(PROG_OUT)/%.log: $(PROG_OUT)/%.elf $(PROG_OUT)/ksl_spike_device.so
 RTL_F      ?= rtl/ksl_dual.f rtl/ksl_sim.f rtl/ksl_sva.f
 TOP_DIR    := $(abspath $(BUILD))/top
 TOP_BIN    := $(TOP_DIR)/Vksl_dual_top
-TB_SOURCES := $(addprefix $(abspath $(TB_DIR))/,ksl_main.cc ksl_tests.cc ksl_harness.cc ksl_core.cc ksl_trace.cc ksl_system.cc)
+TB_SOURCES := $(addprefix $(abspath $(TB_DIR))/,ksl_main.cc ksl_tests.cc ksl_harness.cc ksl_core.cc ksl_trace.cc ksl_system.cc \
+              ksl_probe.cc ksl_tests_alarm.cc ksl_tests_selftest.cc)
+# Test-only SystemVerilog: the collector probe and the faults that tests switch on by plusarg
+TB_SV      := $(abspath $(TB_DIR))/ksl_collector_probe.sv $(sort $(wildcard $(abspath faults)/*.sv))
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h)
 TEST_LIST  ?= $(TB_DIR)/top_tests.list
 TEST_SEED  ?= 1
@@ -83,9 +86,9 @@ VERILATOR_FLAGS = --cc --exe --build -j 2 --assert --x-assign unique --x-initial
 .PHONY: top test-top
 top: $(TOP_BIN)
 
-$(TOP_BIN): $(TB_SOURCES) $(TB_HEADERS) $(wildcard $(ROOT)/rtl/*.v $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/include/*.vh) $(wildcard $(addprefix $(ROOT)/,$(RTL_F)))
+$(TOP_BIN): $(TB_SOURCES) $(TB_HEADERS) $(TB_SV) $(wildcard $(ROOT)/rtl/*.v $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/include/*.vh) $(wildcard $(addprefix $(ROOT)/,$(RTL_F)))
 	@mkdir -p $(TOP_DIR)
-	cd $(ROOT) && $(VERILATOR) $(VERILATOR_FLAGS) $(addprefix -f ,$(RTL_F)) --Mdir $(TOP_DIR) -o Vksl_dual_top $(TB_SOURCES) \
+	cd $(ROOT) && $(VERILATOR) $(VERILATOR_FLAGS) $(addprefix -f ,$(RTL_F)) $(TB_SV) --Mdir $(TOP_DIR) -o Vksl_dual_top $(TB_SOURCES) \
 	    > $(TOP_DIR)/verilator.log 2>&1 || (tail -n 40 $(TOP_DIR)/verilator.log; exit 1)
 
 # Every run is seeded, including the random initial state of the design.
@@ -105,3 +108,8 @@ unit:
 # Reference model, random and upset tests
 # ----------------------------------------------------------------------------
 -include model/model.mk
+
+# ----------------------------------------------------------------------------
+# Triple build
+# ----------------------------------------------------------------------------
+-include model/triple.mk

@@ -46,7 +46,8 @@ run_step() {
 unit_tests=$(make -s --no-print-directory -C "$root/dv/unit" --eval='list-tests: ; @echo $(ALL_TESTS)' list-tests |
              tr ' ' '\n' | sed 's/.*://')
 top_tests=$(grep -v '^#' "$root/dv/tb/top_tests.list" | awk 'NF { print $1 }')
-if [ -z "$unit_tests" ] || [ -z "$top_tests" ]; then
+triple_tests=$(grep -v '^#' "$root/dv/tb/triple_tests.list" | awk 'NF { print $1 }')
+if [ -z "$unit_tests" ] || [ -z "$top_tests" ] || [ -z "$triple_tests" ]; then
   echo "FAIL run_tests.lists (unit or top-level test list not readable)" >> "$logs/results"
   runner_error=1
 fi
@@ -56,6 +57,9 @@ run_step test-top "$top_tests" test-top
 run_step model-selfcheck "" model-selfcheck
 run_step top-random "" top-random
 run_step top-upset-campaign "" top-upset-campaign
+run_step test-triple "$triple_tests" test-triple
+run_step triple-random "" triple-random
+run_step triple-upset-campaign "" triple-upset-campaign
 
 # -----------------------------------------------------------------------------
 # Verdict
@@ -69,7 +73,8 @@ if [ -f "$known_file" ]; then
   done < "$known_file"
 fi
 
-grep -hE '^(MEASURE|CAUSE|NOT RECOVERED) ' "$logs/top-upset-campaign.log"
+grep -hE '^(MEASURE|CAUSE|NOT RECOVERED) ' "$logs/top-upset-campaign.log" "$logs/triple-upset-campaign.log"
+grep -hE '^MEASURE triple ' "$logs/test-triple.log"
 passed=0
 failed=0
 unexpected=0

@@ -108,6 +108,20 @@ void EpisodeTracker::sample(KslHarness& harness) {
     resets_at_open_ = harness.resets_seen(1);
 }
 
+std::vector<int> detection_latencies(const EpisodeTracker& tracker, const KslHarness& harness) {
+    std::vector<int> latencies;
+    for (const EpisodeTracker::Episode& episode : tracker.episodes()) {
+        int latency = -1;
+        for (const MismatchEvent& event : harness.mismatches())
+            if (event.cycle >= episode.cycle) {
+                latency = static_cast<int>(event.cycle - episode.cycle);
+                break;
+            }
+        latencies.push_back(latency);
+    }
+    return latencies;
+}
+
 // -----------------------------------------------------------------------------
 // Observation
 // -----------------------------------------------------------------------------

@@ -60,6 +60,10 @@ private:
     uint64_t                 start_cycle_ = 0;
 };
 
+// Cycles from each divergence (core 1 presenting the difference) to the first
+// mismatch event at or after it; -1 when no event followed
+std::vector<int> detection_latencies(const EpisodeTracker& tracker, const KslHarness& harness);
+
 // -----------------------------------------------------------------------------
 // Observation and verdict
 // -----------------------------------------------------------------------------

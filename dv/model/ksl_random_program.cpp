@@ -89,6 +89,19 @@ public:
         emit(text);
     }
 
+    // Independent loads into distinct registers, so that four can be outstanding
+    void burst() {
+        char text[96];
+        int first = pick(kWorkCount);
+        bool device = pick(3) == 0;
+        for (int i = 0; i < 4; i++) {
+            const char* target = kWork[(first + i) % kWorkCount];
+            if (device) std::snprintf(text, sizeof text, "lw %s, %d(s0)", target, kDevRxFifo);
+            else std::snprintf(text, sizeof text, "lw %s, %d(s1)", target, 4 * pick(kBufferBytes / 4));
+            emit(text);
+        }
+    }
+
     void sink() {
         char text[96];
         std::snprintf(text, sizeof text, "sw %s, %d(s3)", work(), 4 * pick(64));
@@ -176,8 +189,9 @@ public:
             emit(text);
         }
         for (int block = 0; block < blocks; block++) {
-            int kind = pick(21);
-            if (kind == 20) sink();
+            int kind = pick(22);
+            if (kind == 21) burst();
+            else if (kind == 20) sink();
             else if (kind < 6) arithmetic();
             else if (kind < 8) immediate();
             else if (kind < 13) memory();

@@ -115,7 +115,7 @@ struct Config {
     uint32_t halt_timeout  = 0x00000040u;
     uint32_t nmi_vector    = 0x00000100u;
     Window   windows[kWindowCount];
-    uint32_t react_int[4]  = {0x11511553u, 0x11141551u, 0x00000053u, 0x00000000u};
+    uint32_t react_int[4]  = {0x11511553u, 0x11141551u, 0x00055153u, 0x00000000u};
     uint32_t react_ext[16] = {0x11111111u, 0x11111111u, 0x11111111u, 0x11111111u,
                               0x11111111u, 0x11111111u, 0x11111111u, 0x11111111u,
                               0x11111111u, 0x11111111u, 0x11111111u, 0x11111111u,

@@ -1,6 +1,7 @@
 // =============================================================================
 // ksl_top_random.cpp : random top-level runs checked against the model
 // =============================================================================
+#include "ksl_alarm_traffic.h"
 #include "ksl_bench.h"
 
 #include "verilated.h"
@@ -8,6 +9,7 @@
 #include <sys/wait.h>
 #include <unistd.h>
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -19,10 +21,11 @@ using namespace ksl_model;
 
 namespace {
 
-constexpr int      kPartsPerSeed   = 3;
+constexpr int      kPartsPerSeed   = 4;
 constexpr uint32_t kSinkBase       = 0x8000D000u;
 constexpr uint32_t kSinkErrorBytes = 0x100u;
 constexpr uint64_t kFailSafeSettle = 3000;
+constexpr int      kDetectionLimit = 4;
 
 struct Verdict {
     std::string              name;
@@ -66,6 +69,12 @@ HarnessConfig seed_config(const std::string& directory, uint32_t seed, std::mt19
     config.core.max_delay = between(0, 3);
     config.core.ready_percent = between(40, 100);
     config.core.split_write_percent = between(0, 50);
+
+    // Up to four data requests and four fetch bursts outstanding, as the core contract allows
+    config.core.data_depth = 4;
+    config.core.lookahead = between(8, 32);
+    config.core.buffer_words = 2 * config.core.lookahead;
+    config.poll_occupancy = true;
     return config;
 }
 
@@ -96,12 +105,36 @@ void add_scoreboard(Verdict& verdict, const CheckResult& result) {
     verdict.failures.insert(verdict.failures.end(), result.failures.begin(), result.failures.end());
 }
 
-void add_measurements(Verdict& verdict, KslHarness& harness) {
+// Worst figures of one run against the specification's targets, which hold with memory answering within 32 cycles
+void add_measurements(Verdict& verdict, KslHarness& harness, const EpisodeTracker& tracker) {
+    int worst_latency = -1;
+    int worst_rollback = -1;
+    for (int latency : detection_latencies(tracker, harness)) worst_latency = std::max(worst_latency, latency);
     for (const RollbackEvent& rollback : harness.rollbacks()) {
         if (!rollback.resume) continue;
-        verdict.notes.push_back("rollback_time " + std::to_string(rollback.resume - rollback.detect) +
-                                " cycles, code " + code_name(rollback.code));
+        int cycles = static_cast<int>(rollback.resume - rollback.detect);
+        worst_rollback = std::max(worst_rollback, cycles);
+        verdict.notes.push_back("rollback_time " + std::to_string(cycles) + " cycles, code " + code_name(rollback.code));
     }
+    if (worst_latency >= 0)
+        std::printf("MEASURE %s detection_latency worst %d target <= %d\n", verdict.name.c_str(), worst_latency,
+                    kDetectionLimit);
+    if (worst_rollback >= 0)
+        std::printf("MEASURE %s rollback_time worst %d target < %d\n", verdict.name.c_str(), worst_rollback,
+                    kRollbackBudget);
+    if (worst_latency > kDetectionLimit)
+        verdict.failures.push_back("detection latency " + std::to_string(worst_latency) + " cycles (limit " +
+                                   std::to_string(kDetectionLimit) + ")");
+    bool bounded = harness.config().system.read_max <= 32 && harness.config().system.write_max <= 32;
+    if (bounded && worst_rollback >= kRollbackBudget)
+        verdict.failures.push_back("rollback time " + std::to_string(worst_rollback) + " cycles (limit under " +
+                                   std::to_string(kRollbackBudget) + ")");
+}
+
+void add_occupancy(Verdict& verdict, const KslHarness& harness) {
+    std::printf("OCCUPANCY %s hold buffer %d of 4, I/O log %d of 8, core 0 data requests %d of 4, fetch bursts %d of 4\n",
+                verdict.name.c_str(), harness.max_hold_occupancy(), harness.max_log_occupancy(),
+                harness.core(0).max_data_in_flight(), harness.core(0).max_fetch_in_flight());
 }
 
 // Fault-free run with random timing and error responses
@@ -121,6 +154,8 @@ uint64_t clean_run(const HarnessConfig& config, const ProgramModel& program, Ver
     add_scoreboard(verdict, check_all(program.prediction, program.config, program.elf.memory, observation));
     verdict.notes.push_back(std::to_string(length) + " cycles, " + std::to_string(program.prediction.traffic.size()) +
                             " predicted accesses");
+    add_occupancy(verdict, harness);
+    if (selftest_enabled(config)) check_selftest_ran(harness, verdict.failures, verdict.notes);
     return length;
 }
 
@@ -133,7 +168,12 @@ void upset_run(const HarnessConfig& config, const ProgramModel& program, uint64_
         return;
     }
     EpisodeTracker tracker;
-    harness.on_cycle = [&](KslHarness& running) { tracker.sample(running); };
+    LowBitWatch watch;
+    watch.start();
+    harness.on_cycle = [&](KslHarness& running) {
+        tracker.sample(running);
+        watch.sample(running);
+    };
     harness.reset();
     tracker.restart(harness.cycle() + 4);
 
@@ -197,12 +237,14 @@ void upset_run(const HarnessConfig& config, const ProgramModel& program, uint64_
     Prediction prediction = program.prediction;
     RefModel model(program.config);
     model.predict_collector(plan, prediction);
+    watch.allow_selftest_failures(prediction, program.config, verdict.failures, verdict.notes);
 
     Observation observation = observe(harness, 0);
     std::vector<std::string> failures = harness_failures(harness);
     verdict.failures.insert(verdict.failures.end(), failures.begin(), failures.end());
     add_scoreboard(verdict, check_all(prediction, program.config, program.elf.memory, observation));
-    add_measurements(verdict, harness);
+    add_measurements(verdict, harness, tracker);
+    add_occupancy(verdict, harness);
 }
 
 // rst_n in mid-traffic, then a complete run from the start
@@ -270,14 +312,18 @@ int run_seed(const std::string& directory, uint32_t seed) {
     // Every third seed turns the software alarm (source 15) into a reset request
     if (seed % 3 == 0) config.setup_writes.push_back({static_cast<uint16_t>(kRegReactInt0 + 4), 0x41141551u});
 
+    // Odd seeds run the self-test in back-to-back rounds through the traffic
+    if (seed % 2 == 1) enable_selftest(config);
+
     std::string prefix = "top_random.seed" + std::to_string(seed);
     ProgramModel program;
     std::string error;
     Verdict clean{prefix + ".clean", {}, {}};
     Verdict faults{prefix + ".upsets", {}, {}};
     Verdict reset{prefix + ".rst_mid_traffic", {}, {}};
+    Verdict alarms{prefix + ".alarms", {}, {}};
     if (!program.load(directory, config.program, model_config(config), harness_error_rules(config.system), error)) {
-        for (Verdict* verdict : {&clean, &faults, &reset}) {
+        for (Verdict* verdict : {&clean, &faults, &reset, &alarms}) {
             verdict->failures.push_back("model: " + error);
             print(*verdict);
         }
@@ -297,6 +343,11 @@ int run_seed(const std::string& directory, uint32_t seed) {
     reset_run(config, program, length, random, reset);
     print(reset);
     failed += !reset.failures.empty();
+
+    // Random alarm traffic, with fail-safe and reset request allowed on every fourth seed
+    alarm_run(config, program, length, random, seed % 4 == 3, alarms.failures, alarms.notes);
+    print(alarms);
+    failed += !alarms.failures.empty();
     return failed;
 }
 
@@ -316,14 +367,45 @@ int main(int argc, char** argv) {
 
     int passed = 0;
     int failed = 0;
+    int worst_latency = -1;
+    int worst_rollback = -1;
+    int worst_hold = 0;
+    int worst_log = 0;
     for (uint32_t seed = first; seed < first + count; seed++) {
         // Each seed in its own process, so that a crash fails that seed alone
         std::fflush(stdout);
+        int channel[2];
+        if (pipe(channel) != 0) {
+            std::printf("FAIL top_random.seed%u (no pipe)\n", seed);
+            failed += kPartsPerSeed;
+            continue;
+        }
         pid_t child = fork();
         if (child == 0) {
+            close(channel[0]);
+            dup2(channel[1], STDOUT_FILENO);
+            close(channel[1]);
             alarm(900);
-            _exit(run_seed(directory, seed));
+            int seed_failures = run_seed(directory, seed);
+            std::fflush(stdout);
+            _exit(seed_failures);
         }
+        close(channel[1]);
+        FILE* output = fdopen(channel[0], "r");
+        char line[4096];
+        while (output && std::fgets(line, sizeof line, output)) {
+            std::fputs(line, stdout);
+            char name[256];
+            int value = 0;
+            if (std::sscanf(line, "MEASURE %255s detection_latency worst %d", name, &value) == 2)
+                worst_latency = std::max(worst_latency, value);
+            if (std::sscanf(line, "MEASURE %255s rollback_time worst %d", name, &value) == 2)
+                worst_rollback = std::max(worst_rollback, value);
+            if (std::sscanf(line, "OCCUPANCY %255s hold buffer %d", name, &value) == 2) worst_hold = std::max(worst_hold, value);
+            const char* log = std::strstr(line, "I/O log ");
+            if (log && std::sscanf(log, "I/O log %d", &value) == 1) worst_log = std::max(worst_log, value);
+        }
+        if (output) std::fclose(output);
         int status = 0;
         int seed_failed = kPartsPerSeed;
         if (child > 0 && waitpid(child, &status, 0) > 0 && WIFEXITED(status)) seed_failed = WEXITSTATUS(status);
@@ -331,6 +413,11 @@ int main(int argc, char** argv) {
         failed += seed_failed;
         passed += kPartsPerSeed - seed_failed;
     }
+    if (worst_latency >= 0)
+        std::printf("MEASURE top_random detection_latency worst %d target <= %d\n", worst_latency, kDetectionLimit);
+    if (worst_rollback >= 0)
+        std::printf("MEASURE top_random rollback_time worst %d target < %d\n", worst_rollback, kRollbackBudget);
+    std::printf("OCCUPANCY top_random hold buffer %d of 4, I/O log %d of 8\n", worst_hold, worst_log);
     std::printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }

@@ -1,6 +1,7 @@
 // =============================================================================
 // ksl_top_upset_campaign.cpp : single-bit upsets into one stand-in
 // =============================================================================
+#include "ksl_alarm_traffic.h"
 #include "ksl_bench.h"
 
 #include "verilated.h"
@@ -25,6 +26,7 @@ namespace {
 constexpr double   kRecoveryTarget = 0.99;
 constexpr int      kUpsetCore      = 0;
 constexpr uint64_t kFailSafeSettle = 2000;
+constexpr int      kDetectionLimit = 4;
 
 // -----------------------------------------------------------------------------
 // Settings
@@ -38,7 +40,12 @@ struct Options {
     std::string              target = "make -C dv top-upset-campaign";
     int                      only = -1;
     bool                     verbose = false;
+    std::string              selftest = "half";   // upsets run with the self-test on: off, half (odd) or all
 };
+
+bool selftest_for(const Options& options, int index) {
+    return options.selftest == "all" || (options.selftest == "half" && index % 2 == 1);
+}
 
 // Fixed timing for every run: memory within 32 cycles, backpressure on every channel
 HarnessConfig campaign_config(const Options& options, const std::string& program) {
@@ -55,6 +62,10 @@ HarnessConfig campaign_config(const Options& options, const std::string& program
     config.system.ready_percent = 70;
     config.system.valid_percent = 80;
     config.core.max_delay = 1;
+    config.core.data_depth = 4;
+    config.core.lookahead = 16;
+    config.core.buffer_words = 32;
+    config.poll_occupancy = true;
     return config;
 }
 
@@ -93,6 +104,10 @@ struct Outcome {
     std::string upset;
     std::string cause;
     std::string collector;
+    int         latency = -1;    // worst detection latency of the run
+    int         rollback = -1;   // worst rollback time of the run
+    int         hold = 0;        // highest OCC_STATUS hold-buffer and log occupancy
+    int         log = 0;
 };
 
 bool run_to_end(KslHarness& harness, uint64_t limit) {
@@ -119,6 +134,7 @@ Outcome run_upset(const Options& options, const std::vector<ProgramSetup>& progr
     std::mt19937 random(options.seed * 1000003u + static_cast<uint32_t>(index) * 2654435761u);
     const ProgramSetup& setup = programs[static_cast<size_t>(index) % programs.size()];
     HarnessConfig config = campaign_config(options, setup.model.name);
+    if (selftest_for(options, index)) enable_selftest(config);
 
     Upset upset;
     const UpsetTargetInfo& target = kTargets[random() % kTargetCount];
@@ -132,6 +148,7 @@ Outcome run_upset(const Options& options, const std::vector<ProgramSetup>& progr
          << upset_target_name(upset.target);
     if (upset.target == UpsetTarget::REGISTER) name << " x" << upset.index;
     name << " bit " << upset.bit;
+    if (selftest_for(options, index)) name << ", self-test on";
 
     KslHarness harness(config);
     if (!harness.loaded()) {
@@ -141,7 +158,12 @@ Outcome run_upset(const Options& options, const std::vector<ProgramSetup>& progr
         return outcome;
     }
     EpisodeTracker tracker;
-    harness.on_cycle = [&](KslHarness& running) { tracker.sample(running); };
+    LowBitWatch watch;
+    watch.start();
+    harness.on_cycle = [&](KslHarness& running) {
+        tracker.sample(running);
+        watch.sample(running);
+    };
     harness.reset();
     uint64_t start = harness.cycle();
     tracker.restart(start + 4);
@@ -170,6 +192,13 @@ Outcome run_upset(const Options& options, const std::vector<ProgramSetup>& progr
                         code_name(field_code(episode.field)).c_str());
     }
 
+    // Latency counts from the cycle in which core 1 presents the difference, as the testbench compare sees it
+    for (int latency : detection_latencies(tracker, harness)) outcome.latency = std::max(outcome.latency, latency);
+    for (const RollbackEvent& rollback : harness.rollbacks())
+        if (rollback.resume) outcome.rollback = std::max(outcome.rollback, static_cast<int>(rollback.resume - rollback.detect));
+    outcome.hold = harness.max_hold_occupancy();
+    outcome.log = harness.max_log_occupancy();
+
     const std::vector<EpisodeTracker::Episode>& episodes = tracker.episodes();
     outcome.changed = !episodes.empty();
     std::vector<FaultEvent> plan;
@@ -182,10 +211,14 @@ Outcome run_upset(const Options& options, const std::vector<ProgramSetup>& progr
     }
     Prediction prediction = setup.model.prediction;
     RefModel(setup.model.config).predict_collector(plan, prediction);
+    std::vector<std::string> selftest_failures;
+    std::vector<std::string> selftest_notes;
+    watch.allow_selftest_failures(prediction, setup.model.config, selftest_failures, selftest_notes);
 
     Observation observation = observe(harness, 0);
     std::vector<std::string> failures = harness_failures(harness);
     if (!finished) failures.push_back("cycle watchdog expired (hang)");
+    failures.insert(failures.end(), selftest_failures.begin(), selftest_failures.end());
 
     // A design assertion is reported on its own; recovery is judged by the
     // outcome the specification names
@@ -245,7 +278,8 @@ std::string encode(const Outcome& outcome) {
     std::ostringstream line;
     line << outcome.index << '\t' << outcome.changed << '\t' << outcome.recovered << '\t' << outcome.collector_ok << '\t'
          << outcome.silent << '\t' << outcome.assertion << '\t' << clean(outcome.upset) << '\t' << clean(outcome.cause) << '\t'
-         << clean(outcome.collector) << '\n';
+         << clean(outcome.collector) << '\t' << outcome.latency << '\t' << outcome.rollback << '\t' << outcome.hold
+         << '\t' << outcome.log << '\n';
     return line.str();
 }
 
@@ -263,6 +297,11 @@ bool decode(const std::string& line, Outcome& outcome) {
     outcome.upset = fields[6];
     outcome.cause = fields[7];
     outcome.collector = fields.size() > 8 ? fields[8] : "";
+    if (fields.size() < 13) return false;
+    outcome.latency = std::atoi(fields[9].c_str());
+    outcome.rollback = std::atoi(fields[10].c_str());
+    outcome.hold = std::atoi(fields[11].c_str());
+    outcome.log = std::atoi(fields[12].c_str());
     return true;
 }
 
@@ -283,6 +322,7 @@ int main(int argc, char** argv) {
         else if (argument.rfind("--jobs=", 0) == 0) options.jobs = std::max(1, std::atoi(argv[i] + 7));
         else if (argument.rfind("--target=", 0) == 0) options.target = argument.substr(9);
         else if (argument.rfind("--only=", 0) == 0) options.only = std::atoi(argv[i] + 7);
+        else if (argument.rfind("--selftest=", 0) == 0) options.selftest = argument.substr(11);
         else if (argument[0] != '+') options.programs.push_back(argument);
     }
     Verilated::commandArgs(argc, argv);
@@ -320,6 +360,12 @@ int main(int argc, char** argv) {
         for (size_t i = 1; i < failures.size() && i < 6; i++) std::printf("  %s: %s\n", name.c_str(), failures[i].c_str());
         report(setup.usable, "top_upset_campaign.clean." + name,
                setup.usable ? std::to_string(setup.length) + " cycles" : failures.front(), passed, failed);
+        if (setup.usable && options.selftest != "off") {
+            std::string detail;
+            bool clean = selftest_clean_run(config, setup.model, config.watchdog, detail);
+            report(clean, "top_upset_campaign.clean_selftest." + name, detail, passed, failed);
+            setup.usable = clean;
+        }
         all_clean &= setup.usable;
         if (setup.usable) programs.push_back(std::move(setup));
     }
@@ -388,8 +434,20 @@ int main(int argc, char** argv) {
     int silent = 0;
     int collector_wrong = 0;
     int assertions = 0;
+    int worst_latency = -1;
+    int worst_rollback = -1;
+    int worst_hold = 0;
+    int worst_log = 0;
+    std::string slowest;
     std::map<std::string, int> causes;
     for (const Outcome& outcome : outcomes) {
+        worst_latency = std::max(worst_latency, outcome.latency);
+        if (outcome.rollback > worst_rollback) {
+            worst_rollback = outcome.rollback;
+            slowest = outcome.upset;
+        }
+        worst_hold = std::max(worst_hold, outcome.hold);
+        worst_log = std::max(worst_log, outcome.log);
         if (outcome.changed) {
             changed++;
             if (outcome.recovered) {
@@ -416,12 +474,19 @@ int main(int argc, char** argv) {
     for (const auto& cause : causes) std::printf("CAUSE %5d  %s\n", cause.second, cause.first.c_str());
 
     double rate = changed ? static_cast<double>(recovered) / changed : 0.0;
-    char detail[256];
+    char detail[320];
     std::snprintf(detail, sizeof detail,
                   "%d upsets run of %d planned, %d changed a compared output, %d recovered by one rollback, "
-                  "recovery rate %.2f%% (target at least %.0f%%), measured by: %s",
-                  ran, options.upsets, changed, recovered, 100.0 * rate, 100.0 * kRecoveryTarget, options.target.c_str());
+                  "recovery rate %.2f%% (target at least %.0f%%), self-test %s, measured by: %s",
+                  ran, options.upsets, changed, recovered, 100.0 * rate, 100.0 * kRecoveryTarget,
+                  options.selftest == "half" ? "on for the odd-numbered half" :
+                  options.selftest == "all" ? "on for all" : "off",
+                  options.target.c_str());
     std::printf("MEASURE top_upset_campaign recovery_rate %.2f%%\n", 100.0 * rate);
+    std::printf("MEASURE top_upset_campaign detection_latency worst %d target <= %d\n", worst_latency, kDetectionLimit);
+    std::printf("MEASURE top_upset_campaign rollback_time worst %d target < %d (%s)\n", worst_rollback, kRollbackBudget,
+                slowest.c_str());
+    std::printf("OCCUPANCY top_upset_campaign hold buffer %d of 4, I/O log %d of 8\n", worst_hold, worst_log);
     report(ran == options.upsets, "top_upset_campaign.all_upsets_ran",
            std::to_string(ran) + " of " + std::to_string(options.upsets), passed, failed);
     report(changed > 0 && rate >= kRecoveryTarget, "top_upset_campaign.recovery_rate", detail, passed, failed);
@@ -431,6 +496,14 @@ int main(int argc, char** argv) {
            passed, failed);
     report(assertions == 0, "top_upset_campaign.assertions",
            std::to_string(assertions) + " runs with a design assertion failure", passed, failed);
+    report(worst_latency >= 0 && worst_latency <= kDetectionLimit, "top_upset_campaign.detection_latency",
+           "worst " + std::to_string(worst_latency) + " cycles after the trailing core, limit " +
+               std::to_string(kDetectionLimit),
+           passed, failed);
+    report(worst_rollback >= 0 && worst_rollback < kRollbackBudget, "top_upset_campaign.rollback_time",
+           "worst " + std::to_string(worst_rollback) + " cycles from detection to resume, limit under " +
+               std::to_string(kRollbackBudget),
+           passed, failed);
     report(collector_wrong == 0, "top_upset_campaign.collector",
            std::to_string(collector_wrong) + " runs with collector registers unlike the model", passed, failed);
     std::printf("%d passed, %d failed\n", passed, failed);

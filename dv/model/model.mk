@@ -85,14 +85,14 @@ VERILATOR_ROOT  ?= $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 MODEL_TOP_FLAGS := $(MODEL_CXXFLAGS) -Wno-unused-parameter -faligned-new -I$(TOP_DIR) -isystem $(VERILATOR_ROOT)/include \
                    -isystem $(VERILATOR_ROOT)/include/vltstd -DVM_COVERAGE=0 -DVM_SC=0 -DVM_TRACE=0 -DVM_TRACE_FST=0 \
                    -DVM_TRACE_VCD=0
-MODEL_TOP_LINK  := $(addprefix $(TOP_DIR)/,ksl_harness.o ksl_core.o ksl_trace.o ksl_system.o \
+MODEL_TOP_LINK  := $(addprefix $(TOP_DIR)/,ksl_harness.o ksl_core.o ksl_trace.o ksl_system.o ksl_probe.o \
                    verilated.o verilated_dpi.o verilated_threads.o Vksl_dual_top__ALL.a) -lpthread -latomic
 MODEL_RANDOM    := $(MODEL_BUILD)/ksl_top_random
 MODEL_CAMPAIGN  := $(MODEL_BUILD)/ksl_top_upset_campaign
 UPSETS          ?= 10000
 UPSET_JOBS      ?= 2
 
-$(MODEL_BUILD)/ksl_bench.o: $(MODEL_DIR)/ksl_bench.cpp $(MODEL_HEADERS) $(TB_HEADERS) $(TOP_BIN)
+$(MODEL_BUILD)/ksl_bench.o $(MODEL_BUILD)/ksl_alarm_traffic.o: $(MODEL_BUILD)/%.o: $(MODEL_DIR)/%.cpp $(MODEL_HEADERS) $(TB_HEADERS) $(TOP_BIN)
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CXX) $(MODEL_TOP_FLAGS) -c $< -o $@
 
@@ -100,7 +100,7 @@ $(MODEL_BUILD)/ksl_top_%.o: $(MODEL_DIR)/ksl_top_%.cpp $(MODEL_HEADERS) $(TB_HEA
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CXX) $(MODEL_TOP_FLAGS) -c $< -o $@
 
-$(MODEL_BUILD)/ksl_top_%: $(MODEL_BUILD)/ksl_top_%.o $(MODEL_BUILD)/ksl_bench.o $(MODEL_OBJECTS) $(TOP_BIN)
+$(MODEL_BUILD)/ksl_top_%: $(MODEL_BUILD)/ksl_top_%.o $(MODEL_BUILD)/ksl_bench.o $(MODEL_BUILD)/ksl_alarm_traffic.o $(MODEL_OBJECTS) $(TOP_BIN)
 	$(MODEL_CXX) $(MODEL_TOP_FLAGS) $(filter %.o,$^) $(MODEL_TOP_LINK) -o $@
 
 .PHONY: top-random top-upset-campaign

@@ -3,6 +3,7 @@
 // ============================================================================
 #include "ksl_core.h"
 
+#include <algorithm>
 #include <cstdio>
 
 namespace {
@@ -107,6 +108,9 @@ void CoreStandIn::reset_state() {
   load_answered_ = false;
   next_data_id_ = 0;
   writes_accepted_ = 0;
+  writes_issued_ = 0;
+  requests_.clear();
+  restore_writes_ = 0;
   restored_x_mask_ = 0;
   restored_csr_mask_ = 0;
   restored_pc_valid_ = false;
@@ -163,6 +167,8 @@ void CoreStandIn::clock(const CoreInputs& in, uint64_t cycle) {
   }
 
   if (state_ == State::HALTED || state_ == State::HALT_RECORD) {
+    restore_writes_ += in.restore_reg_we + in.restore_csr_we + in.restore_pc_we;
+    if (drop_halt_ack_after > 0 && restore_writes_ >= drop_halt_ack_after) out_.halt_ack = false;
     if (in.restore_reg_we && in.restore_reg_addr) {
       restored_x_[in.restore_reg_addr] = in.restore_reg_data;
       restored_x_mask_ |= 1u << in.restore_reg_addr;
@@ -200,8 +206,11 @@ void CoreStandIn::clock(const CoreInputs& in, uint64_t cycle) {
   }
 
   if (state_ == State::RUN || state_ == State::HALTING) step_execution(in);
+  if (pipelined()) issue_ahead(in);
   present_store();
   plan_fetch();
+  max_fetch_in_flight_ = std::max(max_fetch_in_flight_, fetch_outstanding_);
+  max_data_in_flight_ = std::max(max_data_in_flight_, static_cast<int>(requests_.size()));
 
   out_.irready = random_below(100) < config_.ready_percent;
   out_.rready = random_below(100) < config_.ready_percent;
@@ -290,8 +299,34 @@ void CoreStandIn::handle_responses(const CoreInputs& in) {
   if (out_.arvalid && in.arready) {
     out_.arvalid = false;
     load_outstanding_++;
+    for (auto& request : requests_)
+      if (!request.store && !request.accepted) {
+        request.accepted = true;
+        break;
+      }
   }
-  if (in.rvalid && out_.rready) {
+  if (in.rvalid && out_.rready && pipelined()) {
+    // Same-ID answers come in acceptance order, other IDs in any order
+    DataRequest* hit = nullptr;
+    for (auto& request : requests_)
+      if (!request.store && request.accepted && !request.answered && request.id == in.rid) {
+        hit = &request;
+        break;
+      }
+    if (!hit) {
+      error("read data ID " + std::to_string(in.rid) + " with no load of that ID outstanding");
+    } else {
+      if (!in.rlast) error("single-beat load answered without RLAST");
+      load_outstanding_--;
+      hit->answered = true;
+      hit->value = in.rdata;
+      hit->error = in.rresp != 0;
+      if (hit->pos == pos_ && phase_ == Phase::LOAD_WAIT) {
+        take_answer(*hit);
+        phase_ = Phase::RETIRE;
+      }
+    }
+  } else if (in.rvalid && out_.rready) {
     if (load_outstanding_ == 0) {
       error("read data with no load outstanding");
     } else {
@@ -486,10 +521,11 @@ void CoreStandIn::step_execution(const CoreInputs& in) {
     }
     const TraceEntry& entry = entries[pos_];
     switch (phase_) {
-      case Phase::START:
-        // A load already sent must retire, because the contract allows no speculative requests
-        if (state_ == State::RUN && in.halt_req && halt_seen_low_ && early_load_pos_ != pos_) state_ = State::HALTING;
-        if (state_ == State::HALTING && early_load_pos_ != pos_) {
+      case Phase::START: {
+        // A request already sent must retire, because the contract allows no speculative requests
+        bool ahead = pipelined() ? !requests_.empty() : early_load_pos_ == pos_;
+        if (state_ == State::RUN && in.halt_req && halt_seen_low_ && !ahead) state_ = State::HALTING;
+        if (state_ == State::HALTING && !ahead) {
           if (stores_.empty() && write_ids_.empty() && load_outstanding_ == 0 && !out_.arvalid) {
             state_ = State::HALT_RECORD;
             out_.retire_valid = true;
@@ -509,6 +545,7 @@ void CoreStandIn::step_execution(const CoreInputs& in) {
         }
         start_entry();
         continue;
+      }
 
       case Phase::DELAY: {
         if (entry.kind == TraceEntry::INSN || entry.kind == TraceEntry::EXCEPTION) {
@@ -536,6 +573,22 @@ void CoreStandIn::step_execution(const CoreInputs& in) {
       }
 
       case Phase::LOAD: {
+        if (pipelined()) {
+          DataRequest* request = find_request(pos_);
+          if (!request) {
+            if (!can_present_load()) return;
+            present_load(entry, pos_);
+            phase_ = Phase::LOAD_WAIT;
+            return;
+          }
+          if (!request->answered) {
+            phase_ = Phase::LOAD_WAIT;
+            return;
+          }
+          take_answer(*request);
+          phase_ = Phase::RETIRE;
+          continue;
+        }
         if (early_load_pos_ == pos_) {
           // Request already out while the store before it waited
           early_load_pos_ = -1;
@@ -543,7 +596,7 @@ void CoreStandIn::step_execution(const CoreInputs& in) {
           continue;
         }
         if (!can_present_load()) return;
-        present_load(entry);
+        present_load(entry, pos_);
         phase_ = Phase::LOAD_WAIT;
         return;
       }
@@ -552,31 +605,14 @@ void CoreStandIn::step_execution(const CoreInputs& in) {
         return;
 
       case Phase::STORE: {
-        int busy = load_outstanding_ + static_cast<int>(write_ids_.size() + stores_.size());
-        if (!stores_.empty() || busy >= MAX_OUTSTANDING || out_.arvalid) return;
-        StoreRequest store{};
-        uint32_t shift = (entry.address & 3) * 8;
-        store.addr = entry.address;
-        store.data = entry.store_data << shift;
-        store.size = entry.size;
-        store.strb = static_cast<uint8_t>(((1u << entry.size) - 1) << (entry.address & 3));
-        store.id = config_.rotate_data_ids ? next_data_id_ : 0;
-        next_data_id_ = (next_data_id_ + 1) & 3;
-        int split_roll = random_below(100);
-        store.split = split_roll < config_.split_write_percent ? 1 + (split_roll & 1) : 0;
-        uint32_t sources = ksl::source_registers(entry.insn);
-        uint32_t rs1 = (entry.insn & 3) == 3 ? (entry.insn >> 15) & 31 : 0;
-        for (int reg = 1; reg < 32; reg++) {
-          if (!(sources & (1u << reg)) || !register_xor_[reg]) continue;
-          if (reg == static_cast<int>(rs1) || (entry.insn & 3) != 3) store.addr ^= register_xor_[reg];
-          else store.data ^= register_xor_[reg];
-          if (!upset_presented_) upset_presented_ = cycle_ + 1;
+        DataRequest* request = pipelined() ? find_request(pos_) : nullptr;
+        if (request) {
+          store_accept_target_ = request->serial;
+        } else {
+          if (!can_issue_store()) return;
+          issue_store(entry, pos_);
+          store_accept_target_ = writes_issued_;
         }
-        stores_.push_back(store);
-        apply_upset_to_request(UpsetTarget::DATA_AWADDR);
-        apply_upset_to_request(UpsetTarget::DATA_WDATA);
-        apply_upset_to_request(UpsetTarget::DATA_WSTRB);
-        store_accept_target_ = writes_accepted_ + 1;
         CoreConfig::StoreRetire policy = config_.store_retire;
         if (policy == CoreConfig::STORE_RANDOM)
           policy = static_cast<CoreConfig::StoreRetire>(1 + random_below(3));
@@ -599,7 +635,7 @@ void CoreStandIn::step_execution(const CoreInputs& in) {
       case Phase::RETIRE:
         if (entry.access == TraceEntry::STORE && entry.kind == TraceEntry::INSN) {
           if (writes_accepted_ < store_accept_target_) {
-            try_early_load();
+            if (!pipelined()) try_early_load();
             return;
           }
           if (store_policy_ == CoreConfig::STORE_AFTER_ACCEPT && store_wait_-- > 0) return;
@@ -614,10 +650,101 @@ void CoreStandIn::step_execution(const CoreInputs& in) {
 bool CoreStandIn::can_present_load() const {
   int busy = load_outstanding_ + static_cast<int>(write_ids_.size() + stores_.size());
   bool stores_shown = stores_.empty() || (stores_.front().aw_shown && stores_.front().w_shown);
+  if (pipelined()) return !out_.arvalid && stores_shown && request_room();
   return !out_.arvalid && !load_outstanding_ && busy < MAX_OUTSTANDING && stores_shown;
 }
 
-void CoreStandIn::present_load(const TraceEntry& entry) {
+bool CoreStandIn::can_issue_store() const {
+  if (pipelined()) return stores_.empty() && !out_.arvalid && request_room();
+  int busy = load_outstanding_ + static_cast<int>(write_ids_.size() + stores_.size());
+  return stores_.empty() && busy < MAX_OUTSTANDING && !out_.arvalid;
+}
+
+// Both limits of the contract and the port: issued and not retired, and issued and still owed a response
+bool CoreStandIn::request_room() const {
+  int owed = static_cast<int>(stores_.size() + write_ids_.size());
+  for (const auto& request : requests_)
+    if (!request.store && !request.answered) owed++;
+  return static_cast<int>(requests_.size()) < config_.data_depth && owed < config_.data_depth;
+}
+
+CoreStandIn::DataRequest* CoreStandIn::find_request(int pos) {
+  for (auto& request : requests_)
+    if (request.pos == pos) return &request;
+  return nullptr;
+}
+
+void CoreStandIn::take_answer(const DataRequest& request) {
+  load_value_ = request.value;
+  load_error_ = request.error;
+  load_address_ = request.address;
+  load_answered_ = true;
+}
+
+void CoreStandIn::issue_store(const TraceEntry& entry, int pos) {
+  StoreRequest store{};
+  uint32_t shift = (entry.address & 3) * 8;
+  store.addr = entry.address;
+  store.data = entry.store_data << shift;
+  store.size = entry.size;
+  store.strb = static_cast<uint8_t>(((1u << entry.size) - 1) << (entry.address & 3));
+  store.id = config_.rotate_data_ids ? next_data_id_ : 0;
+  next_data_id_ = (next_data_id_ + 1) & 3;
+  int split_roll = random_below(100);
+  store.split = split_roll < config_.split_write_percent ? 1 + (split_roll & 1) : 0;
+  uint32_t sources = ksl::source_registers(entry.insn);
+  uint32_t rs1 = (entry.insn & 3) == 3 ? (entry.insn >> 15) & 31 : 0;
+  for (int reg = 1; reg < 32; reg++) {
+    if (!(sources & (1u << reg)) || !register_xor_[reg]) continue;
+    if (reg == static_cast<int>(rs1) || (entry.insn & 3) != 3) store.addr ^= register_xor_[reg];
+    else store.data ^= register_xor_[reg];
+    if (!upset_presented_) upset_presented_ = cycle_ + 1;
+  }
+  stores_.push_back(store);
+  apply_upset_to_request(UpsetTarget::DATA_AWADDR);
+  apply_upset_to_request(UpsetTarget::DATA_WDATA);
+  apply_upset_to_request(UpsetTarget::DATA_WSTRB);
+  writes_issued_++;
+  if (pipelined())
+    requests_.push_back({pos, true, store.id, stores_.back().addr, writes_issued_, false, false, 0, false});
+}
+
+// ----------------------------------------------------------------------------
+// Issue ahead of retirement
+// ----------------------------------------------------------------------------
+// The front end runs ahead through plain instructions whose words are fetched. The first data access without a
+// request gets one when its source registers are written by no older unretired entry and the limits allow;
+// a blocked access stops the scan, so requests keep program order. One new request per cycle at most.
+void CoreStandIn::issue_ahead(const CoreInputs& in) {
+  if (state_ != State::RUN || in.halt_req || out_.arvalid) return;
+  const auto& entries = trace_->entries;
+  uint32_t pending_writes = 0;
+  int last = std::min<int>(pos_ + 2 * MAX_OUTSTANDING + 8, static_cast<int>(entries.size()));
+  for (int index = pos_; index < last; index++) {
+    const TraceEntry& entry = entries[index];
+    if (entry.kind != TraceEntry::INSN) return;
+    uint32_t opcode = entry.insn & 0x7F;
+    bool system = (entry.insn & 3) == 3 && (opcode == 0x73 || opcode == 0x0F);
+    uint32_t bits = 0;
+    if (!words_ready(entry, bits)) return;
+    if (entry.access != TraceEntry::NONE && !find_request(index)) {
+      if (index == pos_ && phase_ != Phase::START && phase_ != Phase::DELAY) return;
+      if (ksl::source_registers(entry.insn) & pending_writes) return;
+      if (entry.access == TraceEntry::LOAD) {
+        if (!can_present_load()) return;
+        present_load(entry, index);
+      } else {
+        if (!can_issue_store()) return;
+        issue_store(entry, index);
+      }
+      return;
+    }
+    if (system) return;
+    if (entry.rd) pending_writes |= 1u << entry.rd;
+  }
+}
+
+void CoreStandIn::present_load(const TraceEntry& entry, int pos) {
   uint32_t address = entry.address;
   uint32_t sources = ksl::source_registers(entry.insn);
   for (int reg = 1; reg < 32; reg++)
@@ -647,6 +774,7 @@ void CoreStandIn::present_load(const TraceEntry& entry) {
   apply_upset_to_request(UpsetTarget::DATA_ARADDR);
   load_address_ = out_.araddr;
   load_answered_ = false;
+  if (pipelined()) requests_.push_back({pos, false, out_.arid, out_.araddr, 0, false, false, 0, false});
 }
 
 void CoreStandIn::try_early_load() {
@@ -657,7 +785,7 @@ void CoreStandIn::try_early_load() {
   uint32_t bits = 0;
   if (load.kind != TraceEntry::INSN || load.access != TraceEntry::LOAD || !words_ready(load, bits)) return;
   if (!can_present_load() || random_below(100) >= config_.early_load_percent) return;
-  present_load(load);
+  present_load(load, next);
   early_load_pos_ = next;
 }
 
@@ -759,6 +887,8 @@ void CoreStandIn::finish_entry() {
       for (auto& burst : queue) burst.stale = true;
   }
   retired_++;
+  if (entry.kind == TraceEntry::INTERRUPT) irq_taken_++;
+  while (!requests_.empty() && requests_.front().pos <= pos_) requests_.pop_front();
   pos_++;
   if (pos_ > furthest_) furthest_ = pos_;
   phase_ = Phase::START;

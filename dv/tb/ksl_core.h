@@ -100,6 +100,10 @@ struct CoreConfig {
   int         ready_percent = 85;       // RREADY and BREADY
   int         split_write_percent = 25; // AW and W presented in different cycles
   int         early_load_percent = 50;  // next load sent while a store waits for acceptance
+
+  // Data requests accepted and not yet retired (or still owed a response). Above 1 the stand-in issues
+  // independent loads and stores ahead of retirement, in program order, as far as the contract allows.
+  int         data_depth = 1;
 };
 
 // ----------------------------------------------------------------------------
@@ -159,6 +163,9 @@ class CoreStandIn {
   };
   Departure departure;
 
+  // Both copies drop halt acknowledge after this many restore writes (0 = never)
+  int drop_halt_ack_after = 0;
+
   // Both copies present the load at at_pc with another ARSIZE and then keep RREADY low for some cycles
   struct Reshape {
     bool     armed = false;
@@ -180,6 +187,11 @@ class CoreStandIn {
   const std::vector<CoreError>& errors() const { return errors_; }
   const std::vector<std::string>& fatal() const { return fatal_; }
   const std::vector<int>& rewinds() const { return rewinds_; }
+  int data_in_flight() const { return static_cast<int>(requests_.size()); }
+  int max_data_in_flight() const { return max_data_in_flight_; }
+  int fetch_in_flight() const { return fetch_outstanding_; }
+  int max_fetch_in_flight() const { return max_fetch_in_flight_; }
+  uint64_t irq_entries_taken() const { return irq_taken_; }
 
  private:
   enum class State { RESET, RUN, HALTING, HALT_RECORD, HALTED, DONE };
@@ -192,6 +204,19 @@ class CoreStandIn {
     uint8_t  len, size, burst;
     int      beat;
     bool     stale;
+  };
+
+  // A data request issued for a log entry that has not retired yet
+  struct DataRequest {
+    int      pos;
+    bool     store;
+    uint8_t  id;
+    uint32_t address;
+    uint64_t serial;     // store number, accepted once writes_accepted_ reaches it
+    bool     accepted;
+    bool     answered;
+    uint32_t value;
+    bool     error;
   };
 
   struct StoreRequest {
@@ -224,8 +249,15 @@ class CoreStandIn {
   void apply_ready_upset();
   void apply_halt_upset();
   bool can_present_load() const;
-  void present_load(const TraceEntry& entry);
+  void present_load(const TraceEntry& entry, int pos);
   void try_early_load();
+  bool pipelined() const { return config_.data_depth > 1; }
+  DataRequest* find_request(int pos);
+  bool request_room() const;
+  bool can_issue_store() const;
+  void issue_store(const TraceEntry& entry, int pos);
+  void issue_ahead(const CoreInputs& in);
+  void take_answer(const DataRequest& request);
 
   int id_;
   const Trace* trace_;
@@ -268,7 +300,13 @@ class CoreStandIn {
   int load_outstanding_ = 0;
   uint8_t next_data_id_ = 0;
   uint64_t writes_accepted_ = 0;
+  uint64_t writes_issued_ = 0;
   uint64_t store_accept_target_ = 0;
+  std::deque<DataRequest> requests_;     // issued, oldest first, pipelined mode only
+  int max_data_in_flight_ = 0;
+  int max_fetch_in_flight_ = 0;
+  uint64_t irq_taken_ = 0;
+  int restore_writes_ = 0;
 
   // restore
   uint32_t restored_x_[32] = {};

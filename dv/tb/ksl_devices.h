@@ -24,6 +24,7 @@ constexpr uint32_t DB_SUM       = 0x01C;
 constexpr uint32_t SCRATCH      = 0x020;
 constexpr uint32_t NMI          = 0x024;
 constexpr uint32_t IRQ          = 0x028;
+constexpr uint32_t LINE         = 0x02C;  // line that the software interrupt stands for
 constexpr uint32_t ERROR_FIRST  = 0xF00;  // every access from here up fails
 
 constexpr uint32_t CLINT_MSIP   = 0x02000000u;
@@ -50,6 +51,7 @@ struct KslDevice {
   uint32_t nmi      = 0;
   uint32_t irq      = 0;
   uint32_t msip     = 0;
+  uint32_t line     = ksl_dev::CLINT_LINE;
 
   std::function<uint32_t(uint32_t)> read_memory;
 
@@ -64,6 +66,7 @@ struct KslDevice {
 
   void reset() {
     status = tx_count = tx_sum = rx_count = db_sum = scratch = nmi = irq = msip = 0;
+    line = ksl_dev::CLINT_LINE;
   }
 
   bool load(uint32_t address, uint32_t& data) {
@@ -81,6 +84,7 @@ struct KslDevice {
       case ksl_dev::SCRATCH:  data = scratch; break;
       case ksl_dev::NMI:      data = nmi; break;
       case ksl_dev::IRQ:      data = irq; break;
+      case ksl_dev::LINE:     data = line; break;
       default:                data = 0; break;
     }
     return true;
@@ -113,6 +117,7 @@ struct KslDevice {
       case ksl_dev::SCRATCH: scratch = data; break;
       case ksl_dev::NMI:     nmi = data & 1u; break;
       case ksl_dev::IRQ:     irq = data; break;
+      case ksl_dev::LINE:    line = data & 63u; break;
       default: break;
     }
     return true;

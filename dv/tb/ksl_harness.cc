@@ -129,6 +129,10 @@ KslHarness::KslHarness(const HarnessConfig& config) : config_(config) {
   context_->randReset(2);
   context_->randSeed(static_cast<int>(config.seed + 7919u * run_seed_));
   context_->fatalOnError(false);
+  // Set even when empty: the test-only faults read their plusargs at time zero.
+  std::vector<const char*> args{"ksl_top"};
+  for (const auto& arg : config.plusargs) args.push_back(arg.c_str());
+  context_->commandArgs(static_cast<int>(args.size()), args.data());
   top_ = std::make_unique<Vksl_dual_top>(context_.get(), "top");
   CoreConfig core_config = config.core;
   core_config.seed = config.seed * 2654435761u + 1;
@@ -157,8 +161,13 @@ void KslHarness::reload_memory() {
 void KslHarness::drive_inputs() {
   Vksl_dual_top* top = top_.get();
   top->rst_n = rst_n_;
-  KSL_DRIVE_CORE(0, top, cores_[0]->outputs());
-  KSL_DRIVE_CORE(1, top, cores_[1]->outputs());
+  CoreOutputs driven[2] = {cores_[0]->outputs(), cores_[1]->outputs()};
+  if (drive_override) {
+    drive_override(*this, 0, driven[0]);
+    drive_override(*this, 1, driven[1]);
+  }
+  KSL_DRIVE_CORE(0, top, driven[0]);
+  KSL_DRIVE_CORE(1, top, driven[1]);
 
   const SystemOutputs& sys = system_->outputs();
   top->m_instr_arready = sys.instr_arready;
@@ -181,7 +190,7 @@ void KslHarness::drive_inputs() {
 
   top->irq_i = system_->irq_lines() | extra_irq_;
   top->nmi_i = system_->nmi_line();
-  for (int word = 0; word < 4; word++) top->alarm_i[word] = 0;
+  for (int word = 0; word < 4; word++) top->alarm_i[word] = alarm_pins_[word];
 
   // APB
   top->s_apb_psel = apb_phase_ != 0;
@@ -307,6 +316,11 @@ void KslHarness::tick() {
     apb_phase_ = 0;
     apb_slverr_ = true;
   }
+  if (config_.poll_occupancy && apb_phase_ == 0 && rst_n_ && apb_queue_.empty()) {
+    ApbOp poll{false, ksl_reg::OCC_STATUS, 0};
+    poll.occupancy = true;
+    apb_queue_.push_back(poll);
+  }
   if (apb_phase_ == 0 && rst_n_ && !apb_queue_.empty()) {
     apb_op_ = apb_queue_.front();
     apb_queue_.pop_front();
@@ -321,6 +335,7 @@ void KslHarness::tick() {
   CoreInputs in[2];
   SystemInputs sys;
   sample_outputs(in, sys);
+  if (on_inputs) on_inputs(*this, in);
 
   // monitors
   bool pready = top->s_apb_pready;
@@ -385,6 +400,11 @@ void KslHarness::tick() {
     apb_slverr_ = top->s_apb_pslverr;
     apb_phase_ = 0;
     if (apb_op_.capture) captured_.push_back({apb_setup_cycle_, apb_rdata_, apb_slverr_});
+    if (apb_op_.occupancy && !apb_slverr_) {
+      max_hold_ = std::max(max_hold_, static_cast<int>(apb_rdata_ & 0x7u));
+      max_log_ = std::max(max_log_, static_cast<int>((apb_rdata_ >> 8) & 0xFu));
+      occupancy_reads_++;
+    }
   } else if (apb_phase_ == 1) {
     apb_phase_ = 2;
   }
@@ -470,6 +490,7 @@ void KslHarness::tick() {
     cores_[0]->set_rewind_limit(limit);
     cores_[1]->set_rewind_limit(limit);
   }
+  if (config_.park_cores) in[0].rst_n = in[1].rst_n = false;
   cores_[0]->clock(in[0], cycle_);
   cores_[1]->clock(in[1], cycle_);
   system_->clock(sys, cycle_);

@@ -22,7 +22,7 @@ class VerilatedContext;
 // ----------------------------------------------------------------------------
 namespace ksl_reg {
 constexpr uint16_t ID = 0x000, BUILD = 0x004, KEY = 0x008, LOCK = 0x00C, CTRL = 0x010, RB_WINDOW = 0x014;
-constexpr uint16_t DRAIN_TMO = 0x018, HALT_TMO = 0x01C, WIN_BASE0 = 0x040, WIN_MASK0 = 0x044;
+constexpr uint16_t DRAIN_TMO = 0x018, HALT_TMO = 0x01C, RESTORE_TMO = 0x034, WIN_BASE0 = 0x040, WIN_MASK0 = 0x044;
 constexpr uint16_t SW_CMD = 0x060, INJ_CMP = 0x064, MM_STATUS = 0x070, RB_STATUS = 0x074, OCC_STATUS = 0x078;
 constexpr uint16_t FF_SOURCE = 0x080, FF_INFO = 0x084, FAULT_STATUS = 0x088, FAULT_CLEAR = 0x08C, SRC_INT = 0x090;
 constexpr uint16_t REACT_INT0 = 0x100;
@@ -44,6 +44,9 @@ struct HarnessConfig {
   bool        set_window = true;     // window 0 over the program RAM after reset
   std::vector<std::pair<uint16_t, uint32_t>> setup_writes;  // after unlock
   std::vector<uint32_t> answered_inside;   // pcs of accesses that the subsystem answers without the system
+  bool        poll_occupancy = false;  // OCC_STATUS read whenever APB is idle, highest values kept
+  bool        park_cores = false;      // stand-ins held in reset, core ports driven by drive_override alone
+  std::vector<std::string> plusargs;   // design plusargs, such as those of the test-only faults in dv/faults
 };
 
 struct MismatchEvent {
@@ -99,9 +102,14 @@ class KslHarness {
   void unlock();
   bool apb_idle() const { return apb_queue_.empty() && apb_phase_ == 0; }
   void queue_read(uint16_t address) { apb_queue_.push_back({false, address, 0, true}); }  // result in captured_reads
+  void queue_write(uint16_t address, uint32_t data) { apb_queue_.push_back({true, address, data}); }
+  void park_cores(bool on) { config_.park_cores = on; }
   void set_extra_irq(uint64_t lines) { extra_irq_ = lines; }
+  void set_alarm_pins(const uint32_t pins[4]) { for (int word = 0; word < 4; word++) alarm_pins_[word] = pins[word]; }
   void answer_inside(uint32_t pc) { config_.answered_inside.push_back(pc); }
   std::function<void(KslHarness&)> on_cycle;                 // after every clock edge
+  std::function<void(KslHarness&, int, CoreOutputs&)> drive_override;   // core outputs before they are driven
+  std::function<void(KslHarness&, const CoreInputs*)> on_inputs;       // design outputs of this cycle, before the edge
 
   // Observation
   uint64_t cycle() const { return cycle_; }
@@ -120,6 +128,9 @@ class KslHarness {
   bool fail_safe_seen() const { return fail_safe_seen_; }
   bool toggling_broken() const { return toggle_error_; }
   uint64_t resets_seen(int core_index) const { return core_resets_[core_index]; }
+  int max_hold_occupancy() const { return max_hold_; }   // OCC_STATUS[2:0], with poll_occupancy
+  int max_log_occupancy() const { return max_log_; }     // OCC_STATUS[11:8]
+  uint64_t occupancy_reads() const { return occupancy_reads_; }
 
   // APB reads made in the first cycle after a scheduled rst_n pulse (ID register)
   struct CapturedRead {
@@ -174,6 +185,7 @@ class KslHarness {
   int reset_length_ = 0;
   uint64_t done_at_ = 0;
   uint64_t extra_irq_ = 0;
+  uint32_t alarm_pins_[4] = {0, 0, 0, 0};
 
   // APB driver
   struct ApbOp {
@@ -181,6 +193,7 @@ class KslHarness {
     uint16_t address;
     uint32_t data;
     bool capture = false;
+    bool occupancy = false;
   };
   void queue_setup();
   int apb_phase_ = 0;   // 0 idle, 1 setup, 2 access
@@ -222,6 +235,9 @@ class KslHarness {
   HeldChannel held_system_[4];      // design m_instr AR, m_data AW, W, AR
   int outstanding_fetch_[2] = {0, 0};
   int outstanding_data_[2] = {0, 0};
+  int max_hold_ = 0;
+  int max_log_ = 0;
+  uint64_t occupancy_reads_ = 0;
 };
 
 // ----------------------------------------------------------------------------

@@ -2,6 +2,8 @@
 // ksl_spike_device.cc : test devices as a Spike MMIO plugin
 // ============================================================================
 #include <riscv/abstract_device.h>
+#include <riscv/csrs.h>
+#include <riscv/extension.h>
 #include <riscv/sim.h>
 
 #include <cstring>
@@ -59,3 +61,21 @@ static std::string ksl_device_dts(const sim_t*, const std::vector<std::string>&)
 }
 
 REGISTER_DEVICE(ksl_device, ksl_device_parse, ksl_device_dts)
+
+// ----------------------------------------------------------------------------
+// Line enable CSRs
+// ----------------------------------------------------------------------------
+// Spike has no interrupt lines beyond its own causes, so it learns mirqen0 and mirqen1 (0x7C0, 0x7C1) as plain
+// read/write CSRs. The test programs keep them consistent with the software interrupt that stands for a line.
+// Spike enables the extension through the ISA string (xkslirqen), not through --extension.
+class ksl_irqen_t : public extension_t {
+ public:
+  std::vector<insn_desc_t> get_instructions(const processor_t&) override { return {}; }
+  std::vector<disasm_insn_t*> get_disasms(const processor_t*) override { return {}; }
+  std::vector<csr_t_p> get_csrs(processor_t& proc) const override {
+    return {std::make_shared<basic_csr_t>(&proc, 0x7C0, 0), std::make_shared<basic_csr_t>(&proc, 0x7C1, 0)};
+  }
+  const char* name() const override { return "kslirqen"; }
+};
+
+REGISTER_EXTENSION(kslirqen, []() { return new ksl_irqen_t; })

@@ -44,7 +44,7 @@ int SystemModel::outstanding() const {
 
 uint64_t SystemModel::irq_lines() const {
   uint64_t lines = device_.irq;
-  if (device_.msip) lines |= 1ull << ksl_dev::CLINT_LINE;
+  if (device_.msip) lines |= 1ull << (device_.line & 63u);
   return lines;
 }
 

@@ -120,6 +120,7 @@ class SystemModel {
   uint32_t tohost_address = 0;
   int outstanding() const;
   int fetches_outstanding() const { return static_cast<int>(instr_.pending.size()); }
+  int data_outstanding() const { return static_cast<int>(data_.pending.size() + aw_queue_.size() + writes_.size()); }
   int max_read_latency_seen = 0;    // largest latency drawn, for the 32-cycle bound
   int max_write_latency_seen = 0;
 

@@ -131,6 +131,20 @@ LatencyRule slow_range(uint32_t low, uint32_t high, int read, int write) {
 }
 
 const AddressRange RAM_RANGE{ksl::RAM_BASE, ksl::RAM_BASE + ksl::RAM_SIZE};
+// Stand-ins that keep up to four data requests and four fetch bursts outstanding
+void pipeline(CoreConfig& core, int lookahead) {
+  core.data_depth = 4;
+  core.lookahead = lookahead;
+  core.buffer_words = 2 * lookahead;
+}
+
+void report_occupancy(const std::string& name, const KslHarness& harness) {
+  std::printf("OCCUPANCY %s hold buffer %d of 4, I/O log %d of 8, core 0 data requests %d of 4, fetch bursts %d of 4 "
+              "(%llu OCC_STATUS reads)\n",
+              name.c_str(), harness.max_hold_occupancy(), harness.max_log_occupancy(),
+              harness.core(0).max_data_in_flight(), harness.core(0).max_fetch_in_flight(),
+              static_cast<unsigned long long>(harness.occupancy_reads()));
+}
 const AddressRange DEVICE_RANGE{ksl_dev::BASE, ksl_dev::BASE + ksl_dev::SIZE};
 
 // ----------------------------------------------------------------------------
@@ -762,25 +776,18 @@ void top_model_log_full(const std::string& dir, TestResult& result) {
     scenario.config.system.latency_rules = {slow_range(DEVICE_RANGE.low, DEVICE_RANGE.high, 32, 32)};
     scenario.config.core.store_retire = CoreConfig::STORE_EARLY;
     scenario.config.core.max_delay = 0;
+    pipeline(scenario.config.core, 24);
+    scenario.config.poll_occupancy = true;
     scenario.rollbacks = item.upset ? 1 : 0;
-    auto fullest = std::make_shared<uint32_t>(0);
     bool upset = item.upset;
-    scenario.prepare = [fullest, upset](KslHarness& harness) {
+    scenario.prepare = [upset](KslHarness& harness) {
       if (upset) harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_PC, 2, symbol(harness, "log_fill_end")));
-      uint32_t start = symbol(harness, "log_fill");
-      auto polling = std::make_shared<bool>(false);
-      harness.on_cycle = [fullest, start, polling](KslHarness& h) {
-        // Log occupancy is sampled over APB for the whole fragment
-        const CoreOutputs& out = h.core(0).outputs();
-        if (out.retire_valid && out.retire_pc == start) *polling = true;
-        if (h.system().tohost_cycle) *polling = false;
-        if (*polling && h.apb_idle()) h.queue_read(ksl_reg::OCC_STATUS);
-        for (const auto& read : h.captured_reads()) *fullest = std::max(*fullest, (read.data >> 8) & 0xFu);
-      };
     };
-    scenario.verify = [fullest](KslHarness& harness, TestResult& part) {
-      part.expect(*fullest == 8, "I/O log occupancy reached " + std::to_string(*fullest) +
-                                     " of 8 entries, so the full log was not exercised");
+    scenario.verify = [](KslHarness& harness, TestResult& part) {
+      report_occupancy(part.name, harness);
+      part.expect(harness.max_log_occupancy() == 8, "I/O log occupancy reached " +
+                                                       std::to_string(harness.max_log_occupancy()) +
+                                                       " of 8 entries, so the full log was not exercised");
       uint32_t sticky = read_register(harness, ksl_reg::SRC_INT, part);
       part.expect(sticky == 0 || sticky == 1, "fault sources raised (SRC_INT " + std::to_string(sticky) + ")");
     };
@@ -788,10 +795,467 @@ void top_model_log_full(const std::string& dir, TestResult& result) {
   }
 }
 
+// ----------------------------------------------------------------------------
+// Four requests outstanding on both ports
+// ----------------------------------------------------------------------------
+void top_outstanding_rollback_time(const std::string& dir, TestResult& result) {
+  const struct {
+    const char* label;
+    UpsetTarget target;
+    int bit;
+  } cases[] = {{"data_araddr", UpsetTarget::DATA_ARADDR, 7}, {"rd_data", UpsetTarget::RETIRE_RD_DATA, 3},
+               {"fetch_araddr", UpsetTarget::FETCH_ARADDR, 6}, {"wdata", UpsetTarget::DATA_WDATA, 5}};
+  for (const auto& item : cases) {
+    Scenario scenario{item.label, base_config(dir, "stream", 41)};
+    // Single-beat fetches keep four bursts owed while the data requests wait on memory
+    scenario.config.core.fetch_shape = CoreConfig::FETCH_SINGLE;
+    pipeline(scenario.config.core, 24);
+    scenario.config.core.ready_percent = 100;
+    scenario.config.system.read_min = scenario.config.system.read_max = 32;
+    scenario.config.system.write_min = scenario.config.system.write_max = 32;
+    scenario.config.system.ready_percent = 100;
+    scenario.config.system.valid_percent = 100;
+    scenario.config.poll_occupancy = true;
+    scenario.rollbacks = 1;
+    UpsetTarget target = item.target;
+    int bit = item.bit;
+
+    // Requests owed at the upset and at the mismatch: m_instr bursts, core 0's data requests, m_data transactions
+    struct Watch {
+      uint64_t armed = 0;
+      int fetches = 0, core_data = 0, system_data = 0;
+      int fetches_at_mismatch = -1, system_data_at_mismatch = -1;
+    };
+    auto watch = std::make_shared<Watch>();
+    scenario.prepare = [target, bit, watch](KslHarness& harness) {
+      harness.on_cycle = [target, bit, watch](KslHarness& h) {
+        int fetches = h.core(0).fetch_in_flight();
+        int core_data = h.core(0).data_in_flight();
+        if (!watch->armed && h.cycle() > 200 && fetches == 4 && core_data == 4) {
+          Upset upset;
+          upset.core = 0;
+          upset.target = target;
+          upset.bit = bit;
+          upset.cycle = h.cycle();
+          h.arm_upset(upset);
+          *watch = {h.cycle(), fetches, core_data, h.system().data_outstanding(), -1, -1};
+        }
+        if (h.mismatches().size() == 1 && h.mismatches().front().cycle + 1 == h.cycle()) {
+          watch->fetches_at_mismatch = h.system().fetches_outstanding();
+          watch->system_data_at_mismatch = h.system().data_outstanding();
+        }
+      };
+    };
+    scenario.verify = [watch](KslHarness& harness, TestResult& part) {
+      report_occupancy(part.name, harness);
+      std::printf("NOTE %s: at the upset core 0 had %d fetch bursts and %d data requests in flight, m_data owed %d; "
+                  "at the mismatch m_instr owed %d bursts and m_data %d transactions\n",
+                  part.name.c_str(), watch->fetches, watch->core_data, watch->system_data,
+                  watch->fetches_at_mismatch, watch->system_data_at_mismatch);
+      part.expect(watch->armed != 0, "four fetch bursts and four data requests were never outstanding together");
+      part.expect(harness.core(0).max_data_in_flight() == 4, "core 0 never had four data requests in flight");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Restore time-out
+// ----------------------------------------------------------------------------
+void top_restore_timeout(const std::string& dir, TestResult& result) {
+  const struct {
+    const char* label;
+    uint32_t timeout;
+    bool write;
+  } cases[] = {{"reset_value", 0x100, false}, {"short", 0x30, true}};
+  for (const auto& item : cases) {
+    Scenario scenario{item.label, base_config(dir, "arith", 43)};
+    if (item.write) scenario.config.setup_writes = {{ksl_reg::RESTORE_TMO, item.timeout}};
+    scenario.config.watchdog = 20000;
+    scenario.complete = false;
+    uint32_t timeout = item.timeout;
+
+    struct Watch {
+      uint64_t restore_start = 0, fail_safe = 0, cleared = 0;
+    };
+    auto watch = std::make_shared<Watch>();
+    scenario.prepare = [watch](KslHarness& harness) {
+      harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_RD_DATA, 3, pc_after(harness, "straight_line", 10)));
+      // Both copies drop halt acknowledge after the sixth restore write, so the compare sees no difference
+      harness.core(0).drop_halt_ack_after = 6;
+      harness.core(1).drop_halt_ack_after = 6;
+      harness.on_cycle = [watch](KslHarness& h) {
+        if (!watch->restore_start && h.core(0).outputs().halt_ack && h.core(1).outputs().halt_ack)
+          watch->restore_start = h.cycle();
+        // The first fault (the mismatch) is cleared, so that the time-out's own sources are captured
+        if (watch->restore_start && !watch->cleared) {
+          h.queue_write(ksl_reg::FAULT_CLEAR, 1);
+          watch->cleared = h.cycle();
+        }
+        if (!watch->fail_safe && h.fail_safe_seen()) watch->fail_safe = h.cycle();
+      };
+    };
+    scenario.verify = [watch, timeout](KslHarness& harness, TestResult& part) {
+      part.expect(watch->restore_start != 0, "both cores never acknowledged the halt, so the restore never started");
+      part.expect(harness.fail_safe_seen(), "fail-safe not entered after the restore stalled");
+      long after = static_cast<long>(watch->fail_safe) - static_cast<long>(watch->restore_start);
+      std::printf("MEASURE %s restore_timeout fail_safe %ld cycles after both halt acknowledges (RESTORE_TMO %u)\n",
+                  part.name.c_str(), after, timeout);
+      part.expect(watch->fail_safe && after >= static_cast<long>(timeout) - 2 && after <= static_cast<long>(timeout) + 8,
+                  "fail-safe " + std::to_string(after) + " cycles after the restore started, RESTORE_TMO is " +
+                      std::to_string(timeout));
+      for (const auto& rollback : harness.rollbacks())
+        part.expect(rollback.resume == 0, "core 0 was resumed although its halt acknowledge had dropped");
+      uint32_t setting = read_register(harness, ksl_reg::RESTORE_TMO, part);
+      part.expect(setting == timeout, "RESTORE_TMO reads " + std::to_string(setting) + ", expected " + std::to_string(timeout));
+      uint32_t sticky = read_register(harness, ksl_reg::SRC_INT, part);
+      uint32_t source = read_register(harness, ksl_reg::FF_SOURCE, part);
+      uint32_t info = read_register(harness, ksl_reg::FF_INFO, part);
+      uint32_t status = read_register(harness, ksl_reg::FAULT_STATUS, part);
+      char text[160];
+      std::snprintf(text, sizeof text, "SRC_INT 0x%08x, FF_SOURCE 0x%08x, FF_INFO 0x%08x, FAULT_STATUS 0x%08x", sticky,
+                    source, info, status);
+      std::printf("NOTE %s: %s\n", part.name.c_str(), text);
+      part.expect((sticky >> 19) & 1, std::string("restore time-out source (19) not set: ") + text);
+      part.expect((sticky >> 1) & 1, std::string("escalation source (1) not set: ") + text);
+      part.expect((status >> 1) & 1, std::string("FAULT_STATUS does not show fail-safe: ") + text);
+      bool escalation = source == 0x80000001u && (info & 0xFu) == 5;
+      bool time_out = source == 0x80000013u && info == 0;
+      part.expect(escalation || time_out,
+                  std::string("first fault after the clear is neither source 1 with cause 5 nor source 19: ") + text);
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Access in the first cycle after rst_n
+// ----------------------------------------------------------------------------
+// The stand-ins are parked in reset and the core ports are driven directly: core 0 presents a data read and a
+// four-beat fetch in the first cycle with rst_n high, core 1 the same two cycles later, as its inputs lag.
+void top_rst_first_cycle(const std::string& dir, TestResult& result) {
+  const struct {
+    const char* label;
+    uint64_t at;
+    bool traffic;
+  } cases[] = {{"alone", 40, false}, {"mid_traffic", 700, true}};
+  for (const auto& item : cases) {
+    Scenario scenario{item.label, base_config(dir, "ldst", 45)};
+    scenario.config.system.read_min = 4;
+    scenario.config.system.read_max = 32;
+    scenario.config.system.write_max = 32;
+    scenario.config.park_cores = !item.traffic;
+    scenario.config.watchdog = item.at + 1500;
+    scenario.complete = false;
+
+    constexpr uint32_t PROBE_ADDRESS = ksl::RAM_BASE + 0x40;
+    constexpr uint8_t DATA_ID = 1, FETCH_ID = 2, FETCH_BEATS = 4;
+    struct Beat {
+      uint64_t cycle;
+      uint8_t id, resp;
+      uint32_t data;
+      bool last;
+    };
+    struct Probe {
+      bool data_pending[2] = {true, true}, fetch_pending[2] = {true, true};
+      uint64_t data_accepted[2] = {0, 0}, fetch_accepted[2] = {0, 0};
+      std::vector<Beat> data[2], fetch[2];
+    };
+    auto probe = std::make_shared<Probe>();
+    uint64_t at = item.at;
+    scenario.prepare = [probe, at](KslHarness& harness) {
+      harness.schedule_reset(at, 3);
+      auto start = [](KslHarness& h, int core) {
+        uint64_t release = h.reset_release_cycle();
+        return release && h.cycle() >= release + 2u * static_cast<uint64_t>(core);
+      };
+      harness.drive_override = [probe, start](KslHarness& h, int core, CoreOutputs& out) {
+        if (!h.reset_release_cycle()) return;
+        h.park_cores(true);
+        out = CoreOutputs();
+        out.rready = out.irready = out.bready = true;
+        if (!start(h, core)) return;
+        if (probe->data_pending[core]) {
+          out.arvalid = true;
+          out.arid = DATA_ID;
+          out.araddr = PROBE_ADDRESS;
+          out.arsize = 2;
+          out.arburst = 1;
+          out.arcache = 2;
+        }
+        if (probe->fetch_pending[core]) {
+          out.iarvalid = true;
+          out.iarid = FETCH_ID;
+          out.iaraddr = ksl::RESET_PC;
+          out.iarlen = FETCH_BEATS - 1;
+          out.iarsize = 2;
+          out.iarburst = 1;
+          out.iarcache = 2;
+          out.iarprot = 4;
+        }
+      };
+      harness.on_inputs = [probe, start](KslHarness& h, const CoreInputs* in) {
+        for (int core = 0; core < 2; core++) {
+          if (!start(h, core)) continue;
+          if (probe->data_pending[core] && in[core].arready) {
+            probe->data_pending[core] = false;
+            probe->data_accepted[core] = h.cycle();
+          }
+          if (probe->fetch_pending[core] && in[core].iarready) {
+            probe->fetch_pending[core] = false;
+            probe->fetch_accepted[core] = h.cycle();
+          }
+          if (in[core].rvalid)
+            probe->data[core].push_back({h.cycle(), in[core].rid, in[core].rresp, in[core].rdata, in[core].rlast});
+          if (in[core].irvalid)
+            probe->fetch[core].push_back({h.cycle(), in[core].irid, in[core].irresp, in[core].irdata, in[core].irlast});
+        }
+      };
+    };
+    scenario.verify = [probe](KslHarness& harness, TestResult& part) {
+      uint64_t release = harness.reset_release_cycle();
+      part.expect(release != 0, "the rst_n pulse was not applied");
+      const auto& reads = harness.captured_reads();
+      part.expect(!reads.empty() && reads[0].setup_cycle == release && !reads[0].slverr &&
+                      reads[0].data == ksl_reg::ID_VALUE,
+                  "APB read of ID did not start and complete from the first cycle after rst_n");
+      uint32_t data_word = ksl::read_image_word(harness.trace().image, PROBE_ADDRESS);
+      for (int core = 0; core < 2; core++) {
+        std::string name = "core " + std::to_string(core) + " ";
+        uint64_t first = release + 2u * static_cast<uint64_t>(core);
+        std::printf("NOTE %s: %sdata AR presented in cycle %llu, accepted in %llu; fetch AR accepted in %llu\n",
+                    part.name.c_str(), name.c_str(), static_cast<unsigned long long>(first),
+                    static_cast<unsigned long long>(probe->data_accepted[core]),
+                    static_cast<unsigned long long>(probe->fetch_accepted[core]));
+        // Readies stay low until rst_n has been sampled high, so the first handshake falls in the next cycle
+        part.expect(probe->data_accepted[core] >= first && probe->data_accepted[core] <= first + 1,
+                    name + "data read presented from its first cycle not accepted in that cycle or the next");
+        part.expect(probe->fetch_accepted[core] >= first && probe->fetch_accepted[core] <= first + 1,
+                    name + "fetch presented from its first cycle not accepted in that cycle or the next");
+        const auto& data = probe->data[core];
+        part.expect(data.size() == 1, name + "got " + std::to_string(data.size()) + " data read beats, expected 1");
+        if (data.size() == 1)
+          part.expect(data[0].id == DATA_ID && data[0].resp == 0 && data[0].last && data[0].data == data_word,
+                      name + "data read answered with the wrong ID, response or data");
+        const auto& fetch = probe->fetch[core];
+        part.expect(fetch.size() == FETCH_BEATS,
+                    name + "got " + std::to_string(fetch.size()) + " fetch beats, expected " + std::to_string(FETCH_BEATS));
+        for (size_t beat = 0; beat < fetch.size() && beat < FETCH_BEATS; beat++) {
+          uint32_t word = ksl::read_image_word(harness.trace().image, ksl::RESET_PC + 4u * static_cast<uint32_t>(beat));
+          part.expect(fetch[beat].id == FETCH_ID && fetch[beat].resp == 0 && fetch[beat].data == word &&
+                          fetch[beat].last == (beat + 1 == FETCH_BEATS),
+                      name + "fetch beat " + std::to_string(beat) + " has the wrong ID, response, data or RLAST");
+        }
+      }
+      // Core 1 sees every response two cycles after core 0
+      for (size_t index = 0; index < probe->data[1].size() && index < probe->data[0].size(); index++)
+        part.expect(probe->data[1][index].cycle == probe->data[0][index].cycle + 2,
+                    "core 1's read answer is not two cycles after core 0's");
+      for (size_t index = 0; index < probe->fetch[1].size() && index < probe->fetch[0].size(); index++)
+        part.expect(probe->fetch[1][index].cycle == probe->fetch[0][index].cycle + 2,
+                    "core 1's fetch beat is not two cycles after core 0's");
+      for (const auto& text : harness.reset_errors()) part.failures.push_back(text);
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Interrupt lines and NMI
+// ----------------------------------------------------------------------------
+// Fan-out of the interrupt lines: core 1 sees core 0's value two cycles later, both out of reset
+struct LineWatch {
+  uint64_t seen = 0;
+  uint64_t history[3] = {0, 0, 0};
+  bool reset[3] = {true, true, true};
+  int skew_errors = 0;
+  bool nmi_seen = false;
+  void sample(const CoreInputs* in) {
+    for (int index = 2; index > 0; index--) {
+      history[index] = history[index - 1];
+      reset[index] = reset[index - 1];
+    }
+    history[0] = in[0].irq;
+    reset[0] = !in[0].rst_n;
+    if (in[0].rst_n) seen |= history[0];
+    nmi_seen = nmi_seen || (in[0].rst_n && in[0].nmi);
+    if (!reset[2] && in[1].rst_n && in[1].irq != history[2]) skew_errors++;
+  }
+};
+
+void top_irq_lines(const std::string& dir, TestResult& result) {
+  Scenario scenario{"", base_config(dir, "irqlines", 47)};
+  scenario.rollbacks = 0;
+  auto watch = std::make_shared<LineWatch>();
+  scenario.prepare = [watch](KslHarness& harness) {
+    harness.on_inputs = [watch](KslHarness&, const CoreInputs* in) { watch->sample(in); };
+  };
+  scenario.verify = [watch](KslHarness& harness, TestResult& part) {
+    uint64_t lines = 0;
+    int nmis = 0;
+    for (const auto& entry : harness.trace().entries) {
+      if (entry.kind == TraceEntry::INTERRUPT) lines |= 1ull << entry.line;
+      if (entry.kind == TraceEntry::NMI) nmis++;
+    }
+    part.expect(lines == ~0ull, "the reference run does not take every one of the 64 lines");
+    part.expect(nmis == 1, "the reference run takes " + std::to_string(nmis) + " NMIs, expected 1");
+    part.expect(watch->seen == ~0ull, "not every line reached c0_irq_o");
+    part.expect(watch->nmi_seen, "c0_nmi_o never rose");
+    part.expect(harness.core(0).irq_entries_taken() == 64 && harness.core(1).irq_entries_taken() == 64,
+                "the stand-ins did not take 64 interrupt entries");
+    part.expect(watch->skew_errors == 0, std::to_string(watch->skew_errors) +
+                                             " cycles in which c1_irq_o differed from c0_irq_o two cycles earlier");
+    part.expect(!harness.dut()->c0_nmi_o, "c0_nmi_o still high after the NMI entry committed");
+  };
+  run_scenario(dir, result, scenario);
+}
+
+void top_irq_lines_rollback(const std::string& dir, TestResult& result) {
+  for (int line : {5, 40}) {
+    Scenario scenario{"line" + std::to_string(line), base_config(dir, "irqlines", 48)};
+    scenario.rollbacks = 1;
+    auto restored = std::make_shared<std::vector<std::pair<uint16_t, uint32_t>>>();
+    scenario.prepare = [restored, line](KslHarness& harness) {
+      // The mirqen read-back after the line's handler differs, so the restore writes both enables
+      harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_RD_DATA, 2, pc_after(harness, "line_return", 1), line));
+      harness.on_cycle = [restored](KslHarness& h) {
+        Vksl_dual_top* top = h.dut();
+        if (top->c0_restore_csr_we_o) restored->push_back({top->c0_restore_csr_addr_o, top->c0_restore_csr_data_o});
+      };
+    };
+    scenario.verify = [restored, line](KslHarness&, TestResult& part) {
+      uint32_t want[2] = {line < 32 ? 1u << line : 0u, line < 32 ? 0u : 1u << (line - 32)};
+      for (int word = 0; word < 2; word++) {
+        uint16_t address = ksl::SHADOW_CSR_ADDR[ksl::CSR_MIRQEN0 + word];
+        bool found = false;
+        for (const auto& write : *restored)
+          if (write.first == address) found = write.second == want[word];
+        part.expect(found, "mirqen" + std::to_string(word) + " not restored with " + std::to_string(want[word]));
+      }
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void top_irq_replay_mask(const std::string& dir, TestResult& result) {
+  for (uint32_t seed : {49u, 50u}) {
+    Scenario scenario{"seed" + std::to_string(seed), base_config(dir, "irq", seed)};
+    scenario.config.system.latency_rules = {slow_range(DEVICE_RANGE.low, DEVICE_RANGE.high, 8, 8),
+                                            slow_range(ksl_dev::CLINT_MSIP, ksl_dev::CLINT_MSIP + 4, 8, 8)};
+    scenario.config.poll_occupancy = true;
+    scenario.rollbacks = 1;
+    struct Watch {
+      int masked = 0;
+      bool resumed = false;
+    };
+    auto watch = std::make_shared<Watch>();
+    scenario.prepare = [watch](KslHarness& harness) {
+      // The enabling mstatus write differs, so the MSIP read before it stays uncommitted and is replayed with the
+      // line already high
+      harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_PC, 2, symbol(harness, "irq_enable"), 0));
+      harness.on_inputs = [watch](KslHarness& h, const CoreInputs* in) {
+        if (!h.rollbacks().empty() && h.rollbacks().front().resume) watch->resumed = true;
+        uint64_t line = 1ull << ksl_dev::CLINT_LINE;
+        if (watch->resumed && (h.dut()->irq_i & line) && !(in[0].irq & line) && in[0].rst_n) watch->masked++;
+      };
+    };
+    scenario.verify = [watch](KslHarness& harness, TestResult& part) {
+      report_occupancy(part.name, harness);
+      part.expect(watch->masked > 0, "the line was never held back from core 0 after resume, so replay masking "
+                                     "was not exercised");
+      part.expect(harness.max_log_occupancy() >= 1, "the I/O log never held an entry");
+      std::printf("NOTE %s: line masked for %d cycles after resume\n", part.name.c_str(), watch->masked);
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void top_irq_at_mismatch(const std::string& dir, TestResult& result) {
+  const struct {
+    const char* label;
+    const char* symbol;
+    int offset;
+    UpsetTarget target;
+  } cases[] = {{"msip_read", "irq_enable", -1, UpsetTarget::RETIRE_RD_DATA},
+               {"enable_csr", "irq_enable", 0, UpsetTarget::RETIRE_CSR_DATA},
+               {"handler_first", "trap_entry", 0, UpsetTarget::RETIRE_RD_DATA}};
+  for (const auto& item : cases) {
+    Scenario scenario{item.label, base_config(dir, "irq", 51)};
+    scenario.rollbacks = 1;
+    auto entry_cycle = std::make_shared<uint64_t>(0);
+    const char* label = item.symbol;
+    int offset = item.offset;
+    UpsetTarget target = item.target;
+    scenario.prepare = [entry_cycle, label, offset, target](KslHarness& harness) {
+      harness.arm_upset(upset_at(1, target, 1, pc_after(harness, label, offset), 0));
+      harness.on_cycle = [entry_cycle](KslHarness& h) {
+        const CoreOutputs& out = h.core(0).outputs();
+        if (!*entry_cycle && out.retire_valid && out.retire_trap &&
+            out.retire_cause == ksl::interrupt_cause(ksl_dev::CLINT_LINE))
+          *entry_cycle = h.cycle();
+      };
+    };
+    scenario.verify = [entry_cycle](KslHarness& harness, TestResult& part) {
+      part.expect(*entry_cycle != 0, "core 0 never presented the interrupt entry");
+      if (harness.mismatches().empty() || !*entry_cycle) return;
+      long distance = static_cast<long>(harness.mismatches().front().cycle) - static_cast<long>(*entry_cycle);
+      std::printf("NOTE %s: mismatch event %ld cycles after core 0 presented the interrupt entry\n", part.name.c_str(),
+                  distance);
+      part.expect(distance >= -6 && distance <= 8, "mismatch event " + std::to_string(distance) +
+                                                       " cycles from the interrupt entry, so the case was not exercised");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void top_nmi_during_rollback(const std::string& dir, TestResult& result) {
+  for (int delay : {12, 20}) {
+    Scenario scenario{"delay" + std::to_string(delay), base_config(dir, "irq", 52)};
+    scenario.config.system.latency_rules = {slow_range(DEVICE_RANGE.low, DEVICE_RANGE.high, 2, 32)};
+    scenario.config.core.store_retire = CoreConfig::STORE_EARLY;
+    scenario.rollbacks = 1;
+    auto rise = std::make_shared<uint64_t>(0);
+    scenario.prepare = [rise, delay](KslHarness& harness) {
+      // Core 1's fetch RREADY differs a few cycles after the NMI device write starts, while that write is
+      // still on its way to the device
+      uint32_t store = 0;
+      const auto& entries = harness.trace().entries;
+      for (size_t index = 2; index < entries.size() && !store; index++)
+        if (entries[index].kind == TraceEntry::NMI) store = entries[index - 2].pc;
+      if (!store) throw std::runtime_error("the reference run takes no NMI");
+      Upset upset = upset_at(1, UpsetTarget::FETCH_RREADY, 0, store, 0);
+      upset.delay = delay;
+      harness.arm_upset(upset);
+      auto last = std::make_shared<bool>(false);
+      harness.on_cycle = [rise, last](KslHarness& h) {
+        bool now = h.system().nmi_line();
+        if (now && !*last && !*rise) *rise = h.cycle();
+        *last = now;
+      };
+    };
+    scenario.verify = [rise](KslHarness& harness, TestResult& part) {
+      part.expect(*rise != 0, "nmi_i never rose");
+      bool during = false;
+      for (const auto& rollback : harness.rollbacks())
+        if (*rise >= rollback.detect && (!rollback.resume || *rise < rollback.resume)) during = true;
+      std::printf("NOTE %s: nmi_i rose in cycle %llu, rollback from %llu to %llu\n", part.name.c_str(),
+                  static_cast<unsigned long long>(*rise),
+                  static_cast<unsigned long long>(harness.rollbacks().empty() ? 0 : harness.rollbacks().front().detect),
+                  static_cast<unsigned long long>(harness.rollbacks().empty() ? 0 : harness.rollbacks().front().resume));
+      part.expect(during, "nmi_i did not rise during the rollback, so the case was not exercised");
+      part.expect(!harness.dut()->c0_nmi_o, "c0_nmi_o still high after the NMI entry committed");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
 }  // namespace
 
+const std::vector<TestCase>& alarm_tests();
+const std::vector<TestCase>& selftest_tests();
+
 const std::vector<TestCase>& top_tests() {
-  static const std::vector<TestCase> tests = {
+  static std::vector<TestCase> tests = {
       {"top_smoke", top_smoke},
       {"top_r1_doorbell", top_r1_doorbell},
       {"top_r5_mstatus_irq_rollback", top_r5_mstatus_irq_rollback},
@@ -816,6 +1280,19 @@ const std::vector<TestCase>& top_tests() {
       {"top_model_replay_store", top_model_replay_store},
       {"top_model_replay_upset", top_model_replay_upset},
       {"top_model_log_full", top_model_log_full},
+      {"top_outstanding_rollback_time", top_outstanding_rollback_time},
+      {"top_restore_timeout", top_restore_timeout},
+      {"top_rst_first_cycle", top_rst_first_cycle},
+      {"top_irq_lines", top_irq_lines},
+      {"top_irq_lines_rollback", top_irq_lines_rollback},
+      {"top_irq_replay_mask", top_irq_replay_mask},
+      {"top_irq_at_mismatch", top_irq_at_mismatch},
+      {"top_nmi_during_rollback", top_nmi_during_rollback},
   };
+  static const bool joined = [] {
+    for (const auto* more : {&alarm_tests(), &selftest_tests()}) tests.insert(tests.end(), more->begin(), more->end());
+    return true;
+  }();
+  (void)joined;
   return tests;
 }

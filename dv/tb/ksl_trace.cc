@@ -212,6 +212,7 @@ bool Trace::load_log(const std::string& path, std::string& error) {
   bool started = false;
   int after_tohost = -1;
   uint32_t last_disasm_pc = 0, last_disasm_insn = 0;
+  int software_line = ksl_dev::CLINT_LINE;
   while (std::getline(file, line)) {
     if (line.compare(0, prefix.size(), prefix) != 0) continue;
     std::string rest = line.substr(prefix.size());
@@ -239,8 +240,10 @@ bool Trace::load_log(const std::string& path, std::string& error) {
       TraceEntry entry;
       entry.pc = static_cast<uint32_t>(std::stoul(rest.substr(epc_at + 4), nullptr, 16));
       if (what.compare(0, 11, "interrupt #") == 0) {
+        // Spike's software interrupt stands for the line that the program selected in the device
         entry.kind = TraceEntry::INTERRUPT;
         entry.line = std::stoi(what.substr(11));
+        if (entry.line == 3) entry.line = software_line;
         entry.cause = ksl::interrupt_cause(entry.line);
       } else {
         entry.kind = TraceEntry::EXCEPTION;
@@ -319,6 +322,8 @@ bool Trace::load_log(const std::string& path, std::string& error) {
     }
     if (entry.rd == 0) entry.rd_value = 0;
     entry.device = entry.access != TraceEntry::NONE && KslDevice::is_device(entry.address);
+    if (entry.access == TraceEntry::STORE && entry.address == ksl_dev::BASE + ksl_dev::LINE)
+      software_line = static_cast<int>(entry.store_data & 63u);
     entries.push_back(entry);
 
     if (entry.access == TraceEntry::STORE && entry.address == tohost && tohost_entry < 0) {
@@ -371,6 +376,18 @@ bool Trace::build_states(std::string& error) {
         state.defined_csr |= 1u << index;
       }
     } else {
+      // A line is taken only while its mirqen bit is set, so a reference run that took a disabled line is unusable
+      if (entry.kind == TraceEntry::INTERRUPT) {
+        int word = entry.line < 32 ? ksl::CSR_MIRQEN0 : ksl::CSR_MIRQEN1;
+        bool enabled = (state.defined_csr >> word & 1u) && (state.csr[word] >> (entry.line & 31) & 1u);
+        if (!enabled) {
+          char text[96];
+          std::snprintf(text, sizeof text, "interrupt line %d taken at pc 0x%08x with its mirqen bit clear", entry.line,
+                        entry.pc);
+          error = name + ": " + text;
+          return false;
+        }
+      }
       uint32_t mstatus = state.csr[ksl::CSR_MSTATUS];
       uint32_t mie = (mstatus >> 3) & 1;
       mstatus = (mstatus & ~0x1888u) | (mie << 7) | 0x1800u;

@@ -13,6 +13,8 @@ test_main:
 
   /* Interrupt taken right after the mstatus write */
   csrsi mie, MIE_MSIE
+  li    t0, 1 << 3
+  csrw  CSR_MIRQEN0, t0
   li    a0, 0
   li    t2, 3
 irq_loop:

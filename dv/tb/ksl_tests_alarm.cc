@@ -1,0 +1,332 @@
+// ============================================================================
+// ksl_tests_alarm.cc : top-level alarm network tests
+// ============================================================================
+#include <algorithm>
+#include <cstdio>
+#include <string>
+
+#include "Vksl_dual_top.h"
+#include "ksl_alarm_bench.h"
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Tests
+// ----------------------------------------------------------------------------
+// Every leaf once: its own source number, sticky bit, first fault and reaction.
+void top_alarm_each_leaf(const std::string& dir, TestResult& result) {
+  AlarmBench bench(dir, "arith", true);
+  if (!bench.start(result)) return;
+  for (unsigned leaf = 0; leaf < 128; leaf++) {
+    uint64_t rise = bench.pulse(leaf, 4);
+    bench.harness.step(24);
+    bench.expect_alarm(result, leaf, rise, 0);
+    uint32_t sticky = bench.read(ksl_alarm::SRC_EXT0 + 4 * (leaf / 32), result);
+    uint32_t expected = (leaf % 32 == 31) ? 0xFFFFFFFFu : ((2u << (leaf % 32)) - 1);
+    if (sticky != expected)
+      result.failures.push_back("SRC_EXT" + std::to_string(leaf / 32) + " after leaf " + std::to_string(leaf) +
+                                " reads " + hex(sticky) + ", expected " + hex(expected));
+    result.expect(bench.harness.irq_fault(), "irq_fault_o low after alarm " + std::to_string(leaf));
+  }
+  uint32_t source = bench.read(ksl_reg::FF_SOURCE, result);
+  result.expect(source == 0x80000020u, "FF_SOURCE reads " + hex(source) + ", expected 0x80000020 (source 32)");
+  uint32_t status = bench.read(ksl_reg::FAULT_STATUS, result);
+  result.expect(status == 1u, "FAULT_STATUS reads " + hex(status) + ", expected multiple faults only");
+  bench.expect_no_reaction_pulses(result);
+  result.expect(bench.count_alarms() == 128, std::to_string(bench.count_alarms()) + " alarm packets accepted");
+  bench.finish(result);
+}
+
+// Each reaction kind once from an external alarm, the rollback with running cores.
+void top_alarm_reactions(const std::string& dir, TestResult& result) {
+  struct Case {
+    unsigned reaction;
+    const char* name;
+  };
+  const Case cases[] = {{0, "none"}, {1, "interrupt"}, {2, "NMI"}, {4, "reset request"}, {5, "fail-safe"}};
+  for (const Case& item : cases) {
+    AlarmBench bench(dir, "arith", true);
+    if (!bench.start(result)) return;
+    unsigned leaf = 40 + item.reaction * 13;
+    bench.set_reaction(leaf, item.reaction, result);
+    uint64_t rise = bench.pulse(leaf, 3);
+    bench.harness.step(40);
+    bench.expect_alarm(result, leaf, rise, 0);
+    std::string label = std::string("reaction ") + item.name + ": ";
+    result.expect(bench.harness.irq_fault() == (item.reaction == 1), label + "irq_fault_o");
+    result.expect(bench.count(ProbeKind::Nmi) == (item.reaction == 2 ? 1u : 0u), label + "NMI request pulses");
+    result.expect(bench.count(ProbeKind::Rollback) == 0, label + "rollback request pulses");
+    result.expect(bench.harness.reset_request() == (item.reaction == 4), label + "reset_req_o");
+    result.expect(bench.harness.fail_safe_seen() == (item.reaction == 5), label + "fail-safe taken");
+    if (item.reaction == 5) result.expect(bench.harness.fail_safe() == 0, label + "fail_safe_o not 00");
+    uint32_t sticky = bench.read(ksl_alarm::SRC_EXT0 + 4 * (leaf / 32), result);
+    result.expect(sticky == (1u << (leaf % 32)), label + "sticky bit of source " + std::to_string(32 + leaf));
+    bench.finish(result);
+  }
+
+  // rollback: the cores run a program, an alarm in mid-run rolls them back
+  AlarmBench bench(dir, "arith", false);
+  if (!bench.start(result)) return;
+  unsigned leaf = 77;
+  bench.set_reaction(leaf, 3, result);
+  bench.harness.step(300);
+  uint64_t rise = bench.pulse(leaf, 3);
+  bench.harness.run();
+  bench.expect_alarm(result, leaf, rise, 0);
+  bench.finish(result, true);
+  result.expect(bench.count(ProbeKind::Rollback) == 1, "rollback reaction: rollback request pulses " +
+                                                           std::to_string(bench.count(ProbeKind::Rollback)));
+  result.expect(bench.harness.rollbacks().size() == 1, "rollback reaction: rollbacks " +
+                                                           std::to_string(bench.harness.rollbacks().size()));
+  result.expect(!bench.harness.fail_safe_seen(), "rollback reaction: fail-safe taken");
+}
+
+// ALARM_EN clear: the packet is accepted and dropped, no sticky bit, no reaction.
+void top_alarm_disabled(const std::string& dir, TestResult& result) {
+  AlarmBench bench(dir, "arith", true);
+  if (!bench.start(result)) return;
+  const uint32_t enables[4] = {0xFFFF0000u, 0x0000FFFFu, 0xAAAAAAAAu, 0x55555555u};
+  for (unsigned word = 0; word < 4; word++)
+    if (!bench.harness.apb_write(ksl_alarm::ALARM_EN0 + 4 * word, enables[word]))
+      result.failures.push_back("ALARM_EN write answered PSLVERR");
+  for (unsigned leaf = 0; leaf < 128; leaf += 3) {
+    uint64_t rise = bench.pulse(leaf, 3);
+    bench.harness.step(20);
+    bench.expect_alarm(result, leaf, rise, 0);
+  }
+  for (unsigned word = 0; word < 4; word++) {
+    uint32_t expected = 0;
+    for (unsigned leaf = 32 * word; leaf < 32 * word + 32; leaf++)
+      if (leaf % 3 == 0 && ((enables[word] >> (leaf % 32)) & 1)) expected |= 1u << (leaf % 32);
+    uint32_t sticky = bench.read(ksl_alarm::SRC_EXT0 + 4 * word, result);
+    result.expect(sticky == expected, "SRC_EXT" + std::to_string(word) + " reads " + hex(sticky) + ", expected " +
+                                          hex(expected));
+  }
+  bench.finish(result);
+
+  // every alarm disabled: no fault at all
+  AlarmBench quiet(dir, "arith", true);
+  if (!quiet.start(result)) return;
+  for (unsigned word = 0; word < 4; word++) quiet.harness.apb_write(ksl_alarm::ALARM_EN0 + 4 * word, 0);
+  uint32_t all[4] = {~0u, ~0u, ~0u, ~0u};
+  quiet.harness.set_alarm_pins(all);
+  quiet.harness.step(300);
+  uint32_t status = quiet.read(ksl_reg::FF_SOURCE, result);
+  result.expect(status == 0, "FF_SOURCE with every alarm disabled reads " + hex(status));
+  result.expect(!quiet.harness.irq_fault(), "irq_fault_o with every alarm disabled");
+  result.expect(quiet.count_alarms() == 128, "disabled alarms accepted " + std::to_string(quiet.count_alarms()) +
+                                                 " of 128");
+  quiet.finish(result);
+}
+
+// INJ_ALARM: a real alarm at the leaf, dropped while disabled, refused while locked.
+void top_alarm_inject(const std::string& dir, TestResult& result) {
+  AlarmBench bench(dir, "arith", true);
+  if (!bench.start(result)) return;
+  bench.set_reaction(90, 4, result);
+  const unsigned leaves[] = {0, 31, 64, 90, 127};
+  for (unsigned leaf : leaves) {
+    size_t before = bench.harness_events();
+    bench.harness.apb_write(ksl_alarm::INJ_ALARM, 0x80000000u | leaf);
+    bench.harness.step(30);
+    bench.expect_alarm_after(result, leaf, before);
+  }
+  result.expect(bench.harness.reset_request(), "INJ_ALARM of leaf 90 took no reset request");
+  uint32_t sticky = bench.read(ksl_alarm::SRC_EXT0 + 8, result);
+  result.expect(sticky == 0x04000001u, "SRC_EXT2 after injections reads " + hex(sticky));
+
+  // go bit clear: nothing
+  size_t before = bench.harness_events();
+  bench.harness.apb_write(ksl_alarm::INJ_ALARM, 5);
+  bench.harness.step(30);
+  result.expect(bench.count_alarms(before) == 0, "INJ_ALARM without bit 31 sent an alarm");
+
+  // disabled leaf
+  bench.harness.apb_write(ksl_alarm::ALARM_EN0, 0xFFFFFFFEu);
+  bench.harness.apb_write(ksl_alarm::SRC_EXT0, 0xFFFFFFFFu);
+  before = bench.harness_events();
+  bench.harness.apb_write(ksl_alarm::INJ_ALARM, 0x80000000u);
+  bench.harness.step(30);
+  bench.expect_alarm_after(result, 0, before);
+  sticky = bench.read(ksl_alarm::SRC_EXT0, result);
+  result.expect(sticky == 0, "disabled injected alarm set SRC_EXT0 to " + hex(sticky));
+
+  // locked: PSLVERR and no alarm
+  bench.harness.apb_write(ksl_reg::KEY, 0);
+  before = bench.harness_events();
+  bool accepted = bench.harness.apb_write(ksl_alarm::INJ_ALARM, 0x80000000u | 12);
+  bench.harness.step(30);
+  result.expect(!accepted, "locked INJ_ALARM write not answered with PSLVERR");
+  result.expect(bench.count_alarms(before) == 0, "locked INJ_ALARM sent an alarm");
+  bench.finish(result);
+}
+
+// All 128 pins in one cycle, at several phases of the heartbeat period.
+void top_alarm_all_latency(const std::string& dir, TestResult& result) {
+  int worst = -1;
+  // phases 6 to 8 start the burst in the loopback part of a self-test round
+  for (unsigned phase = 0; phase < 9; phase++) {
+    AlarmBench bench(dir, "arith", true);
+    if (!bench.start(result, phase >= 6 ? 0x7 : 0)) return;
+    if (phase >= 3) bench.harness.apb_write(ksl_alarm::HB_PERIOD, 256);
+    if (phase >= 6) bench.harness.apb_write(ksl_alarm::SELFTEST_CFG, 0x100);
+    bench.harness.step(phase >= 6 ? 500 + 211 * (phase - 6) : 100 + 97 * phase);
+    size_t from = bench.harness_events();
+    int latency = bench.all_pins_latency(result);
+    bench.harness.step(400);
+    for (size_t index = from; index < probe_events().size(); index++)
+      if (probe_events()[index].kind == ProbeKind::Source && probe_events()[index].value == 14)
+        result.failures.push_back("phase " + std::to_string(phase) + ": source 14 with " +
+                                  hex(probe_events()[index].info) + " after the burst");
+    bench.finish(result);
+    worst = std::max(worst, latency);
+    std::printf("NOTE top_alarm_all_latency: phase %u, last alarm in cycle %d, %u heartbeats and %u loopbacks "
+                "in the burst\n",
+                phase, latency, bench.last_burst_heartbeats, bench.last_burst_loopbacks);
+  }
+  std::printf("MEASURE top_alarm_all_latency all-alarms latency: %d cycles (target 160, heartbeats and loopbacks "
+              "in flight, collector acknowledge never stalled)\n",
+              worst);
+  result.expect(worst >= 0 && worst <= 160, "all-alarms latency " + std::to_string(worst) + " cycles, limit 160");
+}
+
+// Pins across a reset, toggling in it, and rising in the first cycle after it.
+void top_alarm_reset(const std::string& dir, TestResult& result) {
+  AlarmBench bench(dir, "arith", true);
+  if (!bench.start(result)) return;
+
+  // leaf 3 rises before the reset and stays high, leaf 20 is in flight when
+  // rst_n falls, leaf 9 toggles only while rst_n is low
+  uint64_t at = bench.harness.cycle() + 50;
+  bench.harness.schedule_reset(at, 6);
+  bench.harness.step(40);
+  bench.set_pin(3, true);
+  bench.harness.step(6);
+  bench.set_pin(20, true);
+  bench.harness.step(at - bench.harness.cycle());
+  for (unsigned n = 0; n < 6; n++) {
+    bench.set_pin(9, n % 2 == 0);
+    bench.harness.step(1);
+  }
+  bench.set_pin(9, false);
+  bench.set_pin(20, false);
+  bench.harness.step(1);
+  uint64_t release = bench.harness.reset_release_cycle();
+  result.expect(release == at + 6, "reset released in cycle " + std::to_string(release));
+  size_t from_release = bench.first_event_at_or_after(release);
+  bench.harness.step(60);
+  bench.expect_alarm_after(result, 3, from_release, release + ksl_alarm::LEAF_LATENCY);
+  result.expect(bench.count_alarm(9, from_release) == 0, "leaf 9 toggled only inside reset and raised an alarm");
+  result.expect(bench.count_alarm(20, from_release) == 0, "leaf 20 in flight at reset was delivered after it");
+  for (const ProbeEvent& event : probe_events())
+    if (event.kind == ProbeKind::Alarm && event.cycle >= at && event.cycle < release)
+      result.failures.push_back("alarm accepted in cycle " + std::to_string(event.cycle) + " while rst_n was low");
+  bench.set_pin(3, false);
+  bench.harness.step(10);
+
+  // a pin rising in the first cycle after a reset
+  at = bench.harness.cycle() + 20;
+  bench.harness.schedule_reset(at, 4);
+  bench.harness.step(at + 4 - bench.harness.cycle());
+  bench.set_pin(66, true);
+  uint64_t rise = bench.harness.cycle();
+  bench.harness.step(40);
+  result.expect(rise == bench.harness.reset_release_cycle(), "pin not raised in the first cycle after reset");
+  bench.expect_alarm(result, 66, rise, 0);
+  uint32_t sticky = bench.read(ksl_alarm::SRC_EXT0 + 8, result);
+  result.expect(sticky == 0x4u, "SRC_EXT2 after the second reset reads " + hex(sticky));
+  sticky = bench.read(ksl_alarm::SRC_EXT0, result);
+  result.expect(sticky == 0, "SRC_EXT0 after the second reset reads " + hex(sticky) + " (cleared by reset)");
+  bench.finish(result);
+}
+
+// A level-1 router held dead by the test-only fault: source 13 names its subtree once.
+void top_alarm_dead_link(const std::string& dir, TestResult& result) {
+  const unsigned subtree = 19;
+  const unsigned period = 1024;
+  AlarmBench bench(dir, "arith", true, {"+ksl_dead_link=" + std::to_string(subtree)});
+  if (!bench.start(result)) return;
+  uint64_t release = bench.release_cycle();
+  bench.harness.step(6 * period);
+  std::vector<ProbeEvent> dead;
+  for (const ProbeEvent& event : probe_events())
+    if (event.kind == ProbeKind::Source && event.value == 13) dead.push_back(event);
+  result.expect(dead.size() == 1, "source 13 pulsed " + std::to_string(dead.size()) + " times, expected once");
+  if (!dead.empty()) {
+    result.expect(dead[0].info == subtree, "source 13 names subtree " + std::to_string(dead[0].info));
+    uint64_t after = dead[0].cycle - release;
+    std::printf("NOTE top_alarm_dead_link: source 13 in cycle %llu after reset (bound %u to %u)\n",
+                static_cast<unsigned long long>(after), 2 * period + 1, 4 * period + 3);
+    result.expect(after >= 2 * period + 1 && after <= 4 * period + 3,
+                  "source 13 came " + std::to_string(after) + " cycles after reset");
+  }
+  uint32_t sticky = bench.read(ksl_reg::SRC_INT, result);
+  result.expect(sticky == (1u << 13), "SRC_INT reads " + hex(sticky) + ", expected source 13 only");
+  bench.finish(result);
+}
+
+// One packet from root input 0 with source bit 0 inverted by the test-only
+// fault: source 18 with the received packet, and no alarm of either source.
+void top_alarm_parity(const std::string& dir, TestResult& result) {
+  const unsigned leaf = 37;        // root input 0 carries leaves 0 to 63
+  const uint64_t armed_at = 350;   // past the heartbeat slots of subtrees 0 to 15
+  AlarmBench bench(dir, "arith", true, {"+ksl_alarm_parity=" + std::to_string(armed_at)});
+  if (!bench.start(result)) return;
+  bench.harness.step(armed_at + 100 - bench.harness.cycle());
+
+  unsigned parity = __builtin_popcount(leaf) & 1u;
+  uint32_t received = (parity << 9 | leaf) ^ 1u;
+  size_t from = bench.harness_events();
+  bench.pulse(leaf, 3);
+  bench.harness.step(40);
+  unsigned reports = 0;
+  for (size_t index = from; index < probe_events().size(); index++) {
+    const ProbeEvent& event = probe_events()[index];
+    if (event.kind != ProbeKind::Source || event.value != 18) continue;
+    reports++;
+    result.expect(event.info == received, "source 18 with " + hex(event.info) + ", expected the received packet " +
+                                              hex(received));
+  }
+  result.expect(reports == 1, "source 18 raised " + std::to_string(reports) + " times, expected once");
+  result.expect(bench.count_alarms(from) == 0, std::to_string(bench.count_alarms(from)) +
+                                                   " alarm packets accepted for the corrupted packet");
+  uint32_t sticky = bench.read(ksl_reg::SRC_INT, result);
+  result.expect(sticky == (1u << 18), "SRC_INT reads " + hex(sticky) + ", expected source 18 only");
+  for (unsigned word = 0; word < 4; word++) {
+    uint32_t external = bench.read(ksl_alarm::SRC_EXT0 + 4 * word, result);
+    result.expect(external == 0, "SRC_EXT" + std::to_string(word) + " reads " + hex(external) +
+                                     " after the corrupted packet");
+  }
+  uint32_t source = bench.read(ksl_reg::FF_SOURCE, result);
+  uint32_t info = bench.read(ksl_reg::FF_INFO, result);
+  uint32_t status = bench.read(ksl_reg::FAULT_STATUS, result);
+  result.expect(source == 0x80000012u, "FF_SOURCE reads " + hex(source) + ", expected 0x80000012");
+  result.expect(info == received, "FF_INFO reads " + hex(info) + ", expected " + hex(received));
+  result.expect(status == 0, "FAULT_STATUS reads " + hex(status));
+  result.expect(bench.harness.irq_fault(), "source 18 took no interrupt");
+  bench.expect_no_reaction_pulses(result);
+
+  // the fault corrupts one transfer only
+  uint64_t rise = bench.pulse(leaf, 3);
+  bench.harness.step(40);
+  bench.expect_alarm(result, leaf, rise, 0);
+  sticky = bench.read(ksl_alarm::SRC_EXT0 + 4, result);
+  result.expect(sticky == 1u << (leaf - 32), "SRC_EXT1 after the second pulse reads " + hex(sticky));
+  bench.finish(result);
+}
+
+}  // namespace
+
+const std::vector<TestCase>& alarm_tests() {
+  static const std::vector<TestCase> tests = {
+      {"top_alarm_each_leaf", top_alarm_each_leaf},
+      {"top_alarm_reactions", top_alarm_reactions},
+      {"top_alarm_disabled", top_alarm_disabled},
+      {"top_alarm_inject", top_alarm_inject},
+      {"top_alarm_all_latency", top_alarm_all_latency},
+      {"top_alarm_reset", top_alarm_reset},
+      {"top_alarm_dead_link", top_alarm_dead_link},
+      {"top_alarm_parity", top_alarm_parity},
+  };
+  return tests;
+}

@@ -1,0 +1,291 @@
+// ============================================================================
+// ksl_tests_selftest.cc : top-level latent-fault self-test tests
+// ============================================================================
+#include <cstdio>
+#include <set>
+#include <string>
+
+#include "Vksl_dual_top.h"
+#include "ksl_alarm_bench.h"
+
+namespace {
+
+constexpr uint32_t CTRL_SELFTEST = 0x7;   // rollback, scrub and self-test enabled
+constexpr uint32_t ROUND_PERIOD = 0x800;
+constexpr unsigned ROUND_CYCLES = 2400;   // one round with margin, from 95 + 2E + 128 (L + 1)
+
+struct Failures {
+  std::vector<ProbeEvent> events;
+};
+
+Failures source14() {
+  Failures found;
+  for (const ProbeEvent& event : probe_events())
+    if (event.kind == ProbeKind::Source && event.value == 14) found.events.push_back(event);
+  return found;
+}
+
+void expect_clean(AlarmBench& bench, TestResult& result, const std::string& label) {
+  Failures failures = source14();
+  for (const ProbeEvent& event : failures.events)
+    result.failures.push_back(label + ": source 14 in cycle " + std::to_string(event.cycle) + " with " +
+                              hex(event.info));
+  uint32_t sticky = bench.read(ksl_reg::SRC_INT, result);
+  result.expect((sticky & (1u << 14)) == 0, label + ": SRC_INT reads " + hex(sticky));
+}
+
+unsigned rounds(AlarmBench& bench, TestResult& result) { return bench.read(ksl_alarm::ST_STATUS, result) & 0xFFFF; }
+
+// A latent fault applied by its plusarg must raise source 14 with this word in the first round.
+void expect_found(const std::string& dir, TestResult& result, const std::string& plusarg, uint32_t word,
+                  const std::string& label) {
+  AlarmBench bench(dir, "arith", true, {plusarg});
+  if (!bench.start(result, CTRL_SELFTEST)) return;
+  bench.harness.apb_write(ksl_alarm::SELFTEST_CFG, ROUND_PERIOD);
+
+  // run to the end of the first round
+  unsigned done = 0;
+  uint64_t limit = bench.harness.cycle() + ROUND_PERIOD + ROUND_CYCLES;
+  while (done == 0 && bench.harness.cycle() < limit) {
+    bench.harness.step(20);
+    done = rounds(bench, result);
+  }
+  uint64_t end = bench.harness.cycle();
+  result.expect(done == 1, label + ": no round completed in " + std::to_string(ROUND_PERIOD + ROUND_CYCLES) +
+                               " cycles");
+  unsigned matching = 0, other = 0;
+  for (const ProbeEvent& event : source14().events) {
+    if (event.cycle > end) continue;
+    if (event.info == word) matching++;
+    else other++;
+  }
+  result.expect(matching == 1, label + ": source 14 with " + hex(word) + " raised " + std::to_string(matching) +
+                                   " times in the first round, expected once");
+  result.expect(other == 0, label + ": " + std::to_string(other) + " other source 14 reports");
+  uint32_t status = bench.read(ksl_alarm::ST_STATUS, result);
+  result.expect(((status >> 16) & 0xFFF) == (word & 0xFFF), label + ": ST_STATUS reads " + hex(status));
+  result.expect(bench.harness.irq_fault(), label + ": source 14 took no interrupt");
+  result.expect(bench.count(ProbeKind::Nmi) == 0 && bench.count(ProbeKind::Rollback) == 0 &&
+                    !bench.harness.fail_safe_seen(),
+                label + ": a reaction other than the interrupt");
+  bench.finish(result);
+}
+
+// ----------------------------------------------------------------------------
+// Tests
+// ----------------------------------------------------------------------------
+// Fault-free rounds with idle cores and with a running program: no source 14, no reaction.
+void top_selftest_clean(const std::string& dir, TestResult& result) {
+  AlarmBench idle(dir, "arith", true);
+  if (!idle.start(result, CTRL_SELFTEST)) return;
+  idle.harness.apb_write(ksl_alarm::SELFTEST_CFG, ROUND_PERIOD);
+  idle.harness.step(3 * ROUND_PERIOD);
+  unsigned done = rounds(idle, result);
+  std::printf("NOTE top_selftest_clean: %u rounds in %u idle cycles\n", done, 3 * ROUND_PERIOD);
+  result.expect(done >= 2, "idle: " + std::to_string(done) + " rounds completed");
+  result.expect(idle.count(ProbeKind::Loopback) >= 128 * done, "idle: " +
+                                                                   std::to_string(idle.count(ProbeKind::Loopback)) +
+                                                                   " loopbacks for " + std::to_string(done) + " rounds");
+  expect_clean(idle, result, "idle");
+  idle.expect_no_reaction_pulses(result);
+  result.expect(!idle.harness.irq_fault(), "idle: irq_fault_o high");
+  idle.finish(result);
+
+  for (const char* program : {"arith", "ldst", "device"}) {
+    AlarmBench busy(dir, program, false);
+    if (!busy.start(result, CTRL_SELFTEST)) return;
+    busy.harness.apb_write(ksl_alarm::SELFTEST_CFG, 0x100);
+    busy.harness.run();
+    std::string label = std::string("running ") + program;
+    expect_clean(busy, result, label);
+    result.expect(busy.harness.mismatches().empty(), label + ": mismatch events");
+    result.expect(busy.harness.rollbacks().empty(), label + ": rollbacks");
+    result.expect(!busy.harness.irq_fault(), label + ": irq_fault_o high");
+    std::printf("NOTE top_selftest_clean: %s, %u rounds completed while it ran\n", program, rounds(busy, result));
+    busy.finish(result, true);
+  }
+}
+
+// A software rollback in mid-run with rounds running: the round pauses and resumes without failure.
+void top_selftest_rollback(const std::string& dir, TestResult& result) {
+  for (const char* program : {"arith", "device"}) {
+    AlarmBench bench(dir, program, false);
+    if (!bench.start(result, CTRL_SELFTEST)) return;
+    bench.harness.apb_write(ksl_alarm::SELFTEST_CFG, 0x100);
+    bench.harness.step(700);
+    bench.harness.apb_write(ksl_reg::SW_CMD, 1);
+    bench.harness.run();
+    std::string label = std::string("rollback in ") + program;
+    expect_clean(bench, result, label);
+    result.expect(bench.harness.rollbacks().size() == 1,
+                  label + ": " + std::to_string(bench.harness.rollbacks().size()) + " rollbacks, expected 1");
+    std::printf("NOTE top_selftest_rollback: %s, %u rounds completed\n", program, rounds(bench, result));
+    bench.finish(result, true);
+  }
+}
+
+// Alarms raised at a leaf just as its loopback is requested, and a leaf held high
+// for a whole round: every alarm and every loopback arrives, no check fails.
+void top_selftest_alarm_and_loopback(const std::string& dir, TestResult& result) {
+  AlarmBench bench(dir, "arith", true);
+  if (!bench.start(result, CTRL_SELFTEST)) return;
+  bench.harness.apb_write(ksl_alarm::SELFTEST_CFG, ROUND_PERIOD);
+  const unsigned held = 50;
+  bench.set_pin(held, true);
+
+  // the loopback of leaf k-1 arriving means the request of leaf k is near
+  size_t seen = bench.harness_events();
+  struct Rise {
+    unsigned leaf;
+    uint64_t up, down;
+  };
+  std::vector<Rise> rises;
+  bench.harness.on_cycle = [&](KslHarness& harness) {
+    for (; seen < probe_events().size(); seen++) {
+      const ProbeEvent& event = probe_events()[seen];
+      unsigned next = event.value + 1;
+      if (event.kind != ProbeKind::Loopback || next >= 128 || next == held) continue;
+      bool first = true;
+      for (const Rise& rise : rises) first = first && rise.leaf != next;
+      if (first) rises.push_back({next, harness.cycle() + next % 4, harness.cycle() + next % 4 + 5});
+    }
+    for (const Rise& rise : rises) {
+      if (harness.cycle() == rise.up) bench.set_pin(rise.leaf, true);
+      if (harness.cycle() == rise.down) bench.set_pin(rise.leaf, false);
+    }
+  };
+  bench.harness.step(2 * ROUND_PERIOD + 400);
+  bench.harness.on_cycle = nullptr;
+
+  expect_clean(bench, result, "alarms at loopback time");
+  result.expect(rises.size() >= 120, "alarms raised at loopback time: " + std::to_string(rises.size()));
+  for (const Rise& rise : rises) {
+    unsigned alarms = bench.count_alarm(rise.leaf, 0, 0);
+    if (alarms != 1)
+      result.failures.push_back("leaf " + std::to_string(rise.leaf) + ": " + std::to_string(alarms) +
+                                " alarms for one rising edge at loopback time");
+  }
+  result.expect(bench.count_alarm(held, 0, 0) == 1, "held leaf raised " +
+                                                        std::to_string(bench.count_alarm(held, 0, 0)) + " alarms");
+  unsigned done = rounds(bench, result);
+  unsigned held_loopbacks = 0;
+  for (const ProbeEvent& event : probe_events())
+    if (event.kind == ProbeKind::Loopback && event.value == held) held_loopbacks++;
+  result.expect(done >= 1 && held_loopbacks >= done, "held leaf: " + std::to_string(held_loopbacks) +
+                                                          " loopbacks in " + std::to_string(done) + " rounds");
+  bench.finish(result);
+}
+
+// Latent faults from dv/faults, each found in the first round with its information word.
+void top_selftest_cmp_stuck(const std::string& dir, TestResult& result) {
+  // the fault is active: INJ_CMP of the field raises no mismatch while it is applied
+  for (bool applied : {false, true}) {
+    std::vector<std::string> plusargs;
+    if (applied) plusargs.push_back("+ksl_fault_cmp_field=37");
+    AlarmBench bench(dir, "arith", true, plusargs);
+    if (!bench.start(result)) return;
+    bench.harness.apb_write(ksl_reg::INJ_CMP, 0x80000000u | 37);
+    bench.harness.step(20);
+    size_t events = bench.harness.mismatches().size();
+    std::printf("NOTE top_selftest_cmp_stuck: INJ_CMP of field 37 %s the fault: %zu mismatch events\n",
+                applied ? "with" : "without", events);
+    result.expect(applied ? events == 0 : events == 1,
+                  std::string("INJ_CMP of field 37 ") + (applied ? "with" : "without") + " the fault gave " +
+                      std::to_string(events) + " mismatch events");
+  }
+
+  for (unsigned field : {0u, 23u, 37u, 44u})
+    expect_found(dir, result, "+ksl_fault_cmp_field=" + std::to_string(field), 0x100u | field,
+                 "comparator field " + std::to_string(field));
+}
+
+void top_selftest_ecc_nocorrect(const std::string& dir, TestResult& result) {
+  expect_found(dir, result, "+ksl_fault_ecc_nocorrect", 0x200u | 62u, "ECC decoder without correction");
+}
+
+// A leaf whose loopback is cut fails its check; its real alarm still arrives.
+void top_selftest_lb_cut(const std::string& dir, TestResult& result) {
+  const unsigned leaf = 93;
+  expect_found(dir, result, "+ksl_fault_lb_leaf=" + std::to_string(leaf), 0x400u | leaf, "loopback of leaf 93 cut");
+
+  AlarmBench bench(dir, "arith", true, {"+ksl_fault_lb_leaf=" + std::to_string(leaf)});
+  if (!bench.start(result)) return;
+  uint64_t rise = bench.pulse(leaf, 3);
+  bench.harness.step(30);
+  bench.expect_alarm(result, leaf, rise, 0);
+  bench.finish(result);
+}
+
+// Core 1's retire pc differs from core 0's in one bit, retire valid low in
+// both, through a whole comparator phase with rollback disabled, so that every
+// differing frame is compared. In the flipped bit (bit 0) the difference must
+// be an event in every frame but field 35's injection frame, and a source 14
+// in the cycle that event would have taken. In bit 1 it must be an event in
+// every frame, with no source 14.
+void top_selftest_r9_meet(const std::string& dir, TestResult& result) {
+  const unsigned field = 35;
+  const uint8_t code = 0x51;
+  const uint64_t first = 300, last = 700;
+  for (uint32_t bit : {0u, 1u}) {
+    AlarmBench bench(dir, "arith", true);
+    if (!bench.start(result, 0x2)) return;
+    bench.harness.apb_write(ksl_alarm::SELFTEST_CFG, 0x100);
+    bench.harness.drive_override = [&](KslHarness& harness, int core, CoreOutputs& out) {
+      if (core == 1 && harness.cycle() >= first && harness.cycle() < last) out.retire_pc ^= 1u << bit;
+    };
+    bench.harness.step(first + 20 - bench.harness.cycle());
+    bench.harness.apb_write(ksl_reg::CTRL, 0x6);
+    bench.harness.step(last + 20 - bench.harness.cycle());
+    bench.harness.drive_override = nullptr;
+    std::string label = "bit " + std::to_string(bit) + ": ";
+
+    std::set<uint64_t> events;
+    for (const MismatchEvent& event : bench.harness.mismatches()) {
+      if (event.code != code)
+        result.failures.push_back(label + "mismatch code " + hex(event.code) + " in cycle " + std::to_string(event.cycle));
+      events.insert(event.cycle);
+    }
+    std::vector<uint64_t> gaps;
+    for (uint64_t cycle = first + 2; cycle < last + 2; cycle++)
+      if (!events.count(cycle)) gaps.push_back(cycle);
+    std::vector<ProbeEvent> failures = source14().events;
+    std::printf("NOTE top_selftest_r9_meet: bit %u, %zu events in %llu differing frames, %zu without an event, "
+                "%zu source 14\n",
+                bit, events.size(), static_cast<unsigned long long>(last - first), gaps.size(), failures.size());
+    if (bit == 0) {
+      result.expect(gaps.size() == 1, label + std::to_string(gaps.size()) + " differing frames without an event, "
+                                      "expected exactly the injection frame");
+      result.expect(failures.size() == 1, label + "source 14 raised " + std::to_string(failures.size()) +
+                                              " times, expected once");
+      if (gaps.size() == 1 && failures.size() == 1) {
+        result.expect(failures[0].info == (0x100u | field), label + "source 14 with " + hex(failures[0].info));
+        result.expect(failures[0].cycle == gaps[0], label + "source 14 in cycle " + std::to_string(failures[0].cycle) +
+                                                        ", the missing event in cycle " + std::to_string(gaps[0]));
+      }
+      uint32_t status = bench.read(ksl_alarm::ST_STATUS, result);
+      result.expect(((status >> 16) & 0xFFF) == (0x100u | field), label + "ST_STATUS reads " + hex(status));
+    } else {
+      result.expect(gaps.empty(), label + std::to_string(gaps.size()) + " differing frames without an event");
+      result.expect(failures.empty(), label + "source 14 raised " + std::to_string(failures.size()) + " times");
+    }
+    result.expect(bench.harness.rollbacks().empty(), label + "rollback with CTRL bit 0 clear");
+    bench.harness.step(2 * ROUND_CYCLES);
+    result.expect(rounds(bench, result) >= 1, label + "no round completed");
+    bench.finish(result);
+  }
+}
+
+}  // namespace
+
+const std::vector<TestCase>& selftest_tests() {
+  static const std::vector<TestCase> tests = {
+      {"top_selftest_clean", top_selftest_clean},
+      {"top_selftest_rollback", top_selftest_rollback},
+      {"top_selftest_alarm_and_loopback", top_selftest_alarm_and_loopback},
+      {"top_selftest_cmp_stuck", top_selftest_cmp_stuck},
+      {"top_selftest_ecc_nocorrect", top_selftest_ecc_nocorrect},
+      {"top_selftest_lb_cut", top_selftest_lb_cut},
+      {"top_selftest_r9_meet", top_selftest_r9_meet},
+  };
+  return tests;
+}

@@ -1,0 +1,838 @@
+// ============================================================================
+// ksl_triple_tests.cc : directed top-level tests of the triple build
+// ============================================================================
+#include <sys/wait.h>
+#include <unistd.h>
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <memory>
+#include <stdexcept>
+
+#include "ksl_triple_harness.h"
+#include "verilated.h"
+
+namespace {
+
+using namespace ksl_triple;
+
+// ----------------------------------------------------------------------------
+// Helpers
+// ----------------------------------------------------------------------------
+HarnessConfig base_config(const std::string& dir, const std::string& program, uint32_t seed) {
+  HarnessConfig config;
+  config.program_dir = dir;
+  config.program = program;
+  config.seed = seed;
+  return config;
+}
+
+uint32_t symbol(KslTripleHarness& harness, const char* name) {
+  if (!harness.trace().has_symbol(name)) throw std::runtime_error(std::string("symbol missing: ") + name);
+  return harness.trace().symbol(name);
+}
+
+uint32_t pc_after(KslTripleHarness& harness, const char* name, int records) {
+  int index = harness.trace().find_pc(symbol(harness, name));
+  if (index < 0 || index + records < 0 || index + records >= static_cast<int>(harness.trace().entries.size()))
+    throw std::runtime_error(std::string("label not executed: ") + name);
+  return harness.trace().entries[index + records].pc;
+}
+
+Upset upset_at(int core, UpsetTarget target, int bit, uint32_t pc, int occurrence = 0) {
+  Upset upset;
+  upset.core = core;
+  upset.target = target;
+  upset.bit = bit;
+  upset.at_pc = pc;
+  upset.occurrence = occurrence;
+  return upset;
+}
+
+uint32_t read_register(KslTripleHarness& harness, uint16_t address, TestResult& result) {
+  uint32_t value = 0;
+  if (!harness.apb_read(address, value))
+    result.failures.push_back("APB read of register " + std::to_string(address) + " answered PSLVERR or timed out");
+  return value;
+}
+
+std::string hex(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
+
+LatencyRule slow_range(uint32_t low, uint32_t high, int read, int write) {
+  LatencyRule rule;
+  rule.range = {low, high};
+  rule.read_min = rule.read_max = read;
+  rule.write_min = rule.write_max = write;
+  return rule;
+}
+
+const AddressRange DEVICE_RANGE{ksl_dev::BASE, ksl_dev::BASE + ksl_dev::SIZE};
+
+// Run-wide worst cases, printed by the runner
+struct Measures {
+  int restore = -1;
+  int report = -1;
+};
+
+void print_measure(const std::string& name, const char* what, int cycles) {
+  std::printf("MEASURE %s %s %d cycles\n", name.c_str(), what, cycles);
+}
+
+// ----------------------------------------------------------------------------
+// Scenario
+// ----------------------------------------------------------------------------
+using Prepare = std::function<void(KslTripleHarness&)>;
+using Verify = std::function<void(KslTripleHarness&, TestResult&)>;
+
+struct Scenario {
+  Scenario(std::string name, HarnessConfig settings) : label(std::move(name)), config(std::move(settings)) {}
+
+  std::string label;
+  HarnessConfig config;
+  Prepare prepare;
+  Verify verify;
+  bool complete = true;        // the program must end with Spike's memory and traffic
+  int restores = -1;           // RB_STATUS count expected by the specification, -1 when free
+  int disagreements = -1;      // source 16 and 20 pulses, -1 when free
+  int first_copy = -1;         // copy named by the first source 16, -1 when free
+  bool injected = false;       // the difference is made inside the design (INJ_CMP), not by a stand-in
+};
+
+// Source 16 reports the first disagreement of a restore; its information word and its latency are checked
+// against the testbench's own vote of the stand-ins' outputs.
+void check_reports(KslTripleHarness& harness, const Scenario& scenario, TestResult& part) {
+  const auto& frames = harness.frames();
+  auto reports = harness.sources(SRC_DISAGREE);
+  auto in_restore = harness.sources(SRC_RESTORE_DISAGREE);
+  if (scenario.disagreements >= 0) {
+    int count = static_cast<int>(reports.size() + in_restore.size());
+    part.expect(count == scenario.disagreements, "sources 16 and 20 pulsed " + std::to_string(count) +
+                                                     " times, expected " + std::to_string(scenario.disagreements));
+  }
+  if (reports.empty() || scenario.injected) return;
+  // The report names the first frame of its episode, the first difference among the stand-ins
+  const ProbeEvent& first = reports.front();
+  if (frames.empty() || frames.front().cycle > first.cycle) {
+    part.failures.push_back("source 16 raised in cycle " + std::to_string(first.cycle) +
+                            " with no difference among the stand-ins before it");
+    return;
+  }
+  const VoteFrame* frame = &frames.front();
+  int latency = static_cast<int>(first.cycle - frame->cycle);
+  print_measure(part.name, "disagreement_report_latency", latency);
+  part.expect(latency <= DETECTION_LIMIT, "source 16 raised " + std::to_string(latency) +
+                                              " cycles after the trailing core presented the difference (limit " +
+                                              std::to_string(DETECTION_LIMIT) + ")");
+  uint32_t want = static_cast<uint32_t>(frame->field) | (static_cast<uint32_t>(frame->copy) << 8);
+  part.expect((first.info & 0x3FFu) == want, "source 16 information " + hex(first.info) + ", the stand-ins differ in " +
+                                                 field_name(frame->field) + " of copy " + std::to_string(frame->copy) +
+                                                 " (" + hex(want) + ")");
+  if (scenario.first_copy >= 0)
+    part.expect(frame->copy == scenario.first_copy, "the upset showed in copy " + std::to_string(frame->copy) +
+                                                        ", the test aims at copy " + std::to_string(scenario.first_copy));
+}
+
+void run_scenario(const std::string& dir, TestResult& result, Scenario scenario) {
+  scenario.config.program_dir = dir;
+  KslTripleHarness harness(scenario.config);
+  TestResult part;
+  part.name = result.name + (scenario.label.empty() ? "" : "/" + scenario.label);
+  if (!harness.loaded()) {
+    result.failures.push_back(part.name + ": program not loaded: " + harness.load_error());
+    return;
+  }
+  harness.reset();
+  if (scenario.prepare) scenario.prepare(harness);
+  uint64_t cycles = harness.run();
+  harness.check_run(part, scenario.complete);
+
+  if (scenario.restores >= 0) {
+    uint32_t status = read_register(harness, ksl_reg::RB_STATUS, part);
+    part.expect(static_cast<int>(status & 0xFFFF) == scenario.restores,
+                "RB_STATUS counts " + std::to_string(status & 0xFFFF) + " restores, expected " +
+                    std::to_string(scenario.restores));
+  }
+  if (scenario.complete) {
+    int finished = 0;
+    for (const auto& restore : harness.restores()) {
+      if (!restore.resume) {
+        part.failures.push_back("restore from cycle " + std::to_string(restore.halt_request) + " never resumed");
+        continue;
+      }
+      finished++;
+    }
+    for (int index = 0; index < COPIES; index++)
+      part.expect(static_cast<int>(harness.core(index).rewinds().size()) == finished,
+                  "core " + std::to_string(index) + " resumed at a restored pc " +
+                      std::to_string(harness.core(index).rewinds().size()) + " times for " + std::to_string(finished) +
+                      " restores");
+    if (harness.fail_safe_seen()) {
+      uint32_t source = read_register(harness, ksl_reg::FF_SOURCE, part);
+      uint32_t info = read_register(harness, ksl_reg::FF_INFO, part);
+      uint32_t sticky = read_register(harness, ksl_reg::SRC_INT, part);
+      part.failures.push_back("fail-safe entered (FF_SOURCE " + hex(source) + ", FF_INFO " + hex(info) + ", SRC_INT " +
+                              hex(sticky) + ")");
+    }
+  }
+  check_reports(harness, scenario, part);
+
+  // Restore time: first difference among the stand-ins after the previous resume, to core 0's resume
+  uint64_t previous = 0;
+  for (const auto& restore : harness.restores()) {
+    if (!restore.resume) break;
+    const VoteFrame* start = nullptr;
+    for (const auto& frame : harness.frames())
+      if (frame.cycle > previous && frame.cycle <= restore.halt_request) {
+        start = &frame;
+        break;
+      }
+    if (start) print_measure(part.name, "restore_time", static_cast<int>(restore.resume - start->cycle));
+    previous = restore.resume;
+  }
+  if (scenario.verify) scenario.verify(harness, part);
+  if (std::getenv("KSL_TRIPLE_DETAIL")) {
+    for (size_t index = 0; index < harness.frames().size() && index < 24; index++) {
+      const VoteFrame& frame = harness.frames()[index];
+      std::printf("DETAIL frame %llu field %s copy %d%s\n", static_cast<unsigned long long>(frame.cycle),
+                  field_name(frame.field), frame.copy, frame.no_majority ? " no majority" : "");
+    }
+    for (const auto& event : harness.probe())
+      if (event.kind == ProbeKind::Source)
+        std::printf("DETAIL source %u info %s in cycle %llu\n", event.value, hex(event.info).c_str(),
+                    static_cast<unsigned long long>(event.cycle));
+    for (const auto& restore : harness.restores())
+      std::printf("DETAIL restore halt request %llu, %d core resets, resume %llu\n",
+                  static_cast<unsigned long long>(restore.halt_request), restore.core_resets,
+                  static_cast<unsigned long long>(restore.resume));
+  }
+
+  std::printf("NOTE %s: %llu cycles, %llu records, %zu frames with a difference, %zu restores\n", part.name.c_str(),
+              static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(harness.core(0).retired()),
+              harness.frames().size(), harness.restores().size());
+  for (const auto& failure : part.failures) result.failures.push_back(part.name + ": " + failure);
+}
+
+// ----------------------------------------------------------------------------
+// Fault-free runs
+// ----------------------------------------------------------------------------
+void triple_smoke(const std::string& dir, TestResult& result) {
+  for (const char* program : {"arith", "ldst", "device", "trap", "irq", "smc"}) {
+    Scenario scenario{program, base_config(dir, program, 1)};
+    scenario.restores = 0;
+    scenario.disagreements = 0;
+    scenario.verify = [](KslTripleHarness& harness, TestResult& part) {
+      part.expect(harness.frames().empty(), "the stand-ins differed without a fault");
+      part.expect(harness.restores().empty(), "a restore ran without a fault");
+      for (int source : {SRC_ESCALATION, SRC_NO_MAJORITY, SRC_RESTORE_TMO})
+        part.expect(harness.sources(source).empty(), "source " + std::to_string(source) + " raised without a fault");
+      part.expect(read_register(harness, ksl_reg::BUILD, part) == BUILD_VALUE, "BUILD does not read 0x0000_0132");
+      part.expect(read_register(harness, VOTE_STATUS, part) == 0, "VOTE_STATUS is not 0 without a disagreement");
+      part.expect(read_register(harness, ksl_reg::MM_STATUS, part) == 0, "MM_STATUS is not 0 in the triple build");
+      uint32_t occupancy = read_register(harness, ksl_reg::OCC_STATUS, part);
+      part.expect((occupancy & 0x10F00u) == 0, "OCC_STATUS bits [11:8] or 16 set in the triple build: " + hex(occupancy));
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// One upset in each copy
+// ----------------------------------------------------------------------------
+void upset_in_copy(const std::string& dir, TestResult& result, int copy) {
+  const struct {
+    const char* label;
+    const char* program;
+    const char* at;
+    int records;
+    UpsetTarget target;
+    int bit;
+  } cases[] = {
+      {"rd_data", "arith", "straight_line", 8, UpsetTarget::RETIRE_RD_DATA, 3},
+      {"store_address", "ldst", "ld_st_order", 2, UpsetTarget::DATA_AWADDR, 5},
+      {"device_store", "device", "doorbell", 3, UpsetTarget::DATA_WDATA, 9},
+  };
+  for (const auto& item : cases) {
+    Scenario scenario{item.label, base_config(dir, item.program, 20 + copy)};
+    scenario.restores = 1;
+    scenario.disagreements = 1;
+    scenario.first_copy = copy;
+    auto at = item.at;
+    int records = item.records;
+    UpsetTarget target = item.target;
+    int bit = item.bit;
+    scenario.prepare = [=](KslTripleHarness& harness) {
+      harness.arm_upset(upset_at(copy, target, bit, pc_after(harness, at, records)));
+    };
+    scenario.verify = [copy](KslTripleHarness& harness, TestResult& part) {
+      part.expect(harness.core(copy).upset_presented() != 0, "the upset never reached an output");
+      uint32_t vote = read_register(harness, VOTE_STATUS, part);
+      part.expect(((vote >> 8) & 3u) == static_cast<uint32_t>(copy) && (vote >> 16) == 1,
+                  "VOTE_STATUS " + hex(vote) + " does not hold copy " + std::to_string(copy) + " and a count of 1");
+      uint32_t source = read_register(harness, ksl_reg::FF_SOURCE, part);
+      part.expect(source == (0x80000000u | SRC_DISAGREE), "FF_SOURCE " + hex(source) + ", expected source 16");
+      for (const auto& restore : harness.restores())
+        part.expect(restore.core_resets == 1, "restore with " + std::to_string(restore.core_resets) + " core resets");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void triple_upset_copy0(const std::string& dir, TestResult& result) { upset_in_copy(dir, result, 0); }
+void triple_upset_copy1(const std::string& dir, TestResult& result) { upset_in_copy(dir, result, 1); }
+void triple_upset_copy2(const std::string& dir, TestResult& result) { upset_in_copy(dir, result, 2); }
+
+// ----------------------------------------------------------------------------
+// Corner cases of the requirements
+// ----------------------------------------------------------------------------
+void triple_upset_at_irq_entry(const std::string& dir, TestResult& result) {
+  const struct {
+    const char* label;
+    int copy;
+    UpsetTarget target;
+    int bit;
+  } cases[] = {{"cause_copy0", 0, UpsetTarget::RETIRE_CAUSE, 0},
+               {"pc_copy1", 1, UpsetTarget::RETIRE_PC, 4},
+               {"cause_copy2", 2, UpsetTarget::RETIRE_CAUSE, 1}};
+  for (const auto& item : cases) {
+    Scenario scenario{item.label, base_config(dir, "irq", 30 + item.copy)};
+    scenario.restores = 1;
+    scenario.disagreements = 1;
+    scenario.first_copy = item.copy;
+    int copy = item.copy;
+    UpsetTarget target = item.target;
+    int bit = item.bit;
+    scenario.prepare = [=](KslTripleHarness& harness) {
+      // The interrupt entry record carries the pc of irq_return; it is that pc's first record
+      harness.arm_upset(upset_at(copy, target, bit, symbol(harness, "irq_return"), 0));
+    };
+    scenario.verify = [](KslTripleHarness& harness, TestResult& part) {
+      part.expect(harness.core(0).irq_entries_taken() > 0, "no interrupt entry was taken");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void triple_late_device_read(const std::string& dir, TestResult& result) {
+  for (int copy : {0, 1, 2}) {
+    Scenario scenario{"copy" + std::to_string(copy), base_config(dir, "device", 14)};
+    scenario.config.system.latency_rules = {slow_range(DEVICE_RANGE.low, DEVICE_RANGE.high, 32, 2)};
+    scenario.restores = 1;
+    scenario.first_copy = copy;
+    scenario.prepare = [copy](KslTripleHarness& harness) {
+      // One copy's RREADY differs while the device read is out
+      Upset upset = upset_at(copy, UpsetTarget::DATA_RREADY, 0, symbol(harness, "late_read"), 0);
+      upset.delay = 14;
+      harness.arm_upset(upset);
+    };
+    scenario.verify = [](KslTripleHarness& harness, TestResult& part) {
+      if (harness.frames().empty()) {
+        part.failures.push_back("the RREADY upset never made the copies differ");
+        return;
+      }
+      uint64_t first = harness.frames().front().cycle;
+      bool late = false;
+      for (const auto& access : harness.system().data_log)
+        if (!access.write && DEVICE_RANGE.contains(access.addr) && access.cycle < first && access.resp_seen &&
+            access.resp_cycle > first)
+          late = true;
+      part.expect(late, "no device read was answered after the disagreement, so the case was not exercised");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+// A halt acknowledge that one copy drops for a cycle while the restore stream runs is a disagreement during the
+// restore (source 20). The restore restarts from the reset step and counts as another one, and source 20 takes its
+// own reaction, fail-safe after reset.
+void triple_disagree_during_restore(const std::string& dir, TestResult& result) {
+  const struct {
+    const char* label;
+    int copy;
+    bool react;
+  } cases[] = {{"copy0_no_reaction", 0, false}, {"copy2_no_reaction", 2, false}, {"copy1_fail_safe", 1, true}};
+  for (const auto& item : cases) {
+    Scenario scenario{item.label, base_config(dir, "arith", 40 + item.copy)};
+    int copy = item.copy;
+    bool react = item.react;
+    if (!react) {
+      // Source 20 set to no reaction; every other nibble keeps its reset value
+      scenario.config.setup_writes.push_back({REACT_INT2, 0x00055153u & ~(7u << 16)});
+      scenario.restores = 2;
+    } else {
+      scenario.complete = false;
+    }
+    struct Plan {
+      int settled = 0;
+      uint64_t dropped = 0;
+    };
+    auto plan = std::make_shared<Plan>();
+    scenario.prepare = [copy, plan](KslTripleHarness& harness) {
+      harness.arm_upset(upset_at(copy == 1 ? 0 : 1, UpsetTarget::RETIRE_RD_DATA, 2, pc_after(harness, "straight_line", 6)));
+      harness.on_cycle = [plan](KslTripleHarness& h) {
+        bool waiting = h.restores().size() == 1 && !h.restores()[0].resume && h.restores()[0].core_resets == 1;
+        bool halted = h.core(0).halted() && h.core(1).halted() && h.core(2).halted();
+        plan->settled = waiting && halted ? plan->settled + 1 : 0;
+      };
+      harness.drive_override = [copy, plan](KslTripleHarness& h, int index, CoreOutputs& out) {
+        if (index != copy || plan->dropped || plan->settled < 4) return;
+        out.halt_ack = false;
+        plan->dropped = h.cycle();
+      };
+    };
+    scenario.verify = [copy, react, plan](KslTripleHarness& harness, TestResult& part) {
+      part.expect(plan->dropped != 0, "the restore never reached the point where the halt acknowledge is dropped");
+      auto reports = harness.sources(SRC_RESTORE_DISAGREE);
+      part.expect(reports.size() == 1, "source 20 pulsed " + std::to_string(reports.size()) + " times, expected 1");
+      if (!reports.empty()) {
+        uint32_t want = FIELD_HALT_ACK | (static_cast<uint32_t>(copy) << 8);
+        part.expect((reports[0].info & 0x3FFu) == want,
+                    "source 20 information " + hex(reports[0].info) + ", expected " + hex(want));
+        uint64_t frame = plan->dropped + static_cast<uint64_t>(COPIES - 1 - copy);
+        part.expect(reports[0].cycle >= frame && reports[0].cycle <= frame + DETECTION_LIMIT,
+                    "source 20 raised in cycle " + std::to_string(reports[0].cycle) + ", the frame of the drop is " +
+                        std::to_string(frame));
+      }
+      uint32_t vote = read_register(harness, VOTE_STATUS, part);
+      part.expect((vote & 0x3FFu) == (FIELD_HALT_ACK | (static_cast<uint32_t>(copy) << 8)) && (vote >> 16) >= 2,
+                  "VOTE_STATUS " + hex(vote) + " after a disagreement and one during the restore");
+      if (react) {
+        part.expect(harness.fail_safe_seen(), "fail-safe not taken after source 20 with its reset reaction");
+        uint32_t sticky = read_register(harness, ksl_reg::SRC_INT, part);
+        part.expect((sticky & (1u << SRC_RESTORE_DISAGREE)) != 0, "SRC_INT bit 20 clear: " + hex(sticky));
+        return;
+      }
+      part.expect(harness.restores().size() == 1 && harness.restores()[0].core_resets == 2,
+                  "the restore did not restart from the core reset step");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+// Copies 0 and 1 change different bits of one record's rd_data, so the field has three values
+void triple_no_majority(const std::string& dir, TestResult& result) {
+  Scenario scenario{"", base_config(dir, "arith", 50)};
+  scenario.complete = false;
+  scenario.prepare = [](KslTripleHarness& harness) {
+    uint32_t pc = pc_after(harness, "straight_line", 8);
+    harness.arm_upset(upset_at(0, UpsetTarget::RETIRE_RD_DATA, 0, pc));
+    harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_RD_DATA, 1, pc));
+  };
+  scenario.verify = [](KslTripleHarness& harness, TestResult& part) {
+    const VoteFrame* frame = nullptr;
+    for (const auto& candidate : harness.frames())
+      if (candidate.no_majority) {
+        frame = &candidate;
+        break;
+      }
+    if (!frame) {
+      part.failures.push_back("the stand-ins never presented three different values");
+      return;
+    }
+    auto reports = harness.sources(SRC_NO_MAJORITY);
+    part.expect(!reports.empty(), "source 17 never raised");
+    if (!reports.empty()) {
+      part.expect((reports[0].info & 0x3Fu) == static_cast<uint32_t>(frame->no_majority_field),
+                  "source 17 information " + hex(reports[0].info) + ", the field without a majority is " +
+                      std::to_string(frame->no_majority_field));
+      int latency = static_cast<int>(reports[0].cycle - frame->cycle);
+      print_measure(part.name, "no_majority_report_latency", latency);
+      part.expect(reports[0].cycle >= frame->cycle && latency <= DETECTION_LIMIT,
+                  "source 17 raised " + std::to_string(latency) + " cycles after the frame");
+    }
+    part.expect(harness.fail_safe_seen(), "fail-safe not taken after source 17");
+    uint32_t source = read_register(harness, ksl_reg::FF_SOURCE, part);
+    part.expect(source == (0x80000000u | SRC_NO_MAJORITY), "FF_SOURCE " + hex(source) + ", expected source 17");
+    uint32_t status = read_register(harness, ksl_reg::FAULT_STATUS, part);
+    part.expect((status & 2u) != 0, "FAULT_STATUS does not show fail-safe: " + hex(status));
+    // The record without a majority is never committed, so the program's later stores never leave
+    part.expect(harness.system().tohost_cycle == 0, "the program ran to its end after a field without a majority");
+  };
+  run_scenario(dir, result, scenario);
+}
+
+// Three disagreements, each in another copy, each armed once the previous restore resumed
+void triple_three_restores(const std::string& dir, TestResult& result) {
+  Scenario scenario{"", base_config(dir, "arith", 60)};
+  scenario.complete = false;
+  struct Plan {
+    int armed = 1;
+  };
+  auto plan = std::make_shared<Plan>();
+  scenario.prepare = [plan](KslTripleHarness& harness) {
+    harness.arm_upset(upset_at(0, UpsetTarget::RETIRE_RD_DATA, 1, pc_after(harness, "straight_line", 2)));
+    harness.on_cycle = [plan](KslTripleHarness& h) {
+      int resumed = 0;
+      for (const auto& restore : h.restores())
+        if (restore.resume && h.cycle() > restore.resume + 20) resumed++;
+      if (resumed == plan->armed && plan->armed < 3) {
+        Upset upset;
+        upset.core = plan->armed;
+        upset.target = UpsetTarget::RETIRE_RD_DATA;
+        upset.bit = 4 + plan->armed;
+        upset.cycle = h.cycle();
+        h.arm_upset(upset);
+        plan->armed++;
+      }
+    };
+  };
+  scenario.verify = [plan](KslTripleHarness& harness, TestResult& part) {
+    part.expect(plan->armed == 3, "only " + std::to_string(plan->armed) + " upsets were armed");
+    auto reports = harness.sources(SRC_DISAGREE);
+    part.expect(reports.size() >= 3, "source 16 pulsed " + std::to_string(reports.size()) + " times, expected 3 upsets");
+    auto escalations = harness.sources(SRC_ESCALATION);
+    part.expect(escalations.size() == 1, "source 1 pulsed " + std::to_string(escalations.size()) + " times, expected 1");
+    if (!escalations.empty()) {
+      part.expect((escalations[0].info & 0xFu) == 1u, "escalation cause " + std::to_string(escalations[0].info & 0xF) +
+                                                          ", expected 1 (third restore in the window)");
+      part.expect((escalations[0].info >> 16) == 3u,
+                  "escalation count " + std::to_string(escalations[0].info >> 16) + ", expected 3");
+    }
+    part.expect(harness.fail_safe_seen(), "fail-safe not taken on the third restore");
+    int resumed = 0;
+    for (const auto& restore : harness.restores())
+      if (restore.resume) resumed++;
+    part.expect(resumed == 2, std::to_string(resumed) + " restores resumed, expected 2 before the escalation");
+  };
+  run_scenario(dir, result, scenario);
+}
+
+// A core that drops its halt acknowledge in the restore ends in fail-safe through the restore time-out
+void triple_restore_timeout(const std::string& dir, TestResult& result) {
+  Scenario scenario{"", base_config(dir, "arith", 70)};
+  scenario.complete = false;
+  scenario.prepare = [](KslTripleHarness& harness) {
+    for (int index = 0; index < COPIES; index++) harness.core(index).drop_halt_ack_after = 12;
+    harness.arm_upset(upset_at(2, UpsetTarget::RETIRE_RD_DATA, 6, pc_after(harness, "straight_line", 4)));
+  };
+  scenario.verify = [](KslTripleHarness& harness, TestResult& part) {
+    auto timeouts = harness.sources(SRC_RESTORE_TMO);
+    part.expect(timeouts.size() == 1, "source 19 pulsed " + std::to_string(timeouts.size()) + " times, expected 1");
+    auto escalations = harness.sources(SRC_ESCALATION);
+    part.expect(escalations.size() == 1 && (escalations[0].info & 0xFu) == 5u,
+                "source 1 with cause 5 not raised once");
+    part.expect(harness.fail_safe_seen(), "fail-safe not taken after the restore time-out");
+    part.expect(harness.restores().size() == 1 && harness.restores()[0].resume == 0, "a resume was given");
+    if (!timeouts.empty() && !harness.restores().empty()) {
+      // RESTORE_TMO is 128 cycles after reset; the step starts after all halt acknowledges
+      uint64_t start = harness.restores()[0].halt_request;
+      part.expect(timeouts[0].cycle > start + 128, "source 19 raised " + std::to_string(timeouts[0].cycle - start) +
+                                                       " cycles after the halt request, before the time-out could run");
+    }
+  };
+  run_scenario(dir, result, scenario);
+}
+
+void triple_inj_cmp(const std::string& dir, TestResult& result) {
+  Scenario scenario{"", base_config(dir, "arith", 80)};
+  scenario.restores = 1;
+  scenario.disagreements = 1;
+  scenario.injected = true;
+  scenario.prepare = [](KslTripleHarness& harness) {
+    harness.unlock();
+    harness.apb_write_at_retire(pc_after(harness, "straight_line", 8), 0, INJ_CMP, 0x80000000u | 38u);
+  };
+  scenario.verify = [](KslTripleHarness& harness, TestResult& part) {
+    auto reports = harness.sources(SRC_DISAGREE);
+    part.expect(!reports.empty() && (reports[0].info & 0x3FFu) == (38u | (1u << 8)),
+                "INJ_CMP of field 38 did not raise source 16 for copy 1");
+  };
+  run_scenario(dir, result, scenario);
+}
+
+// ----------------------------------------------------------------------------
+// Reset of the whole block
+// ----------------------------------------------------------------------------
+void triple_rst_mid_traffic(const std::string& dir, TestResult& result) {
+  for (uint64_t at : {400u, 777u}) {
+    Scenario scenario{"at" + std::to_string(at), base_config(dir, "ldst", 26)};
+    scenario.config.system.read_min = 8;
+    scenario.config.system.read_max = 32;
+    scenario.config.system.write_max = 32;
+    scenario.restores = 0;
+    scenario.prepare = [at](KslTripleHarness& harness) { harness.schedule_reset(at, 3); };
+    scenario.verify = [](KslTripleHarness& harness, TestResult& part) {
+      const auto& reads = harness.captured_reads();
+      part.expect(harness.reset_release_cycle() != 0, "the rst_n pulse was not applied");
+      part.expect(!reads.empty() && reads[0].setup_cycle == harness.reset_release_cycle() && !reads[0].slverr &&
+                      reads[0].data == ksl_reg::ID_VALUE,
+                  "APB read of ID in the first cycle after reset failed");
+      for (const auto& text : harness.reset_errors()) part.failures.push_back(text);
+      for (int index = 0; index < COPIES; index++)
+        part.expect(harness.resets_seen(index) == 0, "core " + std::to_string(index) + " reset by a restore");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+void triple_rst_first_cycle(const std::string& dir, TestResult& result) {
+  const struct {
+    const char* label;
+    uint64_t at;
+    bool traffic;
+  } cases[] = {{"alone", 40, false}, {"mid_traffic", 700, true}};
+  for (const auto& item : cases) {
+    Scenario scenario{item.label, base_config(dir, "ldst", 45)};
+    scenario.config.system.read_min = 4;
+    scenario.config.system.read_max = 32;
+    scenario.config.system.write_max = 32;
+    scenario.config.park_cores = !item.traffic;
+    scenario.config.watchdog = item.at + 1500;
+    scenario.complete = false;
+
+    constexpr uint32_t PROBE_ADDRESS = ksl::RAM_BASE + 0x40;
+    constexpr uint8_t DATA_ID = 1, FETCH_ID = 2, FETCH_BEATS = 4;
+    struct Beat {
+      uint64_t cycle;
+      uint8_t id, resp;
+      uint32_t data;
+      bool last;
+    };
+    struct Probe {
+      bool data_pending[3] = {true, true, true}, fetch_pending[3] = {true, true, true};
+      uint64_t data_accepted[3] = {0, 0, 0}, fetch_accepted[3] = {0, 0, 0};
+      std::vector<Beat> data[3], fetch[3];
+    };
+    auto probe = std::make_shared<Probe>();
+    uint64_t at = item.at;
+    scenario.prepare = [probe, at](KslTripleHarness& harness) {
+      harness.schedule_reset(at, 3);
+      // Core k leaves reset k cycles after core 0 and presents both reads from its first cycle
+      auto start = [](KslTripleHarness& h, int core) {
+        uint64_t release = h.reset_release_cycle();
+        return release && h.cycle() >= release + static_cast<uint64_t>(core);
+      };
+      harness.drive_override = [probe, start](KslTripleHarness& h, int core, CoreOutputs& out) {
+        if (!h.reset_release_cycle()) return;
+        h.park_cores(true);
+        out = CoreOutputs();
+        out.rready = out.irready = out.bready = true;
+        if (!start(h, core)) return;
+        if (probe->data_pending[core]) {
+          out.arvalid = true;
+          out.arid = DATA_ID;
+          out.araddr = PROBE_ADDRESS;
+          out.arsize = 2;
+          out.arburst = 1;
+          out.arcache = 2;
+        }
+        if (probe->fetch_pending[core]) {
+          out.iarvalid = true;
+          out.iarid = FETCH_ID;
+          out.iaraddr = ksl::RESET_PC;
+          out.iarlen = FETCH_BEATS - 1;
+          out.iarsize = 2;
+          out.iarburst = 1;
+          out.iarcache = 2;
+          out.iarprot = 4;
+        }
+      };
+      harness.on_inputs = [probe, start](KslTripleHarness& h, const CoreInputs* in) {
+        for (int core = 0; core < COPIES; core++) {
+          if (!start(h, core)) continue;
+          if (probe->data_pending[core] && in[core].arready) {
+            probe->data_pending[core] = false;
+            probe->data_accepted[core] = h.cycle();
+          }
+          if (probe->fetch_pending[core] && in[core].iarready) {
+            probe->fetch_pending[core] = false;
+            probe->fetch_accepted[core] = h.cycle();
+          }
+          if (in[core].rvalid)
+            probe->data[core].push_back({h.cycle(), in[core].rid, in[core].rresp, in[core].rdata, in[core].rlast});
+          if (in[core].irvalid)
+            probe->fetch[core].push_back({h.cycle(), in[core].irid, in[core].irresp, in[core].irdata, in[core].irlast});
+        }
+      };
+    };
+    scenario.verify = [probe](KslTripleHarness& harness, TestResult& part) {
+      uint64_t release = harness.reset_release_cycle();
+      part.expect(release != 0, "the rst_n pulse was not applied");
+      const auto& reads = harness.captured_reads();
+      part.expect(!reads.empty() && reads[0].setup_cycle == release && !reads[0].slverr &&
+                      reads[0].data == ksl_reg::ID_VALUE,
+                  "APB read of ID did not start and complete from the first cycle after rst_n");
+      uint32_t data_word = ksl::read_image_word(harness.trace().image, PROBE_ADDRESS);
+      for (int core = 0; core < COPIES; core++) {
+        std::string name = "core " + std::to_string(core) + " ";
+        uint64_t first = release + static_cast<uint64_t>(core);
+        std::printf("NOTE %s: %sdata AR presented in cycle %llu, accepted in %llu; fetch AR accepted in %llu\n",
+                    part.name.c_str(), name.c_str(), static_cast<unsigned long long>(first),
+                    static_cast<unsigned long long>(probe->data_accepted[core]),
+                    static_cast<unsigned long long>(probe->fetch_accepted[core]));
+        part.expect(probe->data_accepted[core] >= first, name + "data read presented from its first cycle never accepted");
+        part.expect(probe->fetch_accepted[core] >= first, name + "fetch presented from its first cycle never accepted");
+        const auto& data = probe->data[core];
+        part.expect(data.size() == 1, name + "got " + std::to_string(data.size()) + " data read beats, expected 1");
+        if (data.size() == 1)
+          part.expect(data[0].id == DATA_ID && data[0].resp == 0 && data[0].last && data[0].data == data_word,
+                      name + "data read answered with the wrong ID, response or data");
+        const auto& fetch = probe->fetch[core];
+        part.expect(fetch.size() == FETCH_BEATS,
+                    name + "got " + std::to_string(fetch.size()) + " fetch beats, expected " + std::to_string(FETCH_BEATS));
+        for (size_t beat = 0; beat < fetch.size() && beat < FETCH_BEATS; beat++) {
+          uint32_t word = ksl::read_image_word(harness.trace().image, ksl::RESET_PC + 4u * static_cast<uint32_t>(beat));
+          part.expect(fetch[beat].id == FETCH_ID && fetch[beat].resp == 0 && fetch[beat].data == word &&
+                          fetch[beat].last == (beat + 1 == FETCH_BEATS),
+                      name + "fetch beat " + std::to_string(beat) + " has the wrong ID, response, data or RLAST");
+        }
+      }
+      // Copy k sees every response k cycles after core 0
+      for (int core = 1; core < COPIES; core++) {
+        for (size_t index = 0; index < probe->data[core].size() && index < probe->data[0].size(); index++)
+          part.expect(probe->data[core][index].cycle == probe->data[0][index].cycle + static_cast<uint64_t>(core),
+                      "core " + std::to_string(core) + "'s read answer is not " + std::to_string(core) +
+                          " cycles after core 0's");
+        for (size_t index = 0; index < probe->fetch[core].size() && index < probe->fetch[0].size(); index++)
+          part.expect(probe->fetch[core][index].cycle == probe->fetch[0][index].cycle + static_cast<uint64_t>(core),
+                      "core " + std::to_string(core) + "'s fetch beat is not " + std::to_string(core) +
+                          " cycles after core 0's");
+      }
+      for (const auto& text : harness.reset_errors()) part.failures.push_back(text);
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Runner
+// ----------------------------------------------------------------------------
+void scan_measurement(const char* line, Measures& worst) {
+  char test[256];
+  int cycles = 0;
+  if (std::sscanf(line, "MEASURE %255s restore_time %d cycles", test, &cycles) == 2)
+    worst.restore = std::max(worst.restore, cycles);
+  if (std::sscanf(line, "MEASURE %255s disagreement_report_latency %d cycles", test, &cycles) == 2)
+    worst.report = std::max(worst.report, cycles);
+}
+
+bool run_isolated(const TripleTestCase& test, const std::string& program_dir, int wall_seconds, Measures& worst) {
+  std::fflush(stdout);
+  int pipe_ends[2];
+  if (pipe(pipe_ends) != 0) {
+    std::printf("FAIL %s (no pipe)\n", test.name);
+    return false;
+  }
+  pid_t child = fork();
+  if (child == 0) {
+    close(pipe_ends[0]);
+    dup2(pipe_ends[1], STDOUT_FILENO);
+    close(pipe_ends[1]);
+    alarm(static_cast<unsigned>(wall_seconds));
+    TestResult result;
+    result.name = test.name;
+    try {
+      test.body(program_dir, result);
+    } catch (const std::exception& caught) {
+      result.failures.push_back(std::string("exception: ") + caught.what());
+    }
+    for (const auto& note : result.notes) std::printf("NOTE %s: %s\n", test.name, note.c_str());
+    for (const auto& failure : result.failures) std::printf("  %s: %s\n", test.name, failure.c_str());
+    std::printf("%s %s\n", result.pass() ? "PASS" : "FAIL", test.name);
+    std::fflush(stdout);
+    _exit(result.pass() ? 0 : 1);
+  }
+  close(pipe_ends[1]);
+  FILE* output = fdopen(pipe_ends[0], "r");
+  char line[4096];
+  while (output && std::fgets(line, sizeof line, output)) {
+    std::fputs(line, stdout);
+    scan_measurement(line, worst);
+  }
+  if (output) std::fclose(output);
+  int status = 0;
+  if (child < 0 || waitpid(child, &status, 0) < 0) {
+    std::printf("FAIL %s (not started)\n", test.name);
+    return false;
+  }
+  if (WIFSIGNALED(status)) {
+    std::printf("FAIL %s (ended by signal %d)\n", test.name, WTERMSIG(status));
+    return false;
+  }
+  return WIFEXITED(status) && WEXITSTATUS(status) == 0;
+}
+
+}  // namespace
+
+const std::vector<TripleTestCase>& triple_tests() {
+  static const std::vector<TripleTestCase> tests = {
+      {"triple_smoke", triple_smoke},
+      {"triple_upset_copy0", triple_upset_copy0},
+      {"triple_upset_copy1", triple_upset_copy1},
+      {"triple_upset_copy2", triple_upset_copy2},
+      {"triple_upset_at_irq_entry", triple_upset_at_irq_entry},
+      {"triple_late_device_read", triple_late_device_read},
+      {"triple_disagree_during_restore", triple_disagree_during_restore},
+      {"triple_no_majority", triple_no_majority},
+      {"triple_three_restores", triple_three_restores},
+      {"triple_restore_timeout", triple_restore_timeout},
+      {"triple_inj_cmp", triple_inj_cmp},
+      {"triple_rst_mid_traffic", triple_rst_mid_traffic},
+      {"triple_rst_first_cycle", triple_rst_first_cycle},
+  };
+  return tests;
+}
+
+int main(int argc, char** argv) {
+  std::string program_dir = "progs";
+  std::string list_file;
+  std::vector<std::string> names;
+  int wall_seconds = 600;
+  for (int index = 1; index < argc; index++) {
+    std::string arg = argv[index];
+    if (arg.rfind("--progs=", 0) == 0) program_dir = arg.substr(8);
+    else if (arg.rfind("--list=", 0) == 0) list_file = arg.substr(7);
+    else if (arg.rfind("--wall=", 0) == 0) wall_seconds = std::atoi(arg.c_str() + 7);
+    else if (arg == "--names") {
+      for (const auto& test : triple_tests()) std::printf("%s\n", test.name);
+      return 0;
+    } else if (arg.rfind("+verilator+seed+", 0) == 0) {
+      KslTripleHarness::set_run_seed(static_cast<uint32_t>(std::strtoul(arg.c_str() + 16, nullptr, 10)));
+    } else if (arg[0] != '+') {
+      names.push_back(arg);
+    }
+  }
+  Verilated::commandArgs(argc, argv);
+
+  if (!list_file.empty()) {
+    std::ifstream file(list_file);
+    if (!file) {
+      std::printf("FAIL test list %s cannot be read\n0 passed, 1 failed\n", list_file.c_str());
+      return 1;
+    }
+    std::string line;
+    while (std::getline(file, line)) {
+      size_t hash = line.find('#');
+      if (hash != std::string::npos) line.erase(hash);
+      line.erase(0, line.find_first_not_of(" \t"));
+      line.erase(line.find_last_not_of(" \t\r") + 1);
+      if (!line.empty()) names.push_back(line);
+    }
+  }
+  if (names.empty())
+    for (const auto& test : triple_tests()) names.push_back(test.name);
+
+  int passed = 0, failed = 0;
+  Measures worst;
+  for (const auto& name : names) {
+    const TripleTestCase* found = nullptr;
+    for (const auto& test : triple_tests())
+      if (name == test.name) found = &test;
+    if (!found) {
+      std::printf("FAIL %s (no such test)\n", name.c_str());
+      failed++;
+      continue;
+    }
+    if (run_isolated(*found, program_dir, wall_seconds, worst)) passed++;
+    else failed++;
+  }
+  if (worst.restore >= 0) std::printf("MEASURE triple restore time worst: %d cycles\n", worst.restore);
+  if (worst.report >= 0) std::printf("MEASURE triple disagreement report latency worst: %d cycles\n", worst.report);
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
