@@ -36,6 +36,16 @@ module ksl_compare_sva (
 );
 
   // ---------------------------------------------------------------------------
+  // Latent-fault tests
+  // ---------------------------------------------------------------------------
+  // A top-level test that forces a compare bit stuck at equal names the field
+  // with this plusarg. The reference below would report the forced bit, so
+  // the checker stands down for that run only.
+  bit fault_test;
+
+  initial fault_test = $test$plusargs("ksl_fault_cmp_field");
+
+  // ---------------------------------------------------------------------------
   // Reference model
   // ---------------------------------------------------------------------------
   // Written bit by bit from the bundle layout and the code list, apart from
@@ -253,7 +263,7 @@ module ksl_compare_sva (
   // Realignment polarity
   // ---------------------------------------------------------------------------
   a_stage_polarity :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test)
     (warm_reg >= 4'd2) |-> (align1_reg == lead_d1_reg) && (align2_reg == ~lead_d2_reg))
   else $error("realignment stages not stored in opposite polarity");
 
@@ -261,7 +271,7 @@ module ksl_compare_sva (
   // Status, one cycle after the compare
   // ---------------------------------------------------------------------------
   a_status :
-  assert property (@(posedge clk) disable iff (!rst_n) quiet |=> (diff_any_o == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test) quiet |=> (diff_any_o == $past(
       |fields_real
   )) && (eq_instr_ar_o == $past(
       fields_status[8:0] == 9'd0
@@ -281,26 +291,26 @@ module ksl_compare_sva (
   else $error("status outputs differ from the reference compare");
 
   a_record :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> rec_o == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test) 1'b1 |=> rec_o == $past(
       trail_i[`KSL_CO_HALT_ACK-1:`KSL_CO_R_VALID]
   ))
   else $error("retire record is not the registered trailing record");
 
   a_selftest_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) quiet |=> st_hit_o == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test) quiet |=> st_hit_o == $past(
       st_effective && !st_low_real
   ))
   else $error("self-test hit differs from the reference");
 
   a_selftest_source :
-  assert property (@(posedge clk) disable iff (!rst_n) st_hit_o |-> $past(st_inj_valid_i))
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test) st_hit_o |-> $past(st_inj_valid_i))
   else $error("self-test hit without an injection");
 
   // ---------------------------------------------------------------------------
   // Mismatch event, two cycles after the compare
   // ---------------------------------------------------------------------------
   a_event_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test)
     (quiet && |fields_real) ##1 !flush_i |=>
       mm_valid_o && (mm_code_o == $past(
       ref_code, 2
@@ -310,48 +320,48 @@ module ksl_compare_sva (
   else $error("difference not reported two cycles after the compare with the lowest code");
 
   a_no_spurious_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test)
     (quiet && !(|fields_real)) |-> ##2 !mm_valid_o)
   else $error("event without a difference");
 
   // A self-test injection alone never raises an ordinary event, and a real
   // difference in another field always does.
   a_selftest_no_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test)
     (quiet && st_effective && !sw_inj_valid_i && (fields_of(
       lead_d2_reg ^ trail_i
   ) == 45'd0)) |-> ##2 !mm_valid_o)
   else $error("self-test injection raised an ordinary event");
 
   a_selftest_keeps_real :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test)
     (quiet && st_effective && |(fields_all & ~st_field_mask)) ##1 !flush_i |=> mm_valid_o)
   else $error("real difference hidden by a self-test injection");
 
   a_selftest_keeps_upper :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test)
     (quiet && st_effective && |(true_diff & bits_of(
       st_inj_field_i
   ) & ~st_low)) ##1 !flush_i |=> mm_valid_o)
   else $error("real difference in the injected field hidden by the injection");
 
   a_selftest_low_cancels :
-  assert property (@(posedge clk) disable iff (!rst_n) (quiet && st_effective && st_low_real) |=> !st_hit_o)
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test) (quiet && st_effective && st_low_real) |=> !st_hit_o)
   else $error("self-test hit despite a real difference in the flipped bit");
 
   // ---------------------------------------------------------------------------
   // Idle channels of the compare frame
   // ---------------------------------------------------------------------------
   a_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) (warm_reg >= 4'd2) |-> st_idle_o == ref_idle)
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test) (warm_reg >= 4'd2) |-> st_idle_o == ref_idle)
   else $error("idle flags differ from the valids of the compare frame");
 
   a_multi_needs_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) mm_multi_o |-> mm_valid_o)
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test) mm_multi_o |-> mm_valid_o)
   else $error("multiple flag without an event");
 
   a_code_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test)
     mm_valid_o |-> (mm_code_o[7:4] >= `KSL_PORT_INSTR) && (mm_code_o[7:4] <= `KSL_PORT_RESTORE))
   else $error("illegal mismatch code");
 
@@ -362,17 +372,17 @@ module ksl_compare_sva (
                    && !eq_instr_ar_o && !eq_data_aw_o && !eq_data_w_o && !eq_data_ar_o && !st_hit_o;
 
   a_flush_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test)
     flush_i |=> status_quiet ##1 status_quiet ##1 status_quiet)
   else $error("status reported inside the flush window");
 
   a_flush_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test)
     flush_i |=> !mm_valid_o ##1 !mm_valid_o ##1 !mm_valid_o ##1 !mm_valid_o)
   else $error("event reported inside the flush window");
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |=> !mm_valid_o && status_quiet)
+  assert property (@(posedge clk) disable iff (fault_test) !rst_n |=> !mm_valid_o && status_quiet)
   else $error("outputs active after reset");
 
   // ---------------------------------------------------------------------------
@@ -385,27 +395,27 @@ module ksl_compare_sva (
   end
 
   a_first_capture :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test)
     (mm_valid_o && (!first_seen_reg || clear_i)) |=> first_code_o == $past(
       mm_code_o
   ))
   else $error("first code not captured");
 
   a_first_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) (first_seen_reg && !clear_i) |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test) (first_seen_reg && !clear_i) |=> $stable(
       first_code_o
   ))
   else $error("first code changed before clear");
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test)
     (!clear_i && mm_valid_o && (event_count_o != 16'hFFFF)) |=> event_count_o == $past(
       event_count_o
   ) + 16'd1)
   else $error("event not counted");
 
   a_count_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test)
     (!clear_i && (!mm_valid_o || (event_count_o == 16'hFFFF))) |=> $stable(
       event_count_o
   ))
