@@ -60,6 +60,7 @@ module ksl_gate_skid (
     output wire [ `KSL_PROT_W-1:0] g_data_arprot,
     // status
     output wire                    data_empty_o,
+    output wire [             2:0] data_count_o,
     output wire                    split_write_o
 );
 
@@ -269,6 +270,7 @@ module ksl_gate_skid (
   // Status
   // ---------------------------------------------------------------------------
   assign data_empty_o = (data_count == {(PTR_W + 1) {1'b0}}) & ~(|ar_given_reg) & ~(|wr_given_reg);
+  assign data_count_o = data_count;
 
   // Retire, ready and halt fields of the vote are not requests
   wire unused_vote = &{1'b0, vote_i[`KSL_CO_W-1:`KSL_CO_D_RREADY], vote_i[`KSL_CO_D_BREADY],

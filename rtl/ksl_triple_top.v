@@ -386,6 +386,8 @@ module ksl_triple_top #(
   wire                                  skid_data_wready;
   wire                                  skid_data_arready;
   wire                                  skid_data_empty;
+  wire [                           2:0] skid_data_count;
+  wire [                `KSL_SEQ_W-1:0] queued_next_seq;
   wire                                  skid_split_write;
   wire                                  q_instr_arvalid;
   wire                                  q_instr_arready;
@@ -476,6 +478,7 @@ module ksl_triple_top #(
   wire                                  rst_commit_enable;
   wire                                  rst_resume;
   wire                                  rst_held;
+  wire                                  rst_start;
   wire                                  rst_core_rst;
   wire                                  rst_halt_req;
   wire                                  rst_reg_we;
@@ -914,6 +917,7 @@ module ksl_triple_top #(
       .core_rst_n_i          (lead_rst_n),
       .restore_busy_i        (restore_busy),
       .restore_held_i        (rst_held),
+      .restore_start_i       (rst_start),
       .sw_inj_valid_i        (cfg_inj_cmp_valid),
       .sw_inj_field_i        (cfg_inj_cmp_field),
       .st_inj_valid_i        (st_inj_valid),
@@ -994,6 +998,7 @@ module ksl_triple_top #(
       .g_data_arcache      (q_data_arcache),
       .g_data_arprot       (q_data_arprot),
       .data_empty_o        (skid_data_empty),
+      .data_count_o        (skid_data_count),
       .split_write_o       (skid_split_write)
   );
 
@@ -1169,6 +1174,12 @@ module ksl_triple_top #(
   // The voted, checked retire stream commits. A record without a majority is
   // not checked, which stops the commit, and the differences that the vote
   // masks never do.
+  // A store that core 0 has handed to the data input queue is counted as
+  // taken. Every queued entry enters the gate in order before the quiesce
+  // point, and waiting for the gate instead lets a core that retires from its
+  // fetch buffer overrun the record queue behind a queued store.
+  assign queued_next_seq = gate_next_seq + {{(`KSL_SEQ_W - 3) {1'b0}}, skid_data_count};
+
   ksl_shadow #(
       .NMI_VECTOR  (NMI_VECTOR),
       .RESET_VECTOR(RESET_VECTOR)
@@ -1183,7 +1194,7 @@ module ksl_triple_top #(
       .mm_valid_i         (1'b0),
       .freeze_i           (rst_freeze),
       .commit_enable_i    (rst_commit_enable),
-      .next_seq_i         (gate_next_seq),
+      .next_seq_i         (queued_next_seq),
       .load_err_vec_i     (gate_load_err_vec),
       .replay_active_i    (1'b0),
       .replay_seq_i       ({`KSL_SEQ_W{1'b0}}),
@@ -1257,6 +1268,7 @@ module ksl_triple_top #(
       .commit_enable_o    (rst_commit_enable),
       .resume_o           (rst_resume),
       .busy_o             (restore_busy),
+      .start_o            (rst_start),
       .held_o             (rst_held),
       .core_rst_o         (rst_core_rst),
       .halt_req_o         (rst_halt_req),

@@ -13,6 +13,7 @@ module ksl_voter (
     input  wire                        core_rst_n_i,
     input  wire                        restore_busy_i,
     input  wire                        restore_held_i,
+    input  wire                        restore_start_i,
     input  wire                        sw_inj_valid_i,
     input  wire [`KSL_FIELD_IDX_W-1:0] sw_inj_field_i,
     input  wire                        st_inj_valid_i,
@@ -373,6 +374,9 @@ module ksl_voter (
 
   assign report = src_dis_o | src_restore_dis_o;
 
+  // A restore counts as running from the cycle in which its trigger is
+  // taken. The next frame is encoded in that cycle, before busy or the restart
+  // shows, and would report the same fault a second time.
   always @(posedge clk) begin
     if (!rst_n) begin
       src_dis_o         <= 1'b0;
@@ -385,8 +389,8 @@ module ksl_voter (
       last_copy_reg     <= 2'd0;
       dis_count_reg     <= 16'd0;
     end else begin
-      src_dis_o         <= dis_code[ENC_W] & ~restore_busy_i;
-      src_restore_dis_o <= dis_code[ENC_W] & restore_held_i;
+      src_dis_o         <= dis_code[ENC_W] & ~restore_busy_i & ~restore_start_i;
+      src_restore_dis_o <= dis_code[ENC_W] & restore_held_i & ~restore_start_i;
       src_nomaj_o       <= nomaj_code[ENC_W];
       dis_field_reg     <= dis_code[IDX_W-1:0];
       dis_copy_reg      <= dis_code[ENC_W-1:IDX_W];

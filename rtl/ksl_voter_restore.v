@@ -42,6 +42,7 @@ module ksl_voter_restore (
     output wire                       commit_enable_o,
     output reg                        resume_o,
     output wire                       busy_o,
+    output wire                       start_o,
     output wire                       held_o,
     output wire                       core_rst_o,
     output wire                       halt_req_o,
@@ -434,6 +435,7 @@ module ksl_voter_restore (
   assign freeze_o            = ~idle & ~(state_reg == STATE_QUIESCE);
   assign halt_req_o          = ~idle;
   assign busy_o              = ~idle;
+  assign start_o             = begin_restore;
   assign held_o              = held;
   assign commit_enable_o     = idle | (state_reg == STATE_QUIESCE);
   assign core_rst_o          = (state_reg == STATE_RESET) | (state_reg == STATE_FAIL);

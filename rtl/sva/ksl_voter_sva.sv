@@ -16,6 +16,7 @@ module ksl_voter_sva (
     input wire                        core_rst_n_i,
     input wire                        restore_busy_i,
     input wire                        restore_held_i,
+    input wire                        restore_start_i,
     input wire                        sw_inj_valid_i,
     input wire                        st_inj_valid_i,
     input wire [`KSL_FIELD_IDX_W-1:0] st_inj_field_i,
@@ -186,7 +187,7 @@ module ksl_voter_sva (
 
   a_dis_reported :
   assert property (@(posedge clk) disable iff (!rst_n) frame_lone |=> ##1 (src_dis_o || $past(
-      restore_busy_i
+      restore_busy_i || restore_start_i
   )))
   else $error("disagreement not reported in T+2");
 
@@ -202,8 +203,8 @@ module ksl_voter_sva (
 
   a_dis_during_restore :
   assert property (@(posedge clk) disable iff (!rst_n)
-    frame_lone |=> ##1 (src_restore_dis_o || !$past(
-      restore_held_i
+    frame_lone |=> ##1 (src_restore_dis_o || $past(
+      !restore_held_i || restore_start_i
   )))
   else $error("disagreement during a restore not reported");
 
@@ -275,6 +276,7 @@ bind ksl_voter ksl_voter_sva u_ksl_voter_sva (
     .core_rst_n_i     (core_rst_n_i),
     .restore_busy_i   (restore_busy_i),
     .restore_held_i   (restore_held_i),
+    .restore_start_i  (restore_start_i),
     .sw_inj_valid_i   (sw_inj_valid_i),
     .st_inj_valid_i   (st_inj_valid_i),
     .st_inj_field_i   (st_inj_field_i),
