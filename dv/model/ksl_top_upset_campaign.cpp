@@ -4,10 +4,9 @@
 #include "ksl_alarm_traffic.h"
 #include "ksl_bench.h"
 
+#include "ksl_workers.h"
 #include "verilated.h"
 
-#include <sys/wait.h>
-#include <unistd.h>
 
 #include <algorithm>
 #include <cstdio>
@@ -392,39 +391,12 @@ int main(int argc, char** argv) {
         return outcome.changed && !outcome.recovered;
     }
 
-    // Upsets split over worker processes, results returned through pipes
+    // Upsets split over worker processes
     std::vector<Outcome> outcomes;
-    std::vector<std::pair<pid_t, int>> workers;
-    std::fflush(stdout);
-    for (int job = 0; job < options.jobs; job++) {
-        int channel[2];
-        if (pipe(channel) != 0) break;
-        pid_t child = fork();
-        if (child == 0) {
-            close(channel[0]);
-            FILE* output = fdopen(channel[1], "w");
-            for (int index = job; index < options.upsets; index += options.jobs) {
-                std::string line = encode(run_upset(options, programs, index));
-                std::fputs(line.c_str(), output);
-            }
-            std::fclose(output);
-            _exit(0);
-        }
-        close(channel[1]);
-        workers.push_back({child, channel[0]});
-    }
-    for (const auto& worker : workers) {
-        FILE* input = fdopen(worker.second, "r");
-        char buffer[4096];
-        while (input && std::fgets(buffer, sizeof buffer, input)) {
-            Outcome outcome;
-            std::string line(buffer);
-            if (!line.empty() && line.back() == '\n') line.pop_back();
-            if (decode(line, outcome)) outcomes.push_back(outcome);
-        }
-        if (input) std::fclose(input);
-        int status = 0;
-        waitpid(worker.first, &status, 0);
+    for (const std::string& line :
+         run_workers(options.jobs, options.upsets, [&](int index) { return encode(run_upset(options, programs, index)); })) {
+        Outcome outcome;
+        if (decode(line, outcome)) outcomes.push_back(outcome);
     }
 
     // Summary

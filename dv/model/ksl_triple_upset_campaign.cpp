@@ -3,11 +3,9 @@
 // =============================================================================
 #include "ksl_triple_bench.h"
 
+#include "ksl_workers.h"
 #include "verilated.h"
 
-#include <poll.h>
-#include <sys/wait.h>
-#include <unistd.h>
 
 #include <algorithm>
 #include <cstdio>
@@ -330,55 +328,12 @@ int main(int argc, char** argv) {
         return outcome.changed && !outcome.recovered;
     }
 
-    // Upsets split over worker processes, results returned through pipes
+    // Upsets split over worker processes
     std::vector<Outcome> outcomes;
-    std::vector<std::pair<pid_t, int>> workers;
-    std::fflush(stdout);
-    for (int job = 0; job < options.jobs; job++) {
-        int channel[2];
-        if (pipe(channel) != 0) break;
-        pid_t child = fork();
-        if (child == 0) {
-            close(channel[0]);
-            FILE* output = fdopen(channel[1], "w");
-            for (int index = job; index < options.upsets; index += options.jobs) {
-                std::string line = encode(run_upset(options, programs, index));
-                std::fputs(line.c_str(), output);
-            }
-            std::fclose(output);
-            _exit(0);
-        }
-        close(channel[1]);
-        workers.push_back({child, channel[0]});
-    }
-    // Every worker's pipe is drained as it fills, so that no worker waits on a full pipe
-    std::vector<std::string> pending(workers.size());
-    std::vector<pollfd> open;
-    for (const auto& worker : workers) open.push_back({worker.second, POLLIN, 0});
-    size_t remaining = open.size();
-    while (remaining > 0) {
-        if (poll(open.data(), open.size(), -1) < 0) break;
-        for (size_t job = 0; job < open.size(); job++) {
-            if (open[job].fd < 0 || !(open[job].revents & (POLLIN | POLLHUP | POLLERR))) continue;
-            char buffer[8192];
-            ssize_t count = read(open[job].fd, buffer, sizeof buffer);
-            if (count <= 0) {
-                close(open[job].fd);
-                open[job].fd = -1;
-                remaining--;
-                continue;
-            }
-            pending[job].append(buffer, static_cast<size_t>(count));
-            for (size_t end; (end = pending[job].find('\n')) != std::string::npos;) {
-                Outcome outcome;
-                if (decode(pending[job].substr(0, end), outcome)) outcomes.push_back(outcome);
-                pending[job].erase(0, end + 1);
-            }
-        }
-    }
-    for (const auto& worker : workers) {
-        int status = 0;
-        waitpid(worker.first, &status, 0);
+    for (const std::string& line :
+         run_workers(options.jobs, options.upsets, [&](int index) { return encode(run_upset(options, programs, index)); })) {
+        Outcome outcome;
+        if (decode(line, outcome)) outcomes.push_back(outcome);
     }
 
     // Summary

@@ -90,7 +90,7 @@ MODEL_TOP_LINK  := $(addprefix $(TOP_DIR)/,ksl_harness.o ksl_core.o ksl_trace.o 
 MODEL_RANDOM    := $(MODEL_BUILD)/ksl_top_random
 MODEL_CAMPAIGN  := $(MODEL_BUILD)/ksl_top_upset_campaign
 UPSETS          ?= 10000
-UPSET_JOBS      ?= 2
+UPSET_JOBS      ?= $(shell nproc)
 
 $(MODEL_BUILD)/ksl_bench.o $(MODEL_BUILD)/ksl_alarm_traffic.o: $(MODEL_BUILD)/%.o: $(MODEL_DIR)/%.cpp $(MODEL_HEADERS) $(TB_HEADERS) $(TOP_BIN)
 	@mkdir -p $(MODEL_BUILD)

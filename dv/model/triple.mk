@@ -37,7 +37,7 @@ TRIPLE_CAMPAIGN_PROGS  := $(foreach s,$(TRIPLE_CAMPAIGN_SEEDS),$(MODEL_PROGS)/tc
 TRIPLE_RANDOM_SEEDS    ?= 1 2 3 4
 TRIPLE_RANDOM_PROGS    := $(foreach s,$(TRIPLE_RANDOM_SEEDS),$(MODEL_PROGS)/rand_$(s))
 TRIPLE_UPSETS          ?= 10000
-TRIPLE_UPSET_JOBS      ?= 2
+TRIPLE_UPSET_JOBS      ?= $(shell nproc)
 TRIPLE_MODEL_FLAGS     := $(subst -I$(TOP_DIR),-I$(TRIPLE_DIR),$(MODEL_TOP_FLAGS)) -I$(abspath $(TB_DIR))
 TRIPLE_LINK            := $(addprefix $(TRIPLE_DIR)/,ksl_triple_harness.o ksl_triple_probe.o ksl_core.o ksl_trace.o \
                           ksl_system.o verilated.o verilated_dpi.o verilated_threads.o Vksl_triple_top__ALL.a) -lpthread -latomic

@@ -178,6 +178,8 @@ KslTripleHarness::KslTripleHarness(const HarnessConfig& config) : config_(config
   // Every copy makes the same choices, as the contract's determinism rule needs
   CoreConfig core_config = config.core;
   core_config.seed = config.seed * 2654435761u + 1;
+  // The triple build's contract keeps RREADY and BREADY high from reset
+  core_config.ready_percent = 100;
   for (int index = 0; index < ksl_triple::COPIES; index++)
     cores_[index] = std::make_unique<CoreStandIn>(index, &trace_, core_config);
   SystemConfig system_config = config.system;
