@@ -283,10 +283,8 @@ The findings are listed in the table below.
        hit still appears and the comparator check passes, while a real
        difference in that bit is never reported.
      - medium
-     - None in the compare yet. The flip has to enter core 1's bit ahead of
-       the per-bit compare, and the hit has to come from that compare's
-       output, so that the check exercises the gate that real differences
-       use.
-     - No test in the suite yet. A top-level run with
-       ``+ksl_fault_cmp_field`` must fail until the fix is made.
+     - The flip enters core 1's lowest bit ahead of the per-bit compare, and
+       the hit is taken from that compare's output, so the check exercises
+       the gate that real differences use.
+     - ``top_selftest_cmp_stuck``
 

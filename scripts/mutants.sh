@@ -2,7 +2,9 @@
 # =============================================================================
 # mutants.sh : draw mutant lines and faults into the table
 # =============================================================================
-# Usage: scripts/mutants.sh UNIT...   (units: gate log shadow compare fanout rollback collector config)
+# Usage: scripts/mutants.sh UNIT...   (units: gate log shadow compare fanout rollback collector config
+#                                      alarm selftest voter)
+#        scripts/mutants.sh --relocate (follow rows whose line moved, text unchanged and unique)
 #        scripts/mutants.sh --prune    (drop rows whose line is gone)
 # Rows are only added, up to each unit's share; existing rows are never changed.
 set -euo pipefail
@@ -23,22 +25,34 @@ declare -A FILES=(
     [rollback]="rtl/ksl_rollback.v"
     [collector]="rtl/ksl_fault_collector.v"
     [config]="rtl/ksl_config.v rtl/ksl_config_regs.v"
+    [alarm]="rtl/ksl_alarm_router.v"
+    [selftest]="rtl/ksl_selftest.v"
+    [voter]="rtl/ksl_voter.v"
 )
 declare -A TESTS=(
     [gate]="gate_release_rules;gate_r4_w_after_aw;gate_ld_st_order;gate_forwarding;gate_same_id_order;gate_device_order;gate_freeze_drain;gate_fetch_window;gate_fetch_overlap;gate_random"
     [log]="log_fifo;log_replay;log_second_rollback"
-    [shadow]="shadow_commit;shadow_restore;shadow_r2_scrub_race;shadow_r2_scrub_test_words;shadow_wq_watermark"
+    [shadow]="shadow_commit;shadow_restore;shadow_r2_scrub_race;shadow_r2_scrub_test_words;shadow_wq_watermark;shadow_st_ecc;shadow_flop_upset"
     [compare]="compare_basic;compare_r9_inject;compare_flush"
     [fanout]="fanout_delay"
-    [rollback]="rollback_sequence;rollback_restart;rollback_escalation"
+    [rollback]="rollback_sequence;rollback_restart;rollback_escalation;rollback_restore_timeout"
     [collector]="collector_reactions;collector_capture;collector_watchdog;collector_failsafe"
     [config]="config_regs;config_key;config_integrity;config_injection"
+    [alarm]="router_level1_saturate;router_level1_random;router_level1_throughput;router_level1_reset;router_level1_parity;router_level1_heartbeat;router_upper_saturate;router_upper_random;router_upper_throughput;router_upper_reset"
+    [selftest]="selftest_round;selftest_period;selftest_faults;selftest_abort;selftest_idle;selftest_reset"
+    [voter]="voter_vote;voter_nomajority;voter_record;voter_selftest;voter_once;voter_restore;voter_reset"
 )
 declare -A TOP=(
     [gate]=ksl_commit_gate [log]=ksl_io_log [shadow]=ksl_shadow [compare]=ksl_compare
     [fanout]=ksl_fanout [rollback]=ksl_rollback [collector]=ksl_fault_collector [config]=ksl_config
+    [alarm]=ksl_alarm_router [selftest]=ksl_selftest [voter]=ksl_voter
 )
-ORDER="gate log shadow compare fanout rollback collector config"
+ORDER="gate log shadow compare fanout rollback collector config alarm selftest voter"
+# Parameter sets a drawn fault must elaborate with, one per line (the tested builds).
+declare -A ELAB_PARAMS=(
+    [alarm]=$'-GLEVEL1=0 -GIN_W=10\n-GLEVEL1=1 -GIN_W=3'
+    [selftest]=$'-GCOPIES=2\n-GCOPIES=3'
+)
 
 # Deterministic random stream for shuf, one per unit and purpose.
 random_source() { yes "$(printf '%s' "kaslo-dcls $1" | sha256sum | cut -c1-64)" | head -c 1000000; }
@@ -132,7 +146,7 @@ unit_drawn() {
 # Rows of a unit already in the table, as file<TAB>line.
 unit_rows() {
     local f
-    for f in ${FILES[$1]}; do grep "^$f," "$TABLE" | cut -d, -f1,2 | tr ',' '\t'; done
+    for f in ${FILES[$1]}; do { grep "^$f," "$TABLE" || true; } | cut -d, -f1,2 | tr ',' '\t'; done
 }
 
 # -----------------------------------------------------------------------------
@@ -278,19 +292,52 @@ elaborates() {
     cp -r "$ROOT/rtl" "$work/rtl"
     NEW="$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { print }' "$ROOT/$file" > "$work/$file"
     local sources
-    sources=$(grep '\.v$' "$work/rtl/ksl_dual.f" "$work/rtl/ksl_sim.f" | cut -d: -f2 | grep -v ksl_dual_top | sed "s#^#$work/#")
-    if verilator --lint-only -Wno-fatal -Wno-lint -Wno-style +incdir+"$work/rtl/include" \
-        --top-module "${TOP[$unit]}" $sources > /dev/null 2>&1; then
-        rm -rf "$work"
-        return 0
-    fi
+    sources=$(cat "$work/rtl/ksl_dual.f" "$work/rtl/ksl_triple.f" "$work/rtl/ksl_sim.f" | grep '\.v$' |
+              grep -v '_top\.v$' | sort -u | sed "s#^#$work/#")
+    local params status=0
+    while IFS= read -r params; do
+        # shellcheck disable=SC2086
+        verilator --lint-only -Wno-fatal -Wno-lint -Wno-style +incdir+"$work/rtl/include" \
+            --top-module "${TOP[$unit]}" $params $sources > /dev/null 2>&1 || status=1
+    done <<< "${ELAB_PARAMS[$unit]:-}"
     rm -rf "$work"
-    return 1
+    return $status
 }
 
 # -----------------------------------------------------------------------------
 # Draw
 # -----------------------------------------------------------------------------
+if [ "${1:-}" = "--relocate" ]; then
+    python3 - "$TABLE" "$ROOT" <<'PYEOF'
+import csv, io, sys
+table, root = sys.argv[1], sys.argv[2]
+lines = open(table).read().splitlines(keepends=True)
+out = []
+for line in lines:
+    if line.startswith('#') or line.startswith('file,'):
+        out.append(line)
+        continue
+    row = next(csv.reader([line]))
+    source = open(f"{root}/{row[0]}").read().splitlines()
+    number = int(row[1])
+    if number <= len(source) and source[number - 1] == row[2]:
+        out.append(line)
+        continue
+    hits = [i + 1 for i, text in enumerate(source) if text == row[2]]
+    if len(hits) == 1:
+        print(f"moved {row[0]}:{row[1]} to line {hits[0]}")
+        row[1] = str(hits[0])
+        buffer = io.StringIO()
+        csv.writer(buffer, lineterminator='\n').writerow(row)
+        out.append(buffer.getvalue())
+    else:
+        print(f"left {row[0]}:{row[1]}, its text is {'gone' if not hits else 'not unique'}")
+        out.append(line)
+open(table, 'w').write(''.join(out))
+PYEOF
+    exit 0
+fi
+
 if [ "${1:-}" = "--prune" ]; then
     python3 - "$TABLE" "$ROOT" <<'PYEOF'
 import csv, sys

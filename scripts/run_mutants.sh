@@ -36,9 +36,16 @@ make_copy() {
     cp -r "$ROOT/dv/unit" "$1/dv/unit"
 }
 
+# Unit of every unit test, from the unit Makefile's list of unit:test pairs.
+declare -A UNIT_OF
+for entry in $(make -s --no-print-directory -C "$ROOT/dv/unit" --eval='list-tests: ; @echo $(ALL_TESTS)' list-tests); do
+    UNIT_OF[${entry#*:}]=${entry%%:*}
+done
+
 # Run one test in a copy; prints PASS, FAIL <reason>, BUILD or TIMEOUT.
 run_test() {
-    local copy=$1 test=$2 unit=${2%%_*} args=${3:-} out rc
+    local copy=$1 test=$2 unit=${UNIT_OF[$2]:-} args=${3:-} out rc
+    if [ -z "$unit" ]; then echo "ERROR (test $test is not in the unit Makefile)"; return; fi
     out=$(timeout "$TIMEOUT" make -s -C "$copy/dv/unit" one UNIT="$unit" TEST="$test" \
           BUILD="$copy/build" SEED="$SEED" ARGS="$args" 2>&1)
     rc=$?
