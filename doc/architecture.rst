@@ -1596,19 +1596,56 @@ Input queues
 ------------
 
 ``ksl_gate_skid`` gives the readies to core 0 and puts the voted requests
-into two ``ksl_gate_fifo`` queues of four entries, one for the instruction
-port and one for the data port. A data entry holds a read or a write with
-its W beat, so reads and writes keep one order. A ready given in cycle *t*
-is resolved by the vote of *t+2*, so the readies of the last two cycles are
-counted against the queue together with its entries. Four entries are
-enough for one request per cycle when the gate takes one per cycle.
+into ``ksl_gate_fifo`` queues of four entries. The instruction port has one
+queue. The data port has an order queue with one bit per request (read or
+write) and one queue each for AR requests, AW requests and W beats, so that
+the two halves of a write can arrive in different frames. A request is
+placed in the order queue in the frame in which its first half is taken,
+and when a read and a write that both waited are taken in one frame, the
+one that the voted stream presented first goes first (the order queue's
+second push port takes the younger one). A write is shown to the gate once
+its AW and its W are both queued, and it leaves all three queues together.
 
-The instruction ready does not depend on core 0's ARVALID. The data readies
-follow the gate's acceptance rule on core 0's valids: AWREADY and WREADY
-together only with both valids, and the older of a waiting read and a
-waiting write first. A voted handshake is the voted valid in *T* together
-with the ready of *T-2*. A write whose voted AW and W do not meet the same
-ready cannot be ordered against a younger read and is dropped and reported.
+A ready given in cycle *t* is resolved by the vote of *t+2*, so the readies
+of the last two cycles are counted against the queue together with its
+entries. The readies depend on the queue state alone, never on core 0's
+valids, so a fault in core 0 cannot change what the other two copies are
+handed. The rules are listed in the table below.
+
+==========================  ====================================================
+Ready toward core 0         High while
+==========================  ====================================================
+Instruction ARREADY         Instruction entries plus the readies of the last two
+                            cycles are fewer than four
+Data ARREADY                Order entries plus two for each of the last two
+                            cycles with room are at most two
+Data AWREADY                Data ARREADY, or more W beats wait for their AW
+                            than AWREADY was given in the last two cycles
+Data WREADY                 Data ARREADY, or more AW requests wait for their W
+                            than WREADY was given in the last two cycles
+==========================  ====================================================
+
+Every data ready is low after a frame whose voted halt acknowledge is high
+and during the freeze, so the readies of the last two cycles run out and
+the quiesce point can be reached. The halted cores present no request.
+
+A cycle with room claims two order entries, because a read and a write that
+waited for room can both be taken in it. The second half of a write that
+has started is accepted without room, because that write can be at the head
+of the order queue and nothing behind it can leave first. The write balance
+(AW requests taken minus W beats taken) tells which half starts a write and
+which one ends it. The AW IDs of writes that wait for their W sit in a fifth
+queue of four entries.
+
+The write response toward the cores is posted by the queue, in the frame
+after both halves of the write are taken, with OKAY and the write's AWID,
+and the gate's own write response is dropped. Posting at the gate instead
+deadlocked a fault-free random run. A stand-in that retires a store only
+after every accepted write is answered had a younger write in the queue
+behind a normal read, the read waited for an older device read with its
+ID, the device read waited for the store's write, and the write waited for
+the store to commit. A queued write always reaches the gate before the
+quiesce point, so the early response is never taken back.
 
 Commit gate in triple use
 -------------------------
@@ -1621,7 +1658,11 @@ shadow state's ``store_checked_o`` comes from the voted, checked retire
 stream, so every accepted write meets its own store record as in the dual
 build. The I/O log port is tied ready with no replay, and its record outputs
 are left unread. ``mm_valid_i`` is tied low, and the restore controller
-drives ``freeze_i``, ``core_flush_i`` and ``resume_i``.
+drives ``freeze_i``, ``core_flush_i`` and ``resume_i``. The cores keep RREADY
+and BREADY high from reset, so the gate's ``s_instr_rready``,
+``s_data_rready`` and ``s_data_bready`` are tied high. The voter still votes
+and reports those fields, so a copy-0 fault on a response ready raises
+source 16 and a restore, but it never changes a handshake.
 
 The shadow state's ``next_seq_i`` is the gate's next sequence number plus
 the entries of the data input queue, so a store commits once its write is
@@ -1684,10 +1725,14 @@ Checker                        Properties
                                from a frame in reset, self-test flag in *T+1*
                                and never without an injection
 ``ksl_gate_skid_sva``          No queue overflow, every ready backed by queue
-                               space, every push backed by a ready two cycles
-                               before, one data push per frame, paired and
-                               exclusive readies, no ready while held or in
-                               reset, requests held stable toward the gate
+                               space, every take backed by its ready two
+                               cycles before and every new request by a cycle
+                               with room, channel queues within the order
+                               queue, write balance within four and equal to
+                               the waiting AW IDs, one write completed per
+                               frame with exactly one posted response, no
+                               ready while held or in reset, requests held
+                               stable and AW and W together toward the gate
 ``ksl_voter_restore_sva``      Freeze only at the quiesce point, halt request
                                through the whole restore, reset only while
                                frozen, stream start after all acknowledges,

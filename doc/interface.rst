@@ -202,6 +202,8 @@ Halt               On halt request the core stops at an instruction boundary,
 Traps              Trap entry and ``mret`` follow the RISC-V machine-mode rules.
 Interrupts         The 64 lines are level sensitive and held by their sources
                    until serviced.
+Response readies   Triple build only. RREADY on both ports and BREADY are
+                   high in every cycle outside the core's own reset.
 =================  ===========================================================
 
 Retire Records
@@ -443,35 +445,45 @@ Voted release
 The commit gate works on the voted requests, never on core 0's request
 alone, because a response goes to all three cores and a faulty leading
 request must never reach the system. The readies toward core 0 are given
-ahead of the vote and are backed by space in the gate's input queue, four
-requests deep on the instruction port and four on the data port. The rules
-are listed in the table below.
+ahead of the vote, from the state of the gate's input queues alone, and are
+backed by space in them, four requests deep on the instruction port and
+four on the data port. The rules are listed in the table below.
 
 ==============================  ===================================================
 Item                            Rule
 ==============================  ===================================================
 ARREADY of the instruction      High in cycle *t* while the instruction queue has
-port toward core 0              room for every request that can still arrive,
-                                whatever core 0 presents. Cores 1 and 2 see the
-                                same value one and two cycles later.
-AWREADY and WREADY toward       High together, only while core 0 presents both
-core 0                          AWVALID and WVALID and the data queue has room,
-                                and not while an older read waits
-ARREADY of the data port        High while core 0 presents ARVALID, the data
-toward core 0                   queue has room and no older write waits
-Request order                   Data requests keep the order in which core 0 first
-                                presented them, as in the dual build
-Request into the gate           The voted request of frame *T*, when the voted
-                                valid is high and the ready given in *t* was high.
-                                The gate sees it in *T+1* at the earliest.
+port toward core 0              room for every request that can still arrive.
+ARREADY of the data port        High in cycle *t* while the data queue's requests,
+toward core 0                   plus two for each of cycles *t-1* and *t-2* in which
+                                it was high, are at most two.
+AWREADY and WREADY toward       As the data ARREADY, and also while a write whose
+core 0                          other half has been taken waits for this half.
+Readies toward cores 1 and 2    The values given to core 0, one and two cycles
+                                later. No ready depends on a core's valid.
+Readies in a restore            Low in every cycle after a frame whose voted
+                                halt acknowledge is high, and in the freeze.
+Request taken                   A channel of frame *T* is taken when its voted
+                                valid is high, the ready given in *t* was high
+                                and the channel has a majority in every field.
+                                The gate sees the request in *T+1* at the
+                                earliest, and a write once both halves are taken.
+Request order                   Data requests keep the order in which the voted
+                                stream first presents them. The AW and W of a
+                                write count from the first of the two, and the
+                                n-th W beat belongs to the n-th AW.
 Release to the system           By the dual build's release rules, with every
                                 request counted as compared equal in the cycle
                                 it enters the gate. A normal read or fetch leaves
                                 on the system port in *t+4* when every queue is
                                 empty.
-Response toward the cores       As in the dual build. The handshake is made with
-                                core 0's RREADY and BREADY, and cores 1 and 2 see
-                                the same responses one and two cycles later.
+Write response toward the       OKAY with the write's AWID, posted in *T+1* of the
+cores                           frame in which the second half of the write is
+                                taken, in that order. Cores 1 and 2 see it one and
+                                two cycles later.
+Read data toward the cores      From the gate as in the dual build, with RREADY
+                                taken as high. Cores 1 and 2 see the same beats one
+                                and two cycles later.
 ==============================  ===================================================
 
 A write is still released only once its voted store record has been
@@ -484,8 +496,8 @@ input queue, because every queued request enters the gate, in order, before
 the quiesce point.
 
 A data write burst (AWLEN not 0) is a contract violation. In the triple
-build the W beats after the first are never accepted, so the core that
-issued the burst stalls.
+build each W beat is paired with the next AW request, so the burst and the
+writes after it are not defined.
 
 Disagreement and no majority
 ----------------------------
@@ -537,14 +549,10 @@ copy in the pair compares only. It never changes the vote or any collector
 source, and every real difference in the frame, in the flipped bit too,
 raises its ordinary source.
 
-Handshakes toward the cores are decided with core 0's own valids and
-readies, as in the dual build. A fault in core 0 that changes a request
-valid, RREADY or BREADY is reported as a disagreement, but all three cores
-see the handshake that core 0 made. When the other two cores cannot reach the
-quiesce point because of it, the drain time-out takes fail-safe. A voted
-write whose AW and W do not meet the same ready can only come from such a
-fault. It is dropped and raises source 17 with field 19 as information,
-because its order against a younger read is lost.
+Because no ready depends on a core's valid and the response readies are
+high by contract, a fault in core 0 on a valid, RREADY or BREADY changes no
+handshake. It is reported as a disagreement like any other field, and the
+other two copies reach the quiesce point.
 
 Restore
 -------

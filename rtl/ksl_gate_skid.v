@@ -9,14 +9,14 @@ module ksl_gate_skid (
     input  wire                    rst_n,
     input  wire                    flush_i,
     input  wire                    hold_i,
-    // core 0 valids, leading frame
-    input  wire                    lead_data_awvalid_i,
-    input  wire                    lead_data_wvalid_i,
-    input  wire                    lead_data_arvalid_i,
+    // readies and write response toward core 0
     output wire                    lead_instr_arready_o,
     output wire                    lead_data_awready_o,
     output wire                    lead_data_wready_o,
     output wire                    lead_data_arready_o,
+    output wire                    lead_data_bvalid_o,
+    output wire [   `KSL_ID_W-1:0] lead_data_bid_o,
+    output wire [ `KSL_RESP_W-1:0] lead_data_bresp_o,
     // voted requests, frame of copy 2
     input  wire [   `KSL_CO_W-1:0] vote_i,
     input  wire                    vote_instr_bad_i,
@@ -60,8 +60,7 @@ module ksl_gate_skid (
     output wire [ `KSL_PROT_W-1:0] g_data_arprot,
     // status
     output wire                    data_empty_o,
-    output wire [             2:0] data_count_o,
-    output wire                    split_write_o
+    output wire [             2:0] data_count_o
 );
 
   // ---------------------------------------------------------------------------
@@ -69,88 +68,143 @@ module ksl_gate_skid (
   // ---------------------------------------------------------------------------
   localparam integer DEPTH = 4;
   localparam integer PTR_W = 2;
+  localparam integer BAL_W = PTR_W + 2;
   localparam [PTR_W+1:0] ROOM_LIMIT = {2'b01, {PTR_W{1'b0}}};
+  localparam [PTR_W+1:0] NEW_LIMIT = {{PTR_W{1'b0}}, 2'b10};
 
   // Address request fields {prot, cache, lock, burst, size, len, addr, id}
   localparam integer REQ_W = `KSL_ID_W + `KSL_ADDR_W + `KSL_LEN_W + `KSL_SIZE_W +
       `KSL_BURST_W + 1 + `KSL_CACHE_W + `KSL_PROT_W;
   localparam integer WDAT_W = `KSL_DATA_W + `KSL_STRB_W + 1;
-  localparam integer DATA_ENTRY_W = 1 + REQ_W + WDAT_W;
+
+  localparam ORDER_READ = 1'b0;
+  localparam ORDER_WRITE = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Voted request state, frame of copy 2
+  // ---------------------------------------------------------------------------
+  // The write balance is the number of AW requests taken minus the number of
+  // W beats taken. It is positive while AWs wait for their W and negative
+  // while W beats wait for their AW, and one W beat pairs with the next AW.
+  reg  [      1:0] instr_given_reg;
+  reg  [      1:0] new_given_reg;
+  reg  [      1:0] ar_given_reg;
+  reg  [      1:0] aw_given_reg;
+  reg  [      1:0] w_given_reg;
+  reg  [BAL_W-1:0] balance_reg;
+  reg              ar_older_reg;
+  wire [  PTR_W:0] instr_count;
+  wire [  PTR_W:0] order_count;
+  wire             balance_pos;
+  wire             balance_neg;
+  wire [BAL_W-1:0] aw_waiting;
+  wire [BAL_W-1:0] w_waiting;
+
+  assign balance_pos = ~balance_reg[BAL_W-1] & (|balance_reg);
+  assign balance_neg = balance_reg[BAL_W-1];
+  assign aw_waiting  = balance_pos ? balance_reg : {BAL_W{1'b0}};
+  assign w_waiting   = balance_neg ? (~balance_reg + 1'b1) : {BAL_W{1'b0}};
 
   // ---------------------------------------------------------------------------
   // Readies given to core 0
   // ---------------------------------------------------------------------------
-  // A ready given in cycle t is resolved by the vote in t+2, so the readies of
-  // the last two cycles count against the queue together with its entries.
-  // The instruction ready does not look at core 0's valid, so a copy-0 fault
-  // on ARVALID cannot hold back the other two copies. Readies fall with rst_n
-  // before it is sampled, as the gate's do.
-  reg  [      1:0] instr_given_reg;
-  reg  [      1:0] ar_given_reg;
-  reg  [      1:0] wr_given_reg;
-  reg              ar_older_reg;
-  wire [  PTR_W:0] instr_count;
-  wire [  PTR_W:0] data_count;
+  // Readies look only at the queue state, never at core 0's valids, so a
+  // copy-0 fault cannot change what the other two copies are handed. A ready
+  // given in t is resolved by the vote in t+2, so the readies of the last two
+  // cycles are counted as taken. One ready cycle can start two requests (a
+  // read and a write that waited for room), so each claims two places.
+  // The second half of a write that has started is always taken, because the
+  // write may be at the head of the queue.
   wire [PTR_W+1:0] instr_claimed;
-  wire [PTR_W+1:0] data_claimed;
+  wire [PTR_W+1:0] new_claimed;
+  wire [BAL_W-1:0] aw_given_count;
+  wire [BAL_W-1:0] w_given_count;
+  wire             open;
   wire             instr_room;
-  wire             data_room;
-  wire             write_shown;
+  wire             new_room;
+  wire             aw_owed;
+  wire             w_owed;
   wire             ar_ready;
-  wire             wr_ready;
+  wire             aw_ready;
+  wire             w_ready;
+
+  assign open = rst_n & ~hold_i;
 
   assign instr_claimed = {1'b0, instr_count} + {{PTR_W{1'b0}}, instr_given_reg[0]}
                        + {{PTR_W{1'b0}}, instr_given_reg[1]};
-  assign data_claimed  = {1'b0, data_count} + {{PTR_W{1'b0}}, ar_given_reg[0] | wr_given_reg[0]}
-                       + {{PTR_W{1'b0}}, ar_given_reg[1] | wr_given_reg[1]};
-  assign instr_room = rst_n & ~hold_i & (instr_claimed < ROOM_LIMIT);
-  assign data_room = rst_n & ~hold_i & (data_claimed < ROOM_LIMIT);
+  assign new_claimed   = {1'b0, order_count} + {{PTR_W{1'b0}}, new_given_reg[0], 1'b0}
+                       + {{PTR_W{1'b0}}, new_given_reg[1], 1'b0};
+  assign instr_room = open & (instr_claimed < ROOM_LIMIT);
+  assign new_room = open & (new_claimed <= NEW_LIMIT);
 
-  // Older request first: a read that was waiting before a write half showed
-  // up goes ahead of it, and a write half shown first blocks a younger read.
-  assign write_shown = lead_data_awvalid_i | lead_data_wvalid_i;
-  assign ar_ready = data_room & lead_data_arvalid_i & (~write_shown | ar_older_reg);
-  assign wr_ready      = data_room & lead_data_awvalid_i & lead_data_wvalid_i &
-                         ~(lead_data_arvalid_i & ar_older_reg);
+  assign aw_given_count = {{(BAL_W - 1) {1'b0}}, aw_given_reg[0]} + {{(BAL_W - 1) {1'b0}}, aw_given_reg[1]};
+  assign w_given_count  = {{(BAL_W - 1) {1'b0}}, w_given_reg[0]} + {{(BAL_W - 1) {1'b0}}, w_given_reg[1]};
+  assign aw_owed = open & (w_waiting > aw_given_count);
+  assign w_owed = open & (aw_waiting > w_given_count);
+
+  assign ar_ready = new_room;
+  assign aw_ready = new_room | aw_owed;
+  assign w_ready = new_room | w_owed;
+
+  assign lead_instr_arready_o = instr_room;
+  assign lead_data_awready_o = aw_ready;
+  assign lead_data_wready_o = w_ready;
+  assign lead_data_arready_o = ar_ready;
+
+  // ---------------------------------------------------------------------------
+  // Voted handshakes
+  // ---------------------------------------------------------------------------
+  // Copies 1 and 2 see the ready of t in their own frames, so the voted valid
+  // of T meets the ready given in T-2.
+  wire instr_take;
+  wire ar_take;
+  wire aw_take;
+  wire w_take;
+  wire aw_starts;
+  wire w_starts;
+  wire write_start;
+  wire aw_ends;
+  wire w_ends;
+  wire write_end;
+  wire write_shown;
+
+  assign instr_take = vote_i[`KSL_CO_I_ARVALID] & instr_given_reg[1] & ~vote_instr_bad_i;
+  assign ar_take = vote_i[`KSL_CO_D_ARVALID] & ar_given_reg[1] & ~vote_data_ar_bad_i;
+  assign aw_take = vote_i[`KSL_CO_D_AWVALID] & aw_given_reg[1] & ~vote_data_wr_bad_i;
+  assign w_take = vote_i[`KSL_CO_D_WVALID] & w_given_reg[1] & ~vote_data_wr_bad_i;
+
+  // A half starts a write unless the other half is already waiting
+  assign aw_starts = aw_take & ~balance_neg;
+  assign w_starts = w_take & ~balance_pos;
+  assign write_start = aw_starts | w_starts;
+
+  assign aw_ends = aw_take & (balance_neg | w_take & ~balance_pos);
+  assign w_ends = w_take & balance_pos;
+  assign write_end = aw_ends | w_ends;
+
+  // Order of a read and a write that wait together: first presented first
+  assign write_shown = vote_i[`KSL_CO_D_AWVALID] & ~balance_neg |
+                       vote_i[`KSL_CO_D_WVALID] & ~balance_pos;
 
   always @(posedge clk) begin
     if (!rst_n || flush_i) begin
       instr_given_reg <= 2'b00;
+      new_given_reg   <= 2'b00;
       ar_given_reg    <= 2'b00;
-      wr_given_reg    <= 2'b00;
+      aw_given_reg    <= 2'b00;
+      w_given_reg     <= 2'b00;
+      balance_reg     <= {BAL_W{1'b0}};
       ar_older_reg    <= 1'b0;
     end else begin
       instr_given_reg <= {instr_given_reg[0], instr_room};
-      ar_given_reg    <= {ar_given_reg[0], ar_ready};
-      wr_given_reg    <= {wr_given_reg[0], wr_ready};
-      ar_older_reg    <= lead_data_arvalid_i & ~ar_ready & (ar_older_reg | ~write_shown);
+      new_given_reg <= {new_given_reg[0], new_room};
+      ar_given_reg <= {ar_given_reg[0], ar_ready};
+      aw_given_reg <= {aw_given_reg[0], aw_ready};
+      w_given_reg <= {w_given_reg[0], w_ready};
+      balance_reg <= balance_reg + {{(BAL_W - 1) {1'b0}}, aw_take} - {{(BAL_W - 1) {1'b0}}, w_take};
+      ar_older_reg <= vote_i[`KSL_CO_D_ARVALID] & ~ar_take & (ar_older_reg | ~write_shown);
     end
   end
-
-  assign lead_instr_arready_o = instr_room;
-  assign lead_data_awready_o  = wr_ready;
-  assign lead_data_wready_o   = wr_ready;
-  assign lead_data_arready_o  = ar_ready;
-
-  // ---------------------------------------------------------------------------
-  // Voted handshakes, frame of copy 2
-  // ---------------------------------------------------------------------------
-  // Copies 1 and 2 see the ready of t in their own frames, so the voted valid
-  // of T meets the ready given in T-2. A write whose voted AW and W do not
-  // meet the same ready can only come from a copy-0 fault on a valid. It is
-  // dropped and reported, because the order against a younger read is lost.
-  wire instr_take;
-  wire ar_take;
-  wire aw_seen;
-  wire w_seen;
-  wire wr_take;
-
-  assign instr_take    = vote_i[`KSL_CO_I_ARVALID] & instr_given_reg[1] & ~vote_instr_bad_i;
-  assign ar_take       = vote_i[`KSL_CO_D_ARVALID] & ar_given_reg[1] & ~vote_data_ar_bad_i;
-  assign aw_seen       = vote_i[`KSL_CO_D_AWVALID] & wr_given_reg[1];
-  assign w_seen        = vote_i[`KSL_CO_D_WVALID] & wr_given_reg[1];
-  assign wr_take       = aw_seen & w_seen & ~vote_data_wr_bad_i;
-  assign split_write_o = aw_seen ^ w_seen;
 
   // ---------------------------------------------------------------------------
   // Instruction queue
@@ -173,7 +227,8 @@ module ksl_gate_skid (
   ksl_gate_fifo #(
       .WIDTH(REQ_W),
       .DEPTH(DEPTH),
-      .PTR_W(PTR_W)
+      .PTR_W(PTR_W),
+      .PORTS(1)
   ) u_instr_queue (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -193,16 +248,60 @@ module ksl_gate_skid (
           g_instr_arlen, g_instr_araddr, g_instr_arid} = instr_head;
 
   // ---------------------------------------------------------------------------
-  // Data queue, reads and writes in one order
+  // Data order queue
   // ---------------------------------------------------------------------------
-  wire [       REQ_W-1:0] aw_req;
-  wire [       REQ_W-1:0] ar_req;
-  wire [      WDAT_W-1:0] w_beat;
-  wire [DATA_ENTRY_W-1:0] data_entry;
-  wire [DATA_ENTRY_W-1:0] data_head;
-  wire                    data_valid;
-  wire                    head_write;
-  wire                    data_pop;
+  // One entry per data request, pushed when its first half is taken. Reads,
+  // AW requests and W beats wait in queues of their own, each in its own
+  // order, and the order queue says which channel the gate sees next.
+  wire order_push_a;
+  wire order_kind_a;
+  wire order_push_b;
+  wire order_kind_b;
+  wire order_valid;
+  wire order_head;
+  wire order_pop;
+  wire write_pop;
+  wire read_pop;
+
+  assign order_push_a = write_start | ar_take;
+  assign order_kind_a = write_start & ~(ar_take & ar_older_reg) ? ORDER_WRITE : ORDER_READ;
+  assign order_push_b = write_start & ar_take;
+  assign order_kind_b = ~order_kind_a;
+
+  ksl_gate_fifo #(
+      .WIDTH(1),
+      .DEPTH(DEPTH),
+      .PTR_W(PTR_W),
+      .PORTS(2)
+  ) u_order_queue (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush_i (flush_i),
+      .push_a_i(order_push_a),
+      .data_a_i(order_kind_a),
+      .push_b_i(order_push_b),
+      .data_b_i(order_kind_b),
+      .pop_i   (order_pop),
+      .valid_o (order_valid),
+      .data_o  (order_head),
+      .count_o (order_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Request queues
+  // ---------------------------------------------------------------------------
+  wire [ REQ_W-1:0] aw_req;
+  wire [ REQ_W-1:0] ar_req;
+  wire [WDAT_W-1:0] w_beat;
+  wire [ REQ_W-1:0] aw_head;
+  wire [ REQ_W-1:0] ar_head;
+  wire [WDAT_W-1:0] w_head;
+  wire              aw_valid;
+  wire              ar_valid;
+  wire              w_valid;
+  wire [   PTR_W:0] aw_count;
+  wire [   PTR_W:0] ar_count;
+  wire [   PTR_W:0] w_count;
 
   assign aw_req = {
     vote_i[`KSL_CO_D_AWPROT+:`KSL_PROT_W],
@@ -232,48 +331,138 @@ module ksl_gate_skid (
     vote_i[`KSL_CO_D_WDATA+:`KSL_DATA_W]
   };
 
-  // The readies of one cycle are exclusive, so one take at most per frame
-  assign data_entry = wr_take ? {1'b1, aw_req, w_beat} : {1'b0, ar_req, {WDAT_W{1'b0}}};
-
   ksl_gate_fifo #(
-      .WIDTH(DATA_ENTRY_W),
+      .WIDTH(REQ_W),
       .DEPTH(DEPTH),
-      .PTR_W(PTR_W)
-  ) u_data_queue (
+      .PTR_W(PTR_W),
+      .PORTS(1)
+  ) u_aw_queue (
       .clk     (clk),
       .rst_n   (rst_n),
       .flush_i (flush_i),
-      .push_a_i(wr_take | ar_take),
-      .data_a_i(data_entry),
+      .push_a_i(aw_take),
+      .data_a_i(aw_req),
       .push_b_i(1'b0),
-      .data_b_i({DATA_ENTRY_W{1'b0}}),
-      .pop_i   (data_pop),
-      .valid_o (data_valid),
-      .data_o  (data_head),
-      .count_o (data_count)
+      .data_b_i({REQ_W{1'b0}}),
+      .pop_i   (write_pop),
+      .valid_o (aw_valid),
+      .data_o  (aw_head),
+      .count_o (aw_count)
   );
 
-  assign head_write = data_head[DATA_ENTRY_W-1];
-  assign data_pop = data_valid & (head_write ? (g_data_awready & g_data_wready) : g_data_arready);
+  ksl_gate_fifo #(
+      .WIDTH(WDAT_W),
+      .DEPTH(DEPTH),
+      .PTR_W(PTR_W),
+      .PORTS(1)
+  ) u_w_queue (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush_i (flush_i),
+      .push_a_i(w_take),
+      .data_a_i(w_beat),
+      .push_b_i(1'b0),
+      .data_b_i({WDAT_W{1'b0}}),
+      .pop_i   (write_pop),
+      .valid_o (w_valid),
+      .data_o  (w_head),
+      .count_o (w_count)
+  );
 
-  assign g_data_awvalid = data_valid & head_write;
-  assign g_data_wvalid = data_valid & head_write;
-  assign g_data_arvalid = data_valid & ~head_write;
+  ksl_gate_fifo #(
+      .WIDTH(REQ_W),
+      .DEPTH(DEPTH),
+      .PTR_W(PTR_W),
+      .PORTS(1)
+  ) u_ar_queue (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush_i (flush_i),
+      .push_a_i(ar_take),
+      .data_a_i(ar_req),
+      .push_b_i(1'b0),
+      .data_b_i({REQ_W{1'b0}}),
+      .pop_i   (read_pop),
+      .valid_o (ar_valid),
+      .data_o  (ar_head),
+      .count_o (ar_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Gate side
+  // ---------------------------------------------------------------------------
+  // A write is shown once both halves are queued, AW and W together.
+  assign g_data_awvalid = order_valid & (order_head == ORDER_WRITE) & aw_valid & w_valid;
+  assign g_data_wvalid = g_data_awvalid;
+  assign g_data_arvalid = order_valid & (order_head == ORDER_READ) & ar_valid;
+
+  assign write_pop = g_data_awvalid & g_data_awready & g_data_wready;
+  assign read_pop = g_data_arvalid & g_data_arready;
+  assign order_pop = write_pop | read_pop;
 
   assign {g_data_awprot, g_data_awcache, g_data_awlock, g_data_awburst, g_data_awsize,
-          g_data_awlen, g_data_awaddr, g_data_awid} = data_head[WDAT_W+:REQ_W];
+          g_data_awlen, g_data_awaddr, g_data_awid} = aw_head;
   assign {g_data_arprot, g_data_arcache, g_data_arlock, g_data_arburst, g_data_arsize,
-          g_data_arlen, g_data_araddr, g_data_arid} = data_head[WDAT_W+:REQ_W];
-  assign {g_data_wlast, g_data_wstrb, g_data_wdata} = data_head[WDAT_W-1:0];
+          g_data_arlen, g_data_araddr, g_data_arid} = ar_head;
+  assign {g_data_wlast, g_data_wstrb, g_data_wdata} = w_head;
+
+  // ---------------------------------------------------------------------------
+  // Posted write response
+  // ---------------------------------------------------------------------------
+  // The response is posted when both halves of a write are queued, because
+  // a queued write always reaches the gate before the quiesce point. Posting
+  // it at the gate instead deadlocks a core that retires a store only after
+  // every accepted write is answered: a younger write in the queue can wait
+  // behind a read that waits for that store to commit. The AW IDs of writes
+  // that still wait for their W are kept in order.
+  wire [`KSL_ID_W-1:0] aw_id_head;
+  wire                 aw_id_valid;
+  wire [      PTR_W:0] aw_id_count;
+  reg                  bvalid_reg;
+  reg  [`KSL_ID_W-1:0] bid_reg;
+
+  ksl_gate_fifo #(
+      .WIDTH(`KSL_ID_W),
+      .DEPTH(DEPTH),
+      .PTR_W(PTR_W),
+      .PORTS(1)
+  ) u_aw_id_queue (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush_i (flush_i),
+      .push_a_i(aw_take & ~aw_ends),
+      .data_a_i(vote_i[`KSL_CO_D_AWID+:`KSL_ID_W]),
+      .push_b_i(1'b0),
+      .data_b_i({`KSL_ID_W{1'b0}}),
+      .pop_i   (w_ends),
+      .valid_o (aw_id_valid),
+      .data_o  (aw_id_head),
+      .count_o (aw_id_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n || flush_i) begin
+      bvalid_reg <= 1'b0;
+    end else begin
+      bvalid_reg <= write_end;
+    end
+    bid_reg <= w_ends ? aw_id_head : vote_i[`KSL_CO_D_AWID+:`KSL_ID_W];
+  end
+
+  assign lead_data_bvalid_o = bvalid_reg;
+  assign lead_data_bid_o = bid_reg;
+  assign lead_data_bresp_o = `KSL_RESP_OKAY;
 
   // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
-  assign data_empty_o = (data_count == {(PTR_W + 1) {1'b0}}) & ~(|ar_given_reg) & ~(|wr_given_reg);
-  assign data_count_o = data_count;
+  assign data_empty_o = (order_count == {(PTR_W + 1) {1'b0}}) & ~(|ar_given_reg) &
+                        ~(|aw_given_reg) & ~(|w_given_reg);
+  assign data_count_o = order_count;
 
-  // Retire, ready and halt fields of the vote are not requests
-  wire unused_vote = &{1'b0, vote_i[`KSL_CO_W-1:`KSL_CO_D_RREADY], vote_i[`KSL_CO_D_BREADY],
-      vote_i[`KSL_CO_I_RREADY]};
+  // Retire, ready and halt fields of the vote are not requests. The queue
+  // counts and the ID queue valid are read by the checker only.
+  wire unused_skid = &{1'b0, vote_i[`KSL_CO_W-1:`KSL_CO_D_RREADY], vote_i[`KSL_CO_D_BREADY],
+      vote_i[`KSL_CO_I_RREADY], aw_count, ar_count, w_count, aw_id_valid, aw_id_count};
 
 endmodule

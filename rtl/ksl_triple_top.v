@@ -388,7 +388,10 @@ module ksl_triple_top #(
   wire                                  skid_data_empty;
   wire [                           2:0] skid_data_count;
   wire [                `KSL_SEQ_W-1:0] queued_next_seq;
-  wire                                  skid_split_write;
+  wire                                  skid_hold;
+  wire                                  skid_data_bvalid;
+  wire [                 `KSL_ID_W-1:0] skid_data_bid;
+  wire [               `KSL_RESP_W-1:0] skid_data_bresp;
   wire                                  q_instr_arvalid;
   wire                                  q_instr_arready;
   wire [                 `KSL_ID_W-1:0] q_instr_arid;
@@ -749,8 +752,8 @@ module ksl_triple_top #(
   // ===========================================================================
   // Core input bundle, leading copy
   // ===========================================================================
-  // IRQ and NMI fields are filled in by the fan-out. The request readies come
-  // from the input queues and the responses from the gate.
+  // IRQ and NMI fields are filled in by the fan-out. The request readies and
+  // the write response come from the input queues, the read data from the gate.
   assign lead_rst_n = rst_n & ~rst_core_rst;
 
   assign lead_in = {
@@ -773,9 +776,9 @@ module ksl_triple_top #(
     gate_data_rid,
     gate_data_rvalid,
     skid_data_arready,
-    gate_data_bresp,
-    gate_data_bid,
-    gate_data_bvalid,
+    skid_data_bresp,
+    skid_data_bid,
+    skid_data_bvalid,
     skid_data_wready,
     skid_data_awready,
     gate_instr_rlast,
@@ -946,18 +949,23 @@ module ksl_triple_top #(
   // ===========================================================================
   // Input queues in front of the gate
   // ===========================================================================
+  // The readies look at no valid, so they are withdrawn once the voted halt
+  // acknowledge is high. The queue then settles two cycles later, and the
+  // quiesce point cannot be held off by readies that nothing will take.
+  assign skid_hold = rst_freeze | vote_halt_ack;
+
   ksl_gate_skid u_skid (
       .clk                 (clk),
       .rst_n               (rst_n),
       .flush_i             (rst_core_flush),
-      .hold_i              (rst_freeze),
-      .lead_data_awvalid_i (s_c0_data_awvalid),
-      .lead_data_wvalid_i  (s_c0_data_wvalid),
-      .lead_data_arvalid_i (s_c0_data_arvalid),
+      .hold_i              (skid_hold),
       .lead_instr_arready_o(skid_instr_arready),
       .lead_data_awready_o (skid_data_awready),
       .lead_data_wready_o  (skid_data_wready),
       .lead_data_arready_o (skid_data_arready),
+      .lead_data_bvalid_o  (skid_data_bvalid),
+      .lead_data_bid_o     (skid_data_bid),
+      .lead_data_bresp_o   (skid_data_bresp),
       .vote_i              (vote),
       .vote_instr_bad_i    (vote_instr_bad),
       .vote_data_ar_bad_i  (vote_data_ar_bad),
@@ -998,8 +1006,7 @@ module ksl_triple_top #(
       .g_data_arcache      (q_data_arcache),
       .g_data_arprot       (q_data_arprot),
       .data_empty_o        (skid_data_empty),
-      .data_count_o        (skid_data_count),
-      .split_write_o       (skid_split_write)
+      .data_count_o        (skid_data_count)
   );
 
   // ===========================================================================
@@ -1008,7 +1015,10 @@ module ksl_triple_top #(
   // Every request reaches the gate voted, so the compare condition of each
   // release rule is met in the cycle it is read. There is no I/O log: a
   // restore resumes after the last released access, so nothing is logged or
-  // replayed and the log port is held ready and empty.
+  // replayed and the log port is held ready and empty. The cores keep RREADY
+  // and BREADY high from reset, so the response readies are tied high and a
+  // copy-0 fault on them is only reported. The gate's own write response is
+  // dropped, because the input queue posts it.
   ksl_commit_gate u_gate (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -1023,7 +1033,7 @@ module ksl_triple_top #(
       .s_instr_arcache     (q_instr_arcache),
       .s_instr_arprot      (q_instr_arprot),
       .s_instr_rvalid      (gate_instr_rvalid),
-      .s_instr_rready      (s_c0_instr_rready),
+      .s_instr_rready      (1'b1),
       .s_instr_rid         (gate_instr_rid),
       .s_instr_rdata       (gate_instr_rdata),
       .s_instr_rresp       (gate_instr_rresp),
@@ -1044,7 +1054,7 @@ module ksl_triple_top #(
       .s_data_wstrb        (q_data_wstrb),
       .s_data_wlast        (q_data_wlast),
       .s_data_bvalid       (gate_data_bvalid),
-      .s_data_bready       (s_c0_data_bready),
+      .s_data_bready       (1'b1),
       .s_data_bid          (gate_data_bid),
       .s_data_bresp        (gate_data_bresp),
       .s_data_arvalid      (q_data_arvalid),
@@ -1058,7 +1068,7 @@ module ksl_triple_top #(
       .s_data_arcache      (q_data_arcache),
       .s_data_arprot       (q_data_arprot),
       .s_data_rvalid       (gate_data_rvalid),
-      .s_data_rready       (s_c0_data_rready),
+      .s_data_rready       (1'b1),
       .s_data_rid          (gate_data_rid),
       .s_data_rdata        (gate_data_rdata),
       .s_data_rresp        (gate_data_rresp),
@@ -1348,12 +1358,8 @@ module ksl_triple_top #(
   // ===========================================================================
   // Fault sources
   // ===========================================================================
-  // A write split by a copy-0 fault on a valid cannot be ordered against a
-  // younger read, so it is dropped and reported as a field without majority.
-  localparam [`KSL_INFO_W-1:0] SPLIT_WRITE_INFO = `KSL_FLD_W_FIRST;
-
-  assign src_nomaj = vote_nomaj | skid_split_write;
-  assign src_nomaj_info = vote_nomaj ? vote_nomaj_info : SPLIT_WRITE_INFO;
+  assign src_nomaj = vote_nomaj;
+  assign src_nomaj_info = vote_nomaj_info;
 
   // Sources 0, 2 and 10 belong to the compare, the I/O log and the drain of
   // the dual build. The watchdog is raised inside the collector.
@@ -1519,7 +1525,8 @@ module ksl_triple_top #(
   );
 
   // Outputs of shared units that the triple build leaves unread
-  wire unused_triple = &{1'b0, cfg_ctrl[31:4], fan_nmi_pending, cfg_mm_clear, gate_log_push, gate_log_seq,
+  wire unused_triple = &{1'b0, cfg_ctrl[31:4], fan_nmi_pending, cfg_mm_clear, gate_data_bvalid,
+      gate_data_bid, gate_data_bresp, gate_log_push, gate_log_seq,
       gate_log_kind, gate_log_addr, gate_log_size, gate_log_strb, gate_log_data, gate_log_id,
       gate_log_resp_valid, gate_log_resp_idx, gate_log_resp_data, gate_log_resp_resp,
       gate_rq_valid, gate_rq_seq, gate_rq_kind, gate_rq_addr, gate_rq_size, gate_rq_strb,

@@ -303,13 +303,25 @@ module ksl_gate_skid_sva (
     input wire        lead_data_awready_o,
     input wire        lead_data_wready_o,
     input wire        lead_data_arready_o,
+    input wire        lead_data_bvalid_o,
+    input wire        new_room,
     input wire        instr_take,
     input wire        ar_take,
-    input wire        wr_take,
+    input wire        aw_take,
+    input wire        w_take,
+    input wire        write_start,
+    input wire        write_end,
+    input wire        aw_ends,
+    input wire        w_ends,
+    input wire [ 3:0] balance_reg,
     input wire [ 2:0] instr_count,
-    input wire [ 2:0] data_count,
+    input wire [ 2:0] order_count,
+    input wire [ 2:0] aw_count,
+    input wire [ 2:0] w_count,
+    input wire [ 2:0] ar_count,
+    input wire [ 2:0] aw_id_count,
     input wire        instr_pop,
-    input wire        data_pop,
+    input wire        order_pop,
     input wire        g_instr_arvalid,
     input wire        g_instr_arready,
     input wire [31:0] g_instr_araddr,
@@ -328,35 +340,65 @@ module ksl_gate_skid_sva (
 
   // Readies given to core 0 in the last two cycles, own copy
   reg [1:0] instr_given;
-  reg [1:0] data_given;
+  reg [1:0] new_given;
+  reg [1:0] ar_given;
+  reg [1:0] aw_given;
+  reg [1:0] w_given;
 
   always @(posedge clk) begin
     if (!rst_n || flush_i) begin
       instr_given <= 2'b00;
-      data_given  <= 2'b00;
+      new_given   <= 2'b00;
+      ar_given    <= 2'b00;
+      aw_given    <= 2'b00;
+      w_given     <= 2'b00;
     end else begin
       instr_given <= {instr_given[0], lead_instr_arready_o};
-      data_given  <= {data_given[0], lead_data_arready_o | lead_data_awready_o};
+      new_given   <= {new_given[0], new_room};
+      ar_given    <= {ar_given[0], lead_data_arready_o};
+      aw_given    <= {aw_given[0], lead_data_awready_o};
+      w_given     <= {w_given[0], lead_data_wready_o};
     end
   end
 
+  // Queue bounds
   a_instr_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) instr_count <= DEPTH)
   else $error("instruction queue overflow");
 
-  a_data_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) data_count <= DEPTH)
-  else $error("data queue overflow");
+  a_order_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) order_count <= DEPTH)
+  else $error("data order queue overflow");
 
   a_instr_push_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     instr_take |-> (instr_count < DEPTH || instr_pop))
   else $error("instruction request pushed into a full queue");
 
-  a_data_push_room :
+  a_order_push_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (ar_take || wr_take) |-> (data_count < DEPTH || data_pop))
-  else $error("data request pushed into a full queue");
+    (write_start || ar_take) |->
+      ({1'b0, order_count} + write_start + ar_take) <= ({1'b0, DEPTH} + order_pop))
+  else $error("data request pushed into a full order queue");
+
+  a_channel_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aw_count <= order_count && w_count <= order_count && ar_count <= order_count)
+  else $error("channel queue holds a request without an order entry");
+
+  a_balance_range :
+  assert property (@(posedge clk) disable iff (!rst_n) $signed(
+      balance_reg
+  ) <= 4 && $signed(
+      balance_reg
+  ) >= -4)
+  else $error("write halves out of balance");
+
+  a_id_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_id_count == ($signed(
+      balance_reg
+  ) > 0 ? balance_reg[2:0] : 3'd0))
+  else $error("waiting AW IDs do not match the write balance");
 
   // Space for every ready given, whatever arrives
   a_instr_credit :
@@ -364,35 +406,46 @@ module ksl_gate_skid_sva (
     lead_instr_arready_o |-> ({1'b0, instr_count} + instr_given[0] + instr_given[1]) < 4'd4)
   else $error("instruction ready given without backing space");
 
-  a_data_credit :
+  a_new_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (lead_data_arready_o || lead_data_awready_o) |->
-      ({1'b0, data_count} + data_given[0] + data_given[1]) < 4'd4)
+    new_room |-> ({1'b0, order_count} + 2 * new_given[0] + 2 * new_given[1]) <= 4'd2)
   else $error("data ready given without backing space");
 
-  a_push_backed :
+  a_ar_ready_room :
+  assert property (@(posedge clk) lead_data_arready_o == new_room)
+  else $error("data ARREADY apart from the queue room");
+
+  a_instr_push_backed :
   assert property (@(posedge clk) disable iff (!rst_n) instr_take |-> instr_given[1])
   else $error("instruction request taken without a ready two cycles before");
 
   a_data_push_backed :
-  assert property (@(posedge clk) disable iff (!rst_n) (ar_take || wr_take) |-> data_given[1])
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ar_take |-> ar_given[1]) and (aw_take |-> aw_given[1]) and (w_take |-> w_given[1]))
   else $error("data request taken without a ready two cycles before");
 
-  a_one_data_take :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ar_take && wr_take))
-  else $error("two data requests taken in one frame");
+  a_start_backed :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_start || ar_take) |-> new_given[1])
+  else $error("data request started on a second-half ready");
 
-  a_ready_pair :
-  assert property (@(posedge clk) lead_data_awready_o == lead_data_wready_o)
-  else $error("AWREADY and WREADY apart");
+  a_one_end :
+  assert property (@(posedge clk) disable iff (!rst_n) !(aw_ends && w_ends))
+  else $error("two writes completed in one frame");
 
-  a_ready_exclusive :
-  assert property (@(posedge clk) !(lead_data_arready_o && lead_data_awready_o))
-  else $error("read and write readies together");
+  a_response_once :
+  assert property (@(posedge clk) disable iff (!rst_n || flush_i) write_end |=> lead_data_bvalid_o)
+  else $error("completed write without a posted response");
+
+  a_response_backed :
+  assert property (@(posedge clk) disable iff (!rst_n || flush_i) lead_data_bvalid_o |-> $past(
+      write_end
+  ))
+  else $error("posted response without a completed write");
 
   a_ready_hold :
   assert property (@(posedge clk)
-    (hold_i || !rst_n) |-> !(lead_instr_arready_o || lead_data_arready_o || lead_data_awready_o))
+    (hold_i || !rst_n) |->
+      !(lead_instr_arready_o || lead_data_arready_o || lead_data_awready_o || lead_data_wready_o))
   else $error("ready toward core 0 while held or in reset");
 
   // Gate side handshakes
@@ -439,13 +492,25 @@ bind ksl_gate_skid ksl_gate_skid_sva u_ksl_gate_skid_sva (
     .lead_data_awready_o (lead_data_awready_o),
     .lead_data_wready_o  (lead_data_wready_o),
     .lead_data_arready_o (lead_data_arready_o),
+    .lead_data_bvalid_o  (lead_data_bvalid_o),
+    .new_room            (new_room),
     .instr_take          (instr_take),
     .ar_take             (ar_take),
-    .wr_take             (wr_take),
+    .aw_take             (aw_take),
+    .w_take              (w_take),
+    .write_start         (write_start),
+    .write_end           (write_end),
+    .aw_ends             (aw_ends),
+    .w_ends              (w_ends),
+    .balance_reg         (balance_reg),
     .instr_count         (instr_count),
-    .data_count          (data_count),
+    .order_count         (order_count),
+    .aw_count            (aw_count),
+    .w_count             (w_count),
+    .ar_count            (ar_count),
+    .aw_id_count         (aw_id_count),
     .instr_pop           (instr_valid & g_instr_arready),
-    .data_pop            (data_pop),
+    .order_pop           (order_pop),
     .g_instr_arvalid     (g_instr_arvalid),
     .g_instr_arready     (g_instr_arready),
     .g_instr_araddr      (g_instr_araddr),

@@ -189,6 +189,13 @@ public:
         }
         drive(control, plans_[0]);
         dut_->eval();
+
+        // The restore controller starts, or restarts, in the cycle in which
+        // it takes the report
+        dut_->restore_start_i = mode == Mode::Restore && control.rst_n &&
+                                ((step_state_ == Step::Idle && dut_->src_dis_o) ||
+                                 (step_state_ == Step::Held && dut_->src_restore_dis_o));
+        dut_->eval();
         check_combinational(control, plans_[0]);
         check_registered(control);
         update_restore(control);
@@ -287,6 +294,7 @@ private:
         dut_->core_rst_n_i   = control.core_rst_n;
         dut_->restore_busy_i = control.busy;
         dut_->restore_held_i = control.held;
+        dut_->restore_start_i = 0;
         for (unsigned i = 0; i < kWords; i++) {
             dut_->copy0_i[i] = driven_[0].back().word[i];
             dut_->copy1_i[i] = driven_[1].back().word[i];
