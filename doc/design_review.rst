@@ -16,8 +16,9 @@ The plan of record was reviewed before design work by reviewers who had only
 the requirements and the plan, and it was read again later for the cases
 R12 to R17. The rows M1 to M7 come from the protocol models of ``make model``
 and from working the errored-load case through the rules. The rows A1 to A3
-come from working the alarm network's cases through the plan, and the rows S1
-to S3 from working the self-test's. Each finding below
+come from working the alarm network's cases through the plan, the rows S1
+to S3 from working the self-test's, and the rows T1 to T4 from the triple
+build's directed tests, random tests and upset campaign. Each finding below
 was worked through the plan with a concrete case, and the plan now carries
 the fix. The last column names the test or
 run that would fail without the fix. The state of each test is in the
@@ -287,4 +288,40 @@ The findings are listed in the table below.
        the hit is taken from that compare's output, so the check exercises
        the gate that real differences use.
      - ``top_selftest_cmp_stuck``
-
+   * - T1
+     - An upset in copy 0 changes its RREADY, BREADY or a request valid. The
+       readies and responses toward all three cores follow copy 0, so the
+       healthy copies see beats they did not ask for, stall short of the
+       quiesce point and end in a drain time-out, or a wrong majority forms.
+     - high
+     - Cores keep RREADY and BREADY high by contract in the triple build. The
+       readies toward the cores depend only on room in the input queues, and
+       no handshake depends on an output of copy 0.
+     - ``triple_upset_campaign``, ``triple_upset_copy0``
+   * - T2
+     - A difference that lasts two frames is reported twice, because the
+       restore has not yet started when the second frame is encoded, so
+       VOTE_STATUS counts two disagreements for one fault.
+     - medium
+     - A restore counts as running from the cycle in which its trigger is
+       taken, and no report is made from the frame encoded in that cycle.
+     - ``voter_once``, ``triple_upset_copy1``
+   * - T3
+     - A store waits in the input queue while the cores keep retiring from
+       their fetch buffers. Its record cannot commit until the gate has
+       counted the write, so the shadow state's record queue overflows and
+       source 5 takes fail-safe in a fault-free run.
+     - high
+     - The shadow state's count of released writes includes the writes held
+       in the input queue, which always reach the gate before a quiesce
+       point.
+     - ``triple_random`` (seed 4)
+   * - T4
+     - A younger write is accepted into the input queue ahead of an older
+       device read of the same ID and waits there for its response, while
+       the older store cannot retire until that response arrives. The four
+       waits close a loop and a fault-free run hangs.
+     - high
+     - The input queue gives the write response itself, one cycle after it
+       takes both halves of the write.
+     - ``triple_random`` (seed 4)
