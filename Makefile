@@ -10,7 +10,7 @@ SVA3_F     := rtl/ksl_sva_triple.f
 SIM_F      := rtl/ksl_sim.f
 WAIVERS    := rtl/lint/ksl_waivers.vlt
 
-.PHONY: all lint elab test test-unit test-top mutants model synth clean
+.PHONY: all lint elab test test-unit test-top mutants model formal synth clean
 
 all: lint elab test
 
@@ -55,6 +55,25 @@ mutants:
 
 test-top:
 	$(MAKE) -C dv test-top BUILD=$(BUILD_ABS)/dv
+
+# -----------------------------------------------------------------------------
+# Formal proofs of the gate and the log
+# -----------------------------------------------------------------------------
+# SymbiYosys exits non-zero on a failed, errored or undecided task, and a
+# task past FORMAL_TIMEOUT seconds is stopped and fails.
+FORMAL_SBY     := $(wildcard formal/*.sby)
+FORMAL_TIMEOUT ?= 300
+
+formal:
+	@test -n "$(FORMAL_SBY)" || { echo "no formal tasks found"; exit 1; }
+	@mkdir -p $(BUILD_ABS)/formal; fail=0; \
+	for f in $(FORMAL_SBY); do \
+	  n=$$(basename $$f .sby); \
+	  if (cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD_ABS)/formal/$$n $$n.sby) > $(BUILD_ABS)/formal/$$n.log 2>&1; \
+	  then echo "PASS $$n"; else echo "FAIL $$n (see $(BUILD_ABS)/formal/$$n.log)"; fail=1; fi; \
+	  grep -E "summary: (Elapsed clock|engine_)" $(BUILD_ABS)/formal/$$n.log; \
+	done; \
+	[ $$fail -eq 0 ]
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI

@@ -2564,3 +2564,140 @@ cores must not take a second NMI trap in that time.
 A restart orphans a running restore stream, and the next stream starts only
 when that one has ended, which adds up to the length of one stream (about 45
 cycles) to a restarted rollback.
+
+Formal Proofs
+=============
+
+Two SymbiYosys tasks in ``formal/`` check the system-side properties of the
+commit gate and the I/O log, and ``make formal`` runs both. The target fails
+when a task fails, errors, times out or ends undecided. Each harness drives
+every input of its unit freely, except where an assumption listed below
+follows the core interface contract or a documented input rule, and asserts
+the property on the unit's outputs.
+
+Both units load payload registers through the clock-gate wrapper, so the
+tasks run in multiclock mode with the latch model of the wrapper. One clock
+cycle is two solver steps. The RTL sizes are fixed by defines, so the proofs
+run at full size (four hold entries, eight log entries, 8-bit sequence
+numbers). No unbounded proof was obtained. PDR on the log harness needed
+about four minutes to reach five cycles, and k-induction would need
+invariants that tie the harness state to the hold buffer and the log, which
+are not written. Both tasks are therefore bounded model checks with
+``abc bmc3``. The
+tasks are listed in the table below, with run times measured by
+``make formal`` on one core.
+
+================  ====================  ======================  ==========  ========
+Task              Unit                  Property                Depth       Time
+================  ====================  ======================  ==========  ========
+ksl_gate_release  ``ksl_commit_gate``   Release after           21 steps,   110 s
+                                        agreement               10 cycles
+ksl_log_once      ``ksl_io_log``        Logged access sent      17 steps,   40 s
+                                        once                    8 cycles
+================  ====================  ======================  ==========  ========
+
+Release after agreement
+-----------------------
+
+The harness follows one write, the first accepted at a free constant address,
+which carries a free constant data word that no other write carries, and one
+read, the first accepted at that address. The write's compare result is the
+AND of ``cmp_eq_data_aw_i`` and ``cmp_eq_data_w_i`` three cycles after its
+acceptance, and the read's is ``cmp_eq_data_ar_i`` at the same offset. The
+write is checked once the number of ``store_checked_i`` pulses since the last
+resume exceeds the number of writes accepted before it since that resume.
+The assertions are:
+
+* an AW or W handshake of the tracked write happens only after both its
+  compare results were equal and its store record was checked, at most once
+  each, and never after a resume that followed its acceptance;
+* an AR handshake of the tracked read, at an address outside the windows,
+  happens only after its compare result was equal, at most once, and never
+  after a later resume;
+* while frozen, neither is released unless its sequence number has
+  committed (read from the hold buffer's release signals).
+
+The assumptions are listed below.
+
+==============================  ==========================================
+Assumption                      Reason
+==============================  ==========================================
+Reset in the first cycle only   Reset in mid-traffic is outside the task
+Store checks in order, never    Retire order rule of the core contract
+more than accepted writes
+Commit count steps by 0 or 1,   The shadow state commits one record per
+never passes the next sequence  cycle, only accepted requests, and only
+number, and passes a tracked    records whose compare was equal
+request only once agreed
+Resume only with drain done,    Sequencer rule
+after three cycles of freeze
+B only for sent writes, R only  AXI4 slave rules, single-beat reads
+for sent reads with RLAST
+Windows constant, window 0      Reduction, configuration is static
+only
+No fetches                      The instruction port is outside the task
+Read data, burst, lock, cache   Fields only carried, never decided on
+and prot held at 0, lengths 0
+or 1, address bits 12 and 3:0
+and data bits 1:0 free
+==============================  ==========================================
+
+The task leaves out the instruction port, reset in mid-traffic, two writes to
+the tracked address, and every trace longer than ten cycles. A freeze,
+drain, resume and re-execution of the tracked request does not fit in that
+depth, so the assertions after a resume are only checked for traces in which
+the resume comes early. The compare flags of the hold buffer are linked to
+the ports here only. The bound checker ``ksl_commit_gate_sva`` states the
+same rule on the registered flags (release only after compare and store
+check, only committed entries while frozen).
+
+Logged access sent once
+-----------------------
+
+The harness follows one logged entry, chosen by a free input at its push,
+and plays the gate. A re-executed access at the entry's sequence number is
+sent to the system again if it becomes eligible while replay is inactive or
+while the replay entry is newer than it, so the assertions are:
+
+* from the cycle after each ``replay_arm_i`` until the entry is taken or
+  commits, replay is active and the replay entry is the tracked entry or
+  older;
+* a request at the entry's sequence number, shown while it is the replay
+  entry, gets a hit, a match exactly when kind, address, size, strobes and
+  (for a write) data are equal, done when it is a write or its response
+  has arrived, and the logged response data and code;
+* a request at the entry's number that differs from it, or a request newer
+  than it, raises the departure source in the next cycle unless it was
+  already raised since the arm.
+
+The assumptions are listed below.
+
+==============================  ==========================================
+Assumption                      Reason
+==============================  ==========================================
+Reset in the first cycle only   Reset in mid-traffic is outside the task
+Push only while ready, in       Log record rules of the gate
+sequence order, only numbers
+not committed and within 64 of
+the count
+Response only for a live read   The tracker keeps the index of a logged
+entry without one               read and returns one beat
+Take only with hit, match and   Replay rules of the gate
+done
+No push, request or take in     The gate is frozen in the resume cycle
+the arm cycle
+``nr_valid_i`` low              The gate drives it low
+Commit count starts at 0,       Commit rules of the shadow state
+steps by 0 or 1, never passes
+the replay entry
+Addresses and data bits 31:1    Reduction, they are only compared for
+at 0                            equality
+==============================  ==========================================
+
+The task leaves out reset in mid-traffic and every trace longer than eight
+cycles. Two rollbacks fit in that depth only with few accesses between them.
+It does not show that the gate presents the request or takes the answer
+(the bound checker ``ksl_commit_gate_sva`` covers the gate's side). The
+bound checker ``ksl_io_log_sva`` states the same rules as concurrent
+assertions: the replay entry stays until it is taken or commits, and a
+request that differs from it or passes it departs.

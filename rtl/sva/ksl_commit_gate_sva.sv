@@ -104,7 +104,12 @@ module ksl_commit_gate_sva (
     input wire                        w_queue_valid,
     input wire [ `KSL_HOLD_IDX_W-1:0] w_queue_idx,
     input wire                        log_needed,
-    input wire                        answer_valid
+    input wire                        answer_valid,
+    input wire                        cmp_eq_data_aw_i,
+    input wire                        cmp_eq_data_w_i,
+    input wire                        cmp_eq_data_ar_i,
+    input wire                        hold_alloc_write,
+    input wire [ `KSL_HOLD_DEPTH-1:0] hold_cmp_ok
 );
 
   // a is older than b within the sequence window
@@ -362,6 +367,17 @@ module ksl_commit_gate_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       replay_take |-> replay_active_i && cand_seq == replay_seq_i);
 
+  // An entry counts as compared equal only if the ports showed equal three
+  // cycles after its acceptance, so the release rule above holds end to end.
+  a_cmp_write_from_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(hold_alloc && hold_alloc_write, 3) && !(cmp_eq_data_aw_i && cmp_eq_data_w_i) |=>
+      !hold_cmp_ok[$past(hold_tail, 4)]);
+  a_cmp_read_from_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(hold_alloc && !hold_alloc_write, 3) && !cmp_eq_data_ar_i |=>
+      !hold_cmp_ok[$past(hold_tail, 4)]);
+
   // every read is held during replay
   a_replay_read_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -457,5 +473,7 @@ bind ksl_commit_gate ksl_commit_gate_sva u_sva (
     .w_queue_valid   (u_hold.w_valid),
     .w_queue_idx     (u_hold.w_idx),
     .log_needed      (u_hold.log_needed),
-    .answer_valid    (u_hold.answer_valid_o)
+    .answer_valid    (u_hold.answer_valid_o),
+    .hold_alloc_write(u_hold.alloc_write_i),
+    .hold_cmp_ok     (u_hold.cmp_ok_reg)
 );

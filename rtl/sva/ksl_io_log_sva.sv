@@ -16,6 +16,9 @@ module ksl_io_log_sva (
     input logic                      replay_arm_i,
     input logic                      replay_active_o,
     input logic                      rq_take_i,
+    input logic                      rq_valid_i,
+    input logic [    `KSL_SEQ_W-1:0] rq_seq_i,
+    input logic [    `KSL_SEQ_W-1:0] replay_seq_o,
     input logic                      rq_hit_o,
     input logic                      rq_match_o,
     input logic                      rq_done_o,
@@ -122,6 +125,24 @@ module ksl_io_log_sva (
   a_replay_ends_on_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
                    replay_active_o && !replay_arm_i && !rq_take_i && !pop |=> replay_active_o);
+
+  // The replay entry stays until it is taken or commits, so a logged access
+  // is never released a second time.
+  a_replay_entry_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   replay_active_o && !replay_arm_i && !rq_take_i && !pop |=>
+                   replay_active_o && $stable(replay_seq_o));
+
+  // a re-executed access that differs from the log or passes it departs
+  a_field_departure :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   replay_active_o && !replay_arm_i && rq_valid_i && rq_seq_i == replay_seq_o &&
+                   !rq_match_o |=> departure_o || departed);
+
+  a_newer_departure :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   replay_active_o && !replay_arm_i && rq_valid_i && older(replay_seq_o, rq_seq_i)
+                   |=> departure_o || departed);
 
 endmodule
 

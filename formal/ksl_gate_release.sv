@@ -1,0 +1,658 @@
+// =============================================================================
+// ksl_gate_release.sv : formal harness, release only after agreement
+// =============================================================================
+`include "ksl_defs.vh"
+
+module ksl_gate_release (
+    input logic                      rst_n,
+    input logic                      s_instr_arvalid,
+    input logic      [`KSL_ID_W-1:0] s_instr_arid,
+    input logic    [`KSL_ADDR_W-1:0] s_instr_araddr,
+    input logic     [`KSL_LEN_W-1:0] s_instr_arlen,
+    input logic    [`KSL_SIZE_W-1:0] s_instr_arsize,
+    input logic   [`KSL_BURST_W-1:0] s_instr_arburst,
+    input logic                      s_instr_arlock,
+    input logic   [`KSL_CACHE_W-1:0] s_instr_arcache,
+    input logic    [`KSL_PROT_W-1:0] s_instr_arprot,
+    input logic                      s_instr_rready,
+    input logic                      s_data_awvalid,
+    input logic      [`KSL_ID_W-1:0] s_data_awid,
+    input logic    [`KSL_ADDR_W-1:0] s_data_awaddr,
+    input logic     [`KSL_LEN_W-1:0] s_data_awlen,
+    input logic    [`KSL_SIZE_W-1:0] s_data_awsize,
+    input logic   [`KSL_BURST_W-1:0] s_data_awburst,
+    input logic                      s_data_awlock,
+    input logic   [`KSL_CACHE_W-1:0] s_data_awcache,
+    input logic    [`KSL_PROT_W-1:0] s_data_awprot,
+    input logic                      s_data_wvalid,
+    input logic    [`KSL_DATA_W-1:0] s_data_wdata,
+    input logic    [`KSL_STRB_W-1:0] s_data_wstrb,
+    input logic                      s_data_wlast,
+    input logic                      s_data_bready,
+    input logic                      s_data_arvalid,
+    input logic      [`KSL_ID_W-1:0] s_data_arid,
+    input logic    [`KSL_ADDR_W-1:0] s_data_araddr,
+    input logic     [`KSL_LEN_W-1:0] s_data_arlen,
+    input logic    [`KSL_SIZE_W-1:0] s_data_arsize,
+    input logic   [`KSL_BURST_W-1:0] s_data_arburst,
+    input logic                      s_data_arlock,
+    input logic   [`KSL_CACHE_W-1:0] s_data_arcache,
+    input logic    [`KSL_PROT_W-1:0] s_data_arprot,
+    input logic                      s_data_rready,
+    input logic                      m_instr_arready,
+    input logic                      m_instr_rvalid,
+    input logic      [`KSL_ID_W-1:0] m_instr_rid,
+    input logic    [`KSL_DATA_W-1:0] m_instr_rdata,
+    input logic    [`KSL_RESP_W-1:0] m_instr_rresp,
+    input logic                      m_instr_rlast,
+    input logic                      m_data_awready,
+    input logic                      m_data_wready,
+    input logic                      m_data_bvalid,
+    input logic      [`KSL_ID_W-1:0] m_data_bid,
+    input logic    [`KSL_RESP_W-1:0] m_data_bresp,
+    input logic                      m_data_arready,
+    input logic                      m_data_rvalid,
+    input logic      [`KSL_ID_W-1:0] m_data_rid,
+    input logic    [`KSL_DATA_W-1:0] m_data_rdata,
+    input logic    [`KSL_RESP_W-1:0] m_data_rresp,
+    input logic                      m_data_rlast,
+    input logic                      cmp_eq_instr_ar_i,
+    input logic                      cmp_eq_data_aw_i,
+    input logic                      cmp_eq_data_w_i,
+    input logic                      cmp_eq_data_ar_i,
+    input logic                      store_checked_i,
+    input logic                      mm_valid_i,
+    input logic                      freeze_i,
+    input logic                      core_flush_i,
+    input logic                      resume_i,
+    input logic     [`KSL_SEQ_W-1:0] commit_mem_count_i,
+    input logic                      wq_high_i,
+    input logic                      log_ready_i,
+    input logic [`KSL_LOG_IDX_W-1:0] log_push_idx_i,
+    input logic                      replay_active_i,
+    input logic     [`KSL_SEQ_W-1:0] replay_seq_i,
+    input logic                      rq_hit_i,
+    input logic                      rq_match_i,
+    input logic                      rq_done_i,
+    input logic    [`KSL_DATA_W-1:0] rq_rdata_i,
+    input logic    [`KSL_RESP_W-1:0] rq_rresp_i
+);
+
+  localparam int SEQ_W = `KSL_SEQ_W;
+  localparam int ORD_W = 5;
+
+  function automatic logic older(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
+    logic [SEQ_W-1:0] delta;
+    delta = b - a;
+    return (delta != '0) && !delta[SEQ_W-1];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clock
+  // ---------------------------------------------------------------------------
+  // The gate's FIFOs and hold entries load through gated clocks, so the proof
+  // runs in multiclock mode with the design clock made from the time step.
+  (* gclk *) logic formal_step;
+  logic clk = 1'b0;
+
+  always @(posedge formal_step) clk <= !clk;
+
+  // ---------------------------------------------------------------------------
+  // Free constants
+  // ---------------------------------------------------------------------------
+  // Registers without reset that only hold their value start free and stay
+  // constant, which stands in for anyconst.
+  logic [`KSL_WIN_N*32-1:0] win_base_i;
+  logic [`KSL_WIN_N*32-1:0] win_mask_i;
+  logic [   `KSL_ADDR_W-1:0] marker_addr;
+  logic [   `KSL_DATA_W-1:0] marker_data;
+
+  always @(posedge formal_step) begin
+    win_base_i  <= win_base_i;
+    win_mask_i  <= win_mask_i;
+    marker_addr <= marker_addr;
+    marker_data <= marker_data;
+  end
+
+  logic marker_device;
+
+  always_comb begin
+    marker_device = 1'b1;
+    for (int w = 0; w < `KSL_WIN_N; w++) begin
+      if (win_base_i[w*32] &&
+          (((marker_addr[31:12] ^ win_base_i[w*32+12+:20]) & win_mask_i[w*32+12+:20]) == 20'd0)) begin
+        marker_device = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Unit under proof
+  // ---------------------------------------------------------------------------
+  logic                      s_instr_arready;
+  logic                      s_instr_rvalid;
+  logic      [`KSL_ID_W-1:0] s_instr_rid;
+  logic    [`KSL_DATA_W-1:0] s_instr_rdata;
+  logic    [`KSL_RESP_W-1:0] s_instr_rresp;
+  logic                      s_instr_rlast;
+  logic                      s_data_awready;
+  logic                      s_data_wready;
+  logic                      s_data_bvalid;
+  logic      [`KSL_ID_W-1:0] s_data_bid;
+  logic    [`KSL_RESP_W-1:0] s_data_bresp;
+  logic                      s_data_arready;
+  logic                      s_data_rvalid;
+  logic      [`KSL_ID_W-1:0] s_data_rid;
+  logic    [`KSL_DATA_W-1:0] s_data_rdata;
+  logic    [`KSL_RESP_W-1:0] s_data_rresp;
+  logic                      s_data_rlast;
+  logic                      m_instr_arvalid;
+  logic      [`KSL_ID_W-1:0] m_instr_arid;
+  logic    [`KSL_ADDR_W-1:0] m_instr_araddr;
+  logic     [`KSL_LEN_W-1:0] m_instr_arlen;
+  logic    [`KSL_SIZE_W-1:0] m_instr_arsize;
+  logic   [`KSL_BURST_W-1:0] m_instr_arburst;
+  logic                      m_instr_arlock;
+  logic   [`KSL_CACHE_W-1:0] m_instr_arcache;
+  logic    [`KSL_PROT_W-1:0] m_instr_arprot;
+  logic                      m_instr_rready;
+  logic                      m_data_awvalid;
+  logic      [`KSL_ID_W-1:0] m_data_awid;
+  logic    [`KSL_ADDR_W-1:0] m_data_awaddr;
+  logic     [`KSL_LEN_W-1:0] m_data_awlen;
+  logic    [`KSL_SIZE_W-1:0] m_data_awsize;
+  logic   [`KSL_BURST_W-1:0] m_data_awburst;
+  logic                      m_data_awlock;
+  logic   [`KSL_CACHE_W-1:0] m_data_awcache;
+  logic    [`KSL_PROT_W-1:0] m_data_awprot;
+  logic                      m_data_wvalid;
+  logic    [`KSL_DATA_W-1:0] m_data_wdata;
+  logic    [`KSL_STRB_W-1:0] m_data_wstrb;
+  logic                      m_data_wlast;
+  logic                      m_data_bready;
+  logic                      m_data_arvalid;
+  logic      [`KSL_ID_W-1:0] m_data_arid;
+  logic    [`KSL_ADDR_W-1:0] m_data_araddr;
+  logic     [`KSL_LEN_W-1:0] m_data_arlen;
+  logic    [`KSL_SIZE_W-1:0] m_data_arsize;
+  logic   [`KSL_BURST_W-1:0] m_data_arburst;
+  logic                      m_data_arlock;
+  logic   [`KSL_CACHE_W-1:0] m_data_arcache;
+  logic    [`KSL_PROT_W-1:0] m_data_arprot;
+  logic                      m_data_rready;
+  logic                      drain_done_o;
+  logic     [`KSL_SEQ_W-1:0] next_seq_o;
+  logic [`KSL_ERR_VEC_W-1:0] load_err_vec_o;
+  logic                      log_push_o;
+  logic     [`KSL_SEQ_W-1:0] log_seq_o;
+  logic    [`KSL_KIND_W-1:0] log_kind_o;
+  logic    [`KSL_ADDR_W-1:0] log_addr_o;
+  logic    [`KSL_SIZE_W-1:0] log_size_o;
+  logic    [`KSL_STRB_W-1:0] log_strb_o;
+  logic    [`KSL_DATA_W-1:0] log_data_o;
+  logic      [`KSL_ID_W-1:0] log_id_o;
+  logic                      log_resp_valid_o;
+  logic [`KSL_LOG_IDX_W-1:0] log_resp_idx_o;
+  logic    [`KSL_DATA_W-1:0] log_resp_data_o;
+  logic    [`KSL_RESP_W-1:0] log_resp_resp_o;
+  logic                      rq_valid_o;
+  logic     [`KSL_SEQ_W-1:0] rq_seq_o;
+  logic    [`KSL_KIND_W-1:0] rq_kind_o;
+  logic    [`KSL_ADDR_W-1:0] rq_addr_o;
+  logic    [`KSL_SIZE_W-1:0] rq_size_o;
+  logic    [`KSL_STRB_W-1:0] rq_strb_o;
+  logic    [`KSL_DATA_W-1:0] rq_data_o;
+  logic                      rq_take_o;
+  logic                      nr_valid_o;
+  logic     [`KSL_SEQ_W-1:0] nr_seq_o;
+  logic                      src_wr_buserr_o;
+  logic    [`KSL_ADDR_W-1:0] src_wr_buserr_info_o;
+  logic                      src_protocol_o;
+  logic    [`KSL_ADDR_W-1:0] src_protocol_info_o;
+  logic                [2:0] hold_occ_o;
+
+  ksl_commit_gate u_gate (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_instr_arvalid     (s_instr_arvalid),
+      .s_instr_arready     (s_instr_arready),
+      .s_instr_arid        (s_instr_arid),
+      .s_instr_araddr      (s_instr_araddr),
+      .s_instr_arlen       (s_instr_arlen),
+      .s_instr_arsize      (s_instr_arsize),
+      .s_instr_arburst     (s_instr_arburst),
+      .s_instr_arlock      (s_instr_arlock),
+      .s_instr_arcache     (s_instr_arcache),
+      .s_instr_arprot      (s_instr_arprot),
+      .s_instr_rvalid      (s_instr_rvalid),
+      .s_instr_rready      (s_instr_rready),
+      .s_instr_rid         (s_instr_rid),
+      .s_instr_rdata       (s_instr_rdata),
+      .s_instr_rresp       (s_instr_rresp),
+      .s_instr_rlast       (s_instr_rlast),
+      .s_data_awvalid      (s_data_awvalid),
+      .s_data_awready      (s_data_awready),
+      .s_data_awid         (s_data_awid),
+      .s_data_awaddr       (s_data_awaddr),
+      .s_data_awlen        (s_data_awlen),
+      .s_data_awsize       (s_data_awsize),
+      .s_data_awburst      (s_data_awburst),
+      .s_data_awlock       (s_data_awlock),
+      .s_data_awcache      (s_data_awcache),
+      .s_data_awprot       (s_data_awprot),
+      .s_data_wvalid       (s_data_wvalid),
+      .s_data_wready       (s_data_wready),
+      .s_data_wdata        (s_data_wdata),
+      .s_data_wstrb        (s_data_wstrb),
+      .s_data_wlast        (s_data_wlast),
+      .s_data_bvalid       (s_data_bvalid),
+      .s_data_bready       (s_data_bready),
+      .s_data_bid          (s_data_bid),
+      .s_data_bresp        (s_data_bresp),
+      .s_data_arvalid      (s_data_arvalid),
+      .s_data_arready      (s_data_arready),
+      .s_data_arid         (s_data_arid),
+      .s_data_araddr       (s_data_araddr),
+      .s_data_arlen        (s_data_arlen),
+      .s_data_arsize       (s_data_arsize),
+      .s_data_arburst      (s_data_arburst),
+      .s_data_arlock       (s_data_arlock),
+      .s_data_arcache      (s_data_arcache),
+      .s_data_arprot       (s_data_arprot),
+      .s_data_rvalid       (s_data_rvalid),
+      .s_data_rready       (s_data_rready),
+      .s_data_rid          (s_data_rid),
+      .s_data_rdata        (s_data_rdata),
+      .s_data_rresp        (s_data_rresp),
+      .s_data_rlast        (s_data_rlast),
+      .m_instr_arvalid     (m_instr_arvalid),
+      .m_instr_arready     (m_instr_arready),
+      .m_instr_arid        (m_instr_arid),
+      .m_instr_araddr      (m_instr_araddr),
+      .m_instr_arlen       (m_instr_arlen),
+      .m_instr_arsize      (m_instr_arsize),
+      .m_instr_arburst     (m_instr_arburst),
+      .m_instr_arlock      (m_instr_arlock),
+      .m_instr_arcache     (m_instr_arcache),
+      .m_instr_arprot      (m_instr_arprot),
+      .m_instr_rvalid      (m_instr_rvalid),
+      .m_instr_rready      (m_instr_rready),
+      .m_instr_rid         (m_instr_rid),
+      .m_instr_rdata       (m_instr_rdata),
+      .m_instr_rresp       (m_instr_rresp),
+      .m_instr_rlast       (m_instr_rlast),
+      .m_data_awvalid      (m_data_awvalid),
+      .m_data_awready      (m_data_awready),
+      .m_data_awid         (m_data_awid),
+      .m_data_awaddr       (m_data_awaddr),
+      .m_data_awlen        (m_data_awlen),
+      .m_data_awsize       (m_data_awsize),
+      .m_data_awburst      (m_data_awburst),
+      .m_data_awlock       (m_data_awlock),
+      .m_data_awcache      (m_data_awcache),
+      .m_data_awprot       (m_data_awprot),
+      .m_data_wvalid       (m_data_wvalid),
+      .m_data_wready       (m_data_wready),
+      .m_data_wdata        (m_data_wdata),
+      .m_data_wstrb        (m_data_wstrb),
+      .m_data_wlast        (m_data_wlast),
+      .m_data_bvalid       (m_data_bvalid),
+      .m_data_bready       (m_data_bready),
+      .m_data_bid          (m_data_bid),
+      .m_data_bresp        (m_data_bresp),
+      .m_data_arvalid      (m_data_arvalid),
+      .m_data_arready      (m_data_arready),
+      .m_data_arid         (m_data_arid),
+      .m_data_araddr       (m_data_araddr),
+      .m_data_arlen        (m_data_arlen),
+      .m_data_arsize       (m_data_arsize),
+      .m_data_arburst      (m_data_arburst),
+      .m_data_arlock       (m_data_arlock),
+      .m_data_arcache      (m_data_arcache),
+      .m_data_arprot       (m_data_arprot),
+      .m_data_rvalid       (m_data_rvalid),
+      .m_data_rready       (m_data_rready),
+      .m_data_rid          (m_data_rid),
+      .m_data_rdata        (m_data_rdata),
+      .m_data_rresp        (m_data_rresp),
+      .m_data_rlast        (m_data_rlast),
+      .win_base_i          (win_base_i),
+      .win_mask_i          (win_mask_i),
+      .cmp_eq_instr_ar_i   (cmp_eq_instr_ar_i),
+      .cmp_eq_data_aw_i    (cmp_eq_data_aw_i),
+      .cmp_eq_data_w_i     (cmp_eq_data_w_i),
+      .cmp_eq_data_ar_i    (cmp_eq_data_ar_i),
+      .store_checked_i     (store_checked_i),
+      .mm_valid_i          (mm_valid_i),
+      .freeze_i            (freeze_i),
+      .core_flush_i        (core_flush_i),
+      .resume_i            (resume_i),
+      .drain_done_o        (drain_done_o),
+      .commit_mem_count_i  (commit_mem_count_i),
+      .next_seq_o          (next_seq_o),
+      .load_err_vec_o      (load_err_vec_o),
+      .wq_high_i           (wq_high_i),
+      .log_push_o          (log_push_o),
+      .log_ready_i         (log_ready_i),
+      .log_push_idx_i      (log_push_idx_i),
+      .log_seq_o           (log_seq_o),
+      .log_kind_o          (log_kind_o),
+      .log_addr_o          (log_addr_o),
+      .log_size_o          (log_size_o),
+      .log_strb_o          (log_strb_o),
+      .log_data_o          (log_data_o),
+      .log_id_o            (log_id_o),
+      .log_resp_valid_o    (log_resp_valid_o),
+      .log_resp_idx_o      (log_resp_idx_o),
+      .log_resp_data_o     (log_resp_data_o),
+      .log_resp_resp_o     (log_resp_resp_o),
+      .replay_active_i     (replay_active_i),
+      .replay_seq_i        (replay_seq_i),
+      .rq_valid_o          (rq_valid_o),
+      .rq_seq_o            (rq_seq_o),
+      .rq_kind_o           (rq_kind_o),
+      .rq_addr_o           (rq_addr_o),
+      .rq_size_o           (rq_size_o),
+      .rq_strb_o           (rq_strb_o),
+      .rq_data_o           (rq_data_o),
+      .rq_hit_i            (rq_hit_i),
+      .rq_match_i          (rq_match_i),
+      .rq_done_i           (rq_done_i),
+      .rq_rdata_i          (rq_rdata_i),
+      .rq_rresp_i          (rq_rresp_i),
+      .rq_take_o           (rq_take_o),
+      .nr_valid_o          (nr_valid_o),
+      .nr_seq_o            (nr_seq_o),
+      .src_wr_buserr_o     (src_wr_buserr_o),
+      .src_wr_buserr_info_o(src_wr_buserr_info_o),
+      .src_protocol_o      (src_protocol_o),
+      .src_protocol_info_o (src_protocol_info_o),
+      .hold_occ_o          (hold_occ_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+  logic s_ar_hs;
+  logic s_aw_hs;
+  logic s_w_hs;
+  logic m_ar_hs;
+  logic m_aw_hs;
+  logic m_w_hs;
+  logic m_b_hs;
+  logic m_r_hs;
+
+  assign s_ar_hs = s_data_arvalid && s_data_arready;
+  assign s_aw_hs = s_data_awvalid && s_data_awready;
+  assign s_w_hs  = s_data_wvalid && s_data_wready;
+  assign m_ar_hs = m_data_arvalid && m_data_arready;
+  assign m_aw_hs = m_data_awvalid && m_data_awready;
+  assign m_w_hs  = m_data_wvalid && m_data_wready;
+  assign m_b_hs  = m_data_bvalid && m_data_bready;
+  assign m_r_hs  = m_data_rvalid && m_data_rready;
+
+  // ---------------------------------------------------------------------------
+  // Sequence numbers, store checks and freeze
+  // ---------------------------------------------------------------------------
+  logic             first_reg = 1'b1;
+  logic [SEQ_W-1:0] accept_seq_reg;
+  logic [SEQ_W-1:0] commit_prev_reg;
+  logic [ORD_W-1:0] write_count_reg;
+  logic [ORD_W-1:0] check_count_reg;
+  logic [      2:0] freeze_history_reg;
+  logic             resume_prev_reg;
+  logic             frozen_reg;
+  logic             freeze_start;
+  logic             frozen;
+
+  assign freeze_start = mm_valid_i || (freeze_i && !resume_i && !resume_prev_reg);
+  assign frozen       = frozen_reg || freeze_start;
+
+  always_ff @(posedge clk) begin
+    first_reg       <= 1'b0;
+    commit_prev_reg <= commit_mem_count_i;
+    if (!rst_n) begin
+      accept_seq_reg     <= '0;
+      write_count_reg    <= '0;
+      check_count_reg    <= '0;
+      freeze_history_reg <= '0;
+      resume_prev_reg    <= 1'b0;
+      frozen_reg         <= 1'b0;
+    end else begin
+      freeze_history_reg <= {freeze_history_reg[1:0], freeze_i};
+      resume_prev_reg    <= resume_i;
+
+      if (freeze_start) begin
+        frozen_reg <= 1'b1;
+      end else if (resume_i) begin
+        frozen_reg <= 1'b0;
+      end
+
+      if (resume_i) begin
+        accept_seq_reg  <= commit_mem_count_i;
+        write_count_reg <= '0;
+        check_count_reg <= '0;
+      end else begin
+        if (s_ar_hs || s_aw_hs) begin
+          accept_seq_reg <= accept_seq_reg + 1'b1;
+        end
+        if (s_aw_hs) begin
+          write_count_reg <= write_count_reg + 1'b1;
+        end
+        if (store_checked_i) begin
+          check_count_reg <= check_count_reg + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tracked write and tracked read
+  // ---------------------------------------------------------------------------
+  // The tracked write is the first one accepted at marker_addr and carries
+  // marker_data. The tracked read is the first read accepted at marker_addr.
+  logic             write_taken_reg;
+  logic             write_live_reg;
+  logic [SEQ_W-1:0] write_seq_reg;
+  logic [ORD_W-1:0] write_order_reg;
+  logic [      2:0] write_pipe_reg;
+  logic             write_equal_reg;
+  logic             write_checked_reg;
+  logic             write_committed_reg;
+  logic             write_aw_sent_reg;
+  logic             write_w_sent_reg;
+
+  logic             read_taken_reg;
+  logic             read_live_reg;
+  logic [SEQ_W-1:0] read_seq_reg;
+  logic [      2:0] read_pipe_reg;
+  logic             read_equal_reg;
+  logic             read_committed_reg;
+  logic             read_sent_reg;
+
+  logic             write_track;
+  logic             read_track;
+  logic             write_checked;
+  logic             write_agreed;
+  logic             read_agreed;
+
+  assign write_track   = s_aw_hs && (s_data_awaddr == marker_addr) && !write_taken_reg;
+  assign read_track    = s_ar_hs && (s_data_araddr == marker_addr) && !read_taken_reg;
+  assign write_checked = write_checked_reg ||
+      (write_live_reg && (check_count_reg > write_order_reg));
+  assign write_agreed  = write_taken_reg && write_equal_reg && write_checked;
+  assign read_agreed   = read_taken_reg && read_equal_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_taken_reg     <= 1'b0;
+      write_live_reg      <= 1'b0;
+      write_pipe_reg      <= '0;
+      write_equal_reg     <= 1'b0;
+      write_checked_reg   <= 1'b0;
+      write_committed_reg <= 1'b0;
+      write_aw_sent_reg   <= 1'b0;
+      write_w_sent_reg    <= 1'b0;
+      read_taken_reg      <= 1'b0;
+      read_live_reg       <= 1'b0;
+      read_pipe_reg       <= '0;
+      read_equal_reg      <= 1'b0;
+      read_committed_reg  <= 1'b0;
+      read_sent_reg       <= 1'b0;
+    end else begin
+      // the compare result of acceptance cycle t is seen in t+3
+      write_pipe_reg <= {write_pipe_reg[1:0], write_track};
+      if (write_pipe_reg[2]) begin
+        write_equal_reg <= cmp_eq_data_aw_i && cmp_eq_data_w_i;
+      end
+      read_pipe_reg <= {read_pipe_reg[1:0], read_track};
+      if (read_pipe_reg[2]) begin
+        read_equal_reg <= cmp_eq_data_ar_i;
+      end
+
+      if (write_track) begin
+        write_taken_reg <= 1'b1;
+        write_live_reg  <= 1'b1;
+        write_seq_reg   <= accept_seq_reg;
+        write_order_reg <= write_count_reg;
+      end else if (resume_i) begin
+        write_live_reg <= 1'b0;
+      end
+      if (write_live_reg && check_count_reg > write_order_reg) begin
+        write_checked_reg <= 1'b1;
+      end
+      if (write_live_reg && older(write_seq_reg, commit_mem_count_i)) begin
+        write_committed_reg <= 1'b1;
+      end
+      if (m_aw_hs && m_data_awaddr == marker_addr) begin
+        write_aw_sent_reg <= 1'b1;
+      end
+      if (m_w_hs && m_data_wdata == marker_data) begin
+        write_w_sent_reg <= 1'b1;
+      end
+
+      if (read_track) begin
+        read_taken_reg <= 1'b1;
+        read_live_reg  <= 1'b1;
+        read_seq_reg   <= accept_seq_reg;
+      end else if (resume_i) begin
+        read_live_reg <= 1'b0;
+      end
+      if (read_live_reg && older(read_seq_reg, commit_mem_count_i)) begin
+        read_committed_reg <= 1'b1;
+      end
+      if (m_ar_hs && m_data_araddr == marker_addr) begin
+        read_sent_reg <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // System-side bookkeeping
+  // ---------------------------------------------------------------------------
+  logic [2:0] aw_open_reg;
+  logic [2:0] w_open_reg;
+  logic [2:0] ar_open_reg[0:(1<<`KSL_ID_W)-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_open_reg <= '0;
+      w_open_reg  <= '0;
+      for (int i = 0; i < (1 << `KSL_ID_W); i++) begin
+        ar_open_reg[i] <= '0;
+      end
+    end else begin
+      aw_open_reg <= aw_open_reg + 3'(m_aw_hs) - 3'(m_b_hs);
+      w_open_reg  <= w_open_reg + 3'(m_w_hs) - 3'(m_b_hs);
+      for (int i = 0; i < (1 << `KSL_ID_W); i++) begin
+        ar_open_reg[i] <= ar_open_reg[i] + 3'(m_ar_hs && m_data_arid == i) -
+            3'(m_r_hs && m_data_rid == i);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assumptions
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    // reset in the first cycle only
+    assume (rst_n == !first_reg);
+
+    // The gate uses addresses only for equality, forwarding and the window
+    // test, so bit 12 (two pages) and bits 3 to 0 (four words) stay free.
+    assume (s_data_awaddr[`KSL_ADDR_W-1:13] == marker_addr[`KSL_ADDR_W-1:13] &&
+            s_data_awaddr[11:4] == marker_addr[11:4]);
+    assume (s_data_araddr[`KSL_ADDR_W-1:13] == marker_addr[`KSL_ADDR_W-1:13] &&
+            s_data_araddr[11:4] == marker_addr[11:4]);
+    assume (s_data_wdata[`KSL_DATA_W-1:2] == '0 && marker_data[`KSL_DATA_W-1:2] == '0);
+
+    // one tracked write and one tracked read
+    assume (!write_track || s_data_wdata == marker_data);
+    assume (!(s_w_hs && !write_track) || s_data_wdata != marker_data);
+    assume (!(s_aw_hs && write_taken_reg) || s_data_awaddr != marker_addr);
+    assume (!(s_ar_hs && read_taken_reg) || s_data_araddr != marker_addr);
+
+    // no fetches, the instruction port is outside this proof
+    assume (!s_instr_arvalid && !m_instr_rvalid);
+
+    // Fields that are only carried, never decided on, are held at zero to
+    // keep the model small. Lengths of 0 and 1 give legal and illegal shapes.
+    assume (m_data_rdata == '0 && rq_rdata_i == '0 && m_instr_rdata == '0);
+    assume (s_data_arlen <= 8'd1 && s_data_awlen <= 8'd1);
+    assume (s_data_arburst == '0 && s_data_arlock == 1'b0 && s_data_arcache == '0 &&
+            s_data_arprot == '0);
+    assume (s_data_awburst == '0 && s_data_awlock == 1'b0 && s_data_awcache == '0 &&
+            s_data_awprot == '0);
+    assume (win_base_i[`KSL_WIN_N*32-1:32] == '0);
+
+    // store records are checked in program order after their acceptance
+    assume (!store_checked_i || check_count_reg < write_count_reg);
+
+    // the shadow state commits at most one memory instruction per cycle,
+    // only an accepted one, and only one that both copies agreed on
+    assume (first_reg ? commit_mem_count_i == '0 :
+            (commit_mem_count_i == commit_prev_reg ||
+             commit_mem_count_i == commit_prev_reg + 1'b1));
+    assume (!older(accept_seq_reg, commit_mem_count_i));
+    assume (!(write_live_reg && !write_agreed) || !older(write_seq_reg, commit_mem_count_i));
+    assume (!(read_live_reg && !read_agreed) || !older(read_seq_reg, commit_mem_count_i));
+
+    // the sequencer resumes a drained gate after a freeze of some cycles
+    assume (!resume_i || (drain_done_o && freeze_history_reg == 3'b111 && !resume_prev_reg));
+
+    // the system answers only what it was sent, with single beats
+    assume (!m_data_bvalid || (aw_open_reg != '0 && w_open_reg != '0));
+    assume (!m_data_rvalid || (ar_open_reg[m_data_rid] != '0 && m_data_rlast));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (rst_n && !first_reg) begin
+      // a write leaves once, after its AW and W compared equal and its store
+      // record was checked, and never after the rollback that discarded it
+      a_write_aw :
+      assert (!(m_aw_hs && m_data_awaddr == marker_addr) ||
+              (write_live_reg && write_agreed && !write_aw_sent_reg));
+      a_write_w :
+      assert (!(m_w_hs && m_data_wdata == marker_data) ||
+              (write_live_reg && write_agreed && !write_w_sent_reg));
+
+      // a device read leaves once, after its AR compared equal
+      a_device_read :
+      assert (!(m_ar_hs && m_data_araddr == marker_addr && marker_device) ||
+              (read_live_reg && read_agreed && !read_sent_reg));
+
+      // while frozen only committed entries are released
+      a_frozen_write :
+      assert (!(u_gate.u_hold.aw_push && frozen && write_live_reg &&
+                u_gate.u_hold.cand_seq == write_seq_reg) || write_committed_reg);
+      a_frozen_read :
+      assert (!(u_gate.u_hold.rel_ar_o && frozen && read_live_reg &&
+                u_gate.u_hold.cand_seq == read_seq_reg && marker_device) ||
+              read_committed_reg);
+    end
+  end
+
+endmodule
