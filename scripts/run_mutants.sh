@@ -128,8 +128,9 @@ echo "$(wc -w <<< "$selected") mutants: $killed killed, $survived survived, $bro
 # Verdict
 # -----------------------------------------------------------------------------
 # A survivor listed in dv/mutants/survivors.txt is printed with its reason and
-# does not fail the run. At most two rows may be waived there; the others are
-# open survivors that the known-issues list of the README carries.
+# does not fail the run, and one listed as proved has its proof run here. At
+# most two rows may be waived there. Open survivors are carried in the
+# known-issues list of the README.
 listed_fail=0
 waived=$(grep -cE '^[0-9]+ waived ' "$SURVIVORS" 2>/dev/null || true)
 if [ "${waived:-0}" -gt 2 ]; then
@@ -137,8 +138,18 @@ if [ "${waived:-0}" -gt 2 ]; then
     listed_fail=1
 fi
 for i in $survivor_rows; do
-    entry=$(grep -E "^$i (waived|open) " "$SURVIVORS" 2>/dev/null | head -1)
-    if [ -n "$entry" ]; then
+    entry=$(grep -E "^$i (waived|open|proved) " "$SURVIVORS" 2>/dev/null | head -1)
+    if [[ "$entry" == "$i proved "* ]]; then
+        # An equivalence proof is run again, so a listed proof that no longer
+        # holds fails the run.
+        proof=$(awk '{print $3}' <<< "$entry")
+        if "$ROOT/$proof" "$i"; then
+            echo "mutant $i survived, proved equivalent by $proof"
+        else
+            echo "FAIL mutant $i survived and its proof $proof did not hold"
+            listed_fail=1
+        fi
+    elif [ -n "$entry" ]; then
         echo "mutant $i survived, listed: ${entry#* }"
     else
         echo "FAIL mutant $i survived and is not listed"
