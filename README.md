@@ -156,8 +156,9 @@ in that pass, and they add up to more than the flat total.
 | Input queues (triple build) | | 1,484 | |
 | Restore controller (triple build) | | 1,132 | |
 
-`.ci/run` took 24 minutes on eight cores from a clean clone, of which the two upset campaigns and the mutants take most (52 CPU minutes in all). `make pnr`, coverage and a gate-level simulation of the netlist have
-not been run.
+`.ci/run` took 24 minutes on eight cores from a clean clone and used 52 CPU
+minutes, most of them in the two upset campaigns and the mutants. `make pnr`,
+coverage and a gate-level simulation of the netlist have not been run.
 
 ## Known Issues
 
