@@ -1149,8 +1149,11 @@ fields and the interrupt lines toward a core are undefined while its
 ``cN_rst_n_o`` is low, and a core in reset must ignore them. The
 configuration returns to its reset values and the lock closes. The fail-safe
 pair restarts toggling. In the first cycle in which ``rst_n`` is high every
-port may start a transfer. Core 0 leaves reset in that cycle and core 1 two
-cycles later. Neither is halted. After reset the shadow state holds pc ``RESET_VECTOR`` and writes a zero
+port may present a transfer. The readies toward the cores come from
+registers that are still low in that cycle, so a core's first handshake
+falls in the next cycle at the earliest, while an APB access completes in
+that cycle because PREADY follows ``rst_n``. Core 0 leaves reset in that
+cycle and core 1 two cycles later. Neither is halted. After reset the shadow state holds pc ``RESET_VECTOR`` and writes a zero
 codeword into every SRAM word, and instruction read data toward the cores is
 withheld until it has finished, so that the first instructions never run
 ahead of a shadow state that could not take their commits.
