@@ -5,10 +5,17 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <sstream>
 
 namespace {
 constexpr uint8_t RESP_OKAY = 0, RESP_SLVERR = 2, RESP_DECERR = 3;
 constexpr uint8_t BURST_FIXED = 0, BURST_WRAP = 2;
+
+std::string hex(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
 }  // namespace
 
 SystemModel::SystemModel(const SystemConfig& config) : config_(config), prng_(config.seed ? config.seed : 7) {
@@ -314,4 +321,96 @@ void SystemModel::clock(const SystemInputs& in, uint64_t cycle) {
   out_.data_arready = chance(config_.ready_percent) && data_.pending.size() < 8;
   out_.awready = chance(config_.ready_percent) && aw_queue_.size() < 4;
   out_.wready = chance(config_.ready_percent) && w_queue_.size() < 4;
+}
+
+// ----------------------------------------------------------------------------
+// Traffic and memory against the Spike run
+// ----------------------------------------------------------------------------
+void check_system_traffic(const Trace& trace, const SystemModel& system, const std::vector<DeviceAccess>& expected,
+                          uint64_t reset_release, std::vector<std::string>& failures) {
+  std::vector<DeviceAccess> seen_before, seen_after;
+  for (const auto& access : system.device_log)
+    (reset_release && access.cycle < reset_release ? seen_before : seen_after).push_back(access);
+  auto compare_devices = [&](const std::vector<DeviceAccess>& seen, bool prefix, const char* label) {
+    size_t common = std::min(expected.size(), seen.size());
+    for (size_t index = 0; index < common; index++) {
+      const DeviceAccess& want = expected[index];
+      const DeviceAccess& got = seen[index];
+      if (want.write != got.write || want.address != got.address || want.error != got.error ||
+          (!want.error && want.data != got.data)) {
+        std::ostringstream text;
+        text << label << "device access " << index << ": expected " << (want.write ? "write " : "read ")
+             << hex(want.address) << " data " << hex(want.data) << (want.error ? " error" : "") << ", seen "
+             << (got.write ? "write " : "read ") << hex(got.address) << " data " << hex(got.data)
+             << (got.error ? " error" : "") << " at cycle " << got.cycle;
+        failures.push_back(text.str());
+        return;
+      }
+    }
+    if (seen.size() > expected.size() || (!prefix && seen.size() != expected.size()))
+      failures.push_back(std::string(label) + "device traffic has " + std::to_string(seen.size()) +
+                                " accesses, Spike made " + std::to_string(expected.size()));
+  };
+  if (reset_release) compare_devices(seen_before, true, "before rst_n: ");
+  compare_devices(seen_after, false, "");
+
+  // Every store reaches the system exactly once and in program order, so an unchecked or repeated write shows
+  // up here even where memory ends with the right value. A rst_n pulse restarts the program: writes before it
+  // must be a prefix of the program's stores.
+  std::vector<SystemAccess> program_writes;
+  for (const auto& entry : trace.entries) {
+    if (entry.kind != TraceEntry::INSN || entry.access != TraceEntry::STORE) continue;
+    SystemAccess write;
+    write.write = true;
+    write.addr = entry.address;
+    write.strb = static_cast<uint8_t>(((1u << entry.size) - 1) << (entry.address & 3));
+    write.data = entry.store_data << (8 * (entry.address & 3));
+    program_writes.push_back(write);
+  }
+  std::vector<const SystemAccess*> before_reset, after_reset;
+  for (const auto& access : system.data_log)
+    if (access.write) (reset_release && access.cycle < reset_release ? before_reset : after_reset).push_back(&access);
+  auto same = [](const SystemAccess& want, const SystemAccess& got) {
+    uint32_t lanes = 0;
+    for (int byte = 0; byte < 4; byte++)
+      if (want.strb & (1u << byte)) lanes |= 0xFFu << (8 * byte);
+    return (want.addr & ~3u) == (got.addr & ~3u) && want.strb == got.strb && ((want.data ^ got.data) & lanes) == 0;
+  };
+  auto compare_writes = [&](const std::vector<const SystemAccess*>& seen, bool prefix, const char* label) {
+    for (size_t index = 0; index < seen.size(); index++) {
+      if (index >= program_writes.size()) {
+        failures.push_back(std::string(label) + "extra system write to " + hex(seen[index]->addr) +
+                                  " at cycle " + std::to_string(seen[index]->cycle));
+        return;
+      }
+      if (!same(program_writes[index], *seen[index])) {
+        std::ostringstream text;
+        text << label << "system write " << index << " at cycle " << seen[index]->cycle << ": "
+             << hex(seen[index]->addr) << " strb " << int(seen[index]->strb) << " data " << hex(seen[index]->data)
+             << ", program order wants " << hex(program_writes[index].addr) << " strb "
+             << int(program_writes[index].strb) << " data " << hex(program_writes[index].data);
+        failures.push_back(text.str());
+        return;
+      }
+    }
+    if (!prefix && seen.size() != program_writes.size())
+      failures.push_back(std::string(label) + std::to_string(seen.size()) + " system writes, the program makes " +
+                                std::to_string(program_writes.size()));
+  };
+  if (reset_release) compare_writes(before_reset, true, "before rst_n: ");
+  compare_writes(after_reset, false, "");
+
+  // memory image
+  std::vector<uint8_t> want = trace.final_ram();
+  int differences = 0;
+  for (size_t offset = 0; offset < want.size(); offset++) {
+    if (want[offset] == system.ram[offset]) continue;
+    if (differences++ < 4) {
+      char text[96];
+      std::snprintf(text, sizeof text, "memory byte 0x%08x is 0x%02x, Spike left 0x%02x",
+                    static_cast<unsigned>(ksl::RAM_BASE + offset), system.ram[offset], want[offset]);
+      failures.push_back(text);
+    }
+  }
+  if (differences > 4) failures.push_back(std::to_string(differences) + " memory bytes differ in all");
 }

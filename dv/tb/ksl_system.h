@@ -177,3 +177,10 @@ class SystemModel {
   std::deque<std::pair<uint32_t, uint8_t>> w_queue_;
   int b_current_ = -1;
 };
+
+// Device traffic, the order of system writes and the final memory image,
+// each against the Spike run. Traffic before reset_release (a rst_n pulse
+// that restarts the program) must be a prefix of the program's.
+void check_system_traffic(const Trace& trace, const SystemModel& system, const std::vector<DeviceAccess>& expected,
+                          uint64_t reset_release, std::vector<std::string>& failures);
+
