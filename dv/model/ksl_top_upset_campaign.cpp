@@ -4,6 +4,7 @@
 #include "ksl_alarm_traffic.h"
 #include "ksl_bench.h"
 
+#include "ksl_campaign_targets.h"
 #include "ksl_workers.h"
 #include "verilated.h"
 
@@ -68,21 +69,6 @@ HarnessConfig campaign_config(const Options& options, const std::string& program
     return config;
 }
 
-struct UpsetTargetInfo {
-    UpsetTarget target;
-    int         bits;
-};
-
-const UpsetTargetInfo kTargets[] = {
-    {UpsetTarget::REGISTER, 32},        {UpsetTarget::PC, 32},              {UpsetTarget::FETCH_ARADDR, 32},
-    {UpsetTarget::FETCH_ARLEN, 8},      {UpsetTarget::FETCH_ARSIZE, 3},     {UpsetTarget::FETCH_ARBURST, 2},
-    {UpsetTarget::FETCH_ARID, 2},       {UpsetTarget::DATA_ARADDR, 32},     {UpsetTarget::DATA_AWADDR, 32},
-    {UpsetTarget::DATA_WDATA, 32},      {UpsetTarget::DATA_WSTRB, 4},       {UpsetTarget::RETIRE_PC, 32},
-    {UpsetTarget::RETIRE_INSN, 32},     {UpsetTarget::RETIRE_RD_ADDR, 5},   {UpsetTarget::RETIRE_RD_DATA, 32},
-    {UpsetTarget::RETIRE_CSR_DATA, 32}, {UpsetTarget::RETIRE_TRAP, 1},      {UpsetTarget::RETIRE_CAUSE, 8},
-};
-constexpr int kTargetCount = sizeof kTargets / sizeof kTargets[0];
-
 struct ProgramSetup {
     ProgramModel model;
     uint64_t     length = 0;
@@ -135,12 +121,7 @@ Outcome run_upset(const Options& options, const std::vector<ProgramSetup>& progr
     HarnessConfig config = campaign_config(options, setup.model.name);
     if (selftest_for(options, index)) enable_selftest(config);
 
-    Upset upset;
-    const UpsetTargetInfo& target = kTargets[random() % kTargetCount];
-    upset.core = kUpsetCore;
-    upset.target = target.target;
-    upset.index = 1 + static_cast<int>(random() % 31);
-    upset.bit = static_cast<int>(random() % static_cast<uint32_t>(target.bits));
+    Upset upset = draw_campaign_upset(random, kUpsetCore);
 
     std::ostringstream name;
     name << "upset " << index << " (" << setup.model.name << ", core " << upset.core << ", "
