@@ -191,6 +191,11 @@ Data requests      A load or store that does not trap before its access issues
                    retired.
 Fetch              Reads only, ARSIZE of 4 bytes, single beat, INCR up to 16
                    beats or WRAP of 2, 4, 8 or 16 beats, never crossing 4 KB.
+Retire after fetch A core retires at most 8 records (``RETIRE_AHEAD``) after
+                   the last instruction-read beat that it accepted, counting
+                   instructions, trap entries and halt entries. A core with a
+                   larger fetch buffer or an instruction cache must refetch
+                   to keep this rule.
 Writes             AW and W may be presented in either order or together. The
                    response is posted by Kaslo-DCLS, so a store may retire
                    before or after it.
@@ -626,8 +631,7 @@ Alarm Network
 
 Each pin ``alarm_i[k]`` is an asynchronous input that is synchronized inside
 Kaslo-DCLS. A rising edge of the synchronized pin raises external source
-``32+k`` once, with the reaction set for that source in REACT_EXTk and only
-while its ALARM_EN bit is set. The alarms travel to the collector as packets
+``32+k`` once, with the reaction set for that source in REACT_EXTk. The alarms travel to the collector as packets
 through a tree of four-input routers, and the tree also carries self-test
 loopbacks and heartbeats that show each part of the tree to be alive.
 
@@ -674,13 +678,14 @@ makes the exclusive OR of all ten bits zero.
 Bits     Field     Meaning
 =======  ========  =================================================
 [6:0]    source    Leaf number, which is the alarm number
-[8:7]    kind      0 alarm, 1 loopback, 2 heartbeat (3 is never sent)
+[8:7]    kind      0 alarm, 1 loopback, 2 heartbeat, 3 heartbeat with a
+                   level report
 [9]      parity    ``^{kind, source}``
 =======  ========  =================================================
 
 Packets with correct parity are handed to the collector. The collector
-raises source ``32+source`` for an alarm, reports a loopback to the
-self-test, and drops a heartbeat. A packet with wrong parity is removed by
+raises source ``32+source`` for an alarm or a level report, reports a
+loopback to the self-test, and drops a heartbeat of kind 2. A packet with wrong parity is removed by
 the network and raises source 18 with the received packet in bits [9:0] of
 the information word. It is not passed on as an alarm and does not count as
 a sign of life.
@@ -710,8 +715,22 @@ or 256 when HB_PERIOD is below 256. A heartbeat counter runs from 0 to
 *P*-1 and restarts, starting at 0 in the first cycle after reset. Subtree
 ``s`` has its slot in the cycle in which the counter equals ``8s``. In its
 slot, a subtree that has sent no alarm or loopback packet since its previous
-slot sends a heartbeat packet (source ``4s``, kind 2). A heartbeat waits
-while any leaf of the subtree has a packet to send, and it takes no reaction.
+slot sends a heartbeat packet. A heartbeat waits while any leaf of the
+subtree has a packet to send.
+
+A heartbeat also reports the level of the subtree's synchronized pins. When
+no pin of the subtree is high it is sent as kind 2 with source ``4s`` and
+takes no reaction. Otherwise it is sent as kind 3 and names one leaf whose
+synchronized pin is high, chosen in rotation: each subtree keeps a pointer
+that is 0 after reset and advances by one leaf after each of its
+heartbeats, and the heartbeat names the first high leaf at or after the
+pointer. A leaf whose pin stays high is therefore named within four
+heartbeats of its subtree. The collector treats a level report like an
+alarm of the named source, which has an effect only while that source's
+sticky bit is clear (section Fault Collector). An alarm whose packet was
+lost, or whose sticky bit software cleared while its pin stays high, is
+thus raised again within four heartbeat periods in which the subtree sends
+no alarm or loopback packet.
 
 Any packet of correct parity that the collector accepts from subtree ``s``
 (source bits [6:2] equal to ``s``) is a sign of life. In every slot of
@@ -816,7 +835,7 @@ Each source has a three-bit reaction, listed in the table below. Escalation
 =====  =============  =============================================================
 Code   Reaction       Effect
 =====  =============  =============================================================
-0      None           Sticky status only
+0      Disabled       Sticky status only, no first-fault capture
 1      Interrupt      ``irq_fault_o`` high while the source's sticky bit is set
 2      NMI            NMI toward the cores, held until its entry commits
 3      Rollback       Rollback (restore in the triple build), ignored while one runs
@@ -824,8 +843,19 @@ Code   Reaction       Effect
 5-7    Fail-safe      ``fail_safe_o`` frozen at ``00`` until ``rst_n``
 =====  =============  =============================================================
 
-Every source sets its sticky bit and takes its reaction one cycle after it
-fires. The first-fault register captures the source number and information
+Every source sets its sticky bit one cycle after it fires, whatever its
+reaction code. An enabled source (code 1 to 7) also takes its reaction and
+is a fault for the first-fault register in that cycle. A source with code 0
+is disabled: it takes no reaction, is never captured and never sets the
+multiple-fault flag. The code in force in the cycle in which the source
+fires decides.
+
+An internal source acts every time it fires. An external source acts only
+when its sticky bit rises, so an alarm or a level report of a source whose
+sticky bit is still set changes nothing more. After a disabled source is
+enabled again, the level report raises it once more while its pin is high.
+
+The first-fault register captures the source number and information
 word of the first fault after a clear. When several sources fire in one
 cycle the lowest source number is captured, and the multiple-fault flag is
 set whenever a fault arrives while a first fault is held or two arrive
@@ -1034,11 +1064,11 @@ Offset          Name               Access  P2  Reset              Fields
                                                                   dual build
 ``0x100+4k``    REACT_INTk         RW      P2  see below          k = 0 to 3, source 8k+j at bits [4j+2:4j]
 ``0x140+4k``    REACT_EXTk         RW      P2  ``0x1111_1111``    k = 0 to 15, external source 8k+j at bits [4j+2:4j]
-``0x180+4k``    ALARM_ENk          RW      P2  ``0xFFFF_FFFF``    k = 0 to 3, enable of alarms 32k to 32k+31
 ==============  =================  ======  ==  =================  ==================================================
 
 Counters saturate. Bit 3 of every reaction nibble reads 0 and is ignored.
-The reaction registers reset to the values below.
+The nibbles of the reserved sources 21 to 31 are not stored and read 0, so
+REACT_INT3 always reads 0. The reaction registers reset to the values below.
 
 ==============  =================  ================================================
 Register        Reset              Reactions of sources 8k to 8k+7
@@ -1058,10 +1088,9 @@ them (*E* = 3 in the round time). They are never counted in ECC_STATUS and
 never raise source 3 or 4, and one delays a restore by at most one cycle.
 INJ_ALARM raises a real alarm at the chosen leaf of the
 alarm network. It takes the configured reaction of source 32 plus the leaf
-number and is dropped while that leaf's ALARM_EN bit is clear. INJ_CFG flips
-one bit of the inverted copy of a P2 register and so raises the configuration
-integrity source. A flip of a bit that the register does not store, or an
-index of 42 or more, has no effect.
+number. INJ_CFG flips one bit of the inverted copy of a P2 register and so
+raises the configuration integrity source. A flip of a bit that the register
+does not store, or an index of 38 or more, has no effect.
 
 HB_PERIOD reads back as written. A value below 256 is used as 256.
 
@@ -1082,9 +1111,8 @@ WDG_CLOSE             7
 WINn_BASE, WINn_MASK  8+2n, 9+2n
 REACT_INTk            16+k
 REACT_EXTk            20+k
-ALARM_ENk             36+k
-RESTORE_TMO           40
-HB_PERIOD             41
+RESTORE_TMO           36
+HB_PERIOD             37
 ====================  ==========
 
 Concurrent Requests

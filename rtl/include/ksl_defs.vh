@@ -46,6 +46,7 @@
 `define KSL_ERR_VEC_W       16
 `define KSL_WIN_N           4
 `define KSL_SKEW            2
+`define KSL_RETIRE_AHEAD    8
 
 // -----------------------------------------------------------------------------
 // Retire record
@@ -360,6 +361,7 @@
 `define KSL_ALM_KIND_ALARM    2'd0
 `define KSL_ALM_KIND_LOOPBACK 2'd1
 `define KSL_ALM_KIND_HEARTBEAT 2'd2
+`define KSL_ALM_KIND_LEVEL    2'd3
 `define KSL_ALM_SUBTREE_N     32
 `define KSL_ALM_SUBTREE_W     5
 `define KSL_ALM_SYNC_STAGES   2
