@@ -260,7 +260,7 @@
 `define KSL_SRC_EXT_BASE    32
 
 `define KSL_REACT_W         3
-`define KSL_REACT_NONE      3'd0
+`define KSL_REACT_DISABLED  3'd0
 `define KSL_REACT_IRQ       3'd1
 `define KSL_REACT_NMI       3'd2
 `define KSL_REACT_ROLLBACK  3'd3
@@ -305,7 +305,6 @@
 `define KSL_REG_VOTE_STATUS   12'h0B4
 `define KSL_REG_REACT_INT0    12'h100
 `define KSL_REG_REACT_EXT0    12'h140
-`define KSL_REG_ALARM_EN0     12'h180
 
 `define KSL_ID_VALUE          32'h4B53_4C01
 `define KSL_BUILD_DUAL        32'h0000_0221
@@ -315,7 +314,7 @@
 `define KSL_WDG_KEY           32'h5AFE_C0DE
 
 // Safety settings held twice, in INJ_CFG index order
-`define KSL_P2_N              42
+`define KSL_P2_N              38
 `define KSL_P2_IDX_W          6
 `define KSL_P2_CTRL           0
 `define KSL_P2_RB_WINDOW      1
@@ -328,9 +327,8 @@
 `define KSL_P2_WIN0           8
 `define KSL_P2_REACT_INT0     16
 `define KSL_P2_REACT_EXT0     20
-`define KSL_P2_ALARM_EN0      36
-`define KSL_P2_RESTORE_TMO    40
-`define KSL_P2_HB_PERIOD      41
+`define KSL_P2_RESTORE_TMO    36
+`define KSL_P2_HB_PERIOD      37
 
 `define KSL_RST_CTRL          32'h0000_0003
 `define KSL_RST_RB_WINDOW     32'h0010_0000
@@ -345,7 +343,6 @@
 `define KSL_RST_REACT_INT2    32'h0005_5153
 `define KSL_RST_REACT_INT3    32'h0000_0000
 `define KSL_RST_REACT_EXT     32'h1111_1111
-`define KSL_RST_ALARM_EN      32'hFFFF_FFFF
 `define KSL_RST_RESTORE_TMO   32'h0000_0100
 `define KSL_RST_HB_PERIOD     32'h0000_0400
 

@@ -45,13 +45,11 @@
 #define KSL_VOTE_STATUS             0x0B4u
 #define KSL_REACT_INT(k)            (0x100u + 4u * (uint32_t)(k))
 #define KSL_REACT_EXT(k)            (0x140u + 4u * (uint32_t)(k))
-#define KSL_ALARM_EN(k)             (0x180u + 4u * (uint32_t)(k))
 
 #define KSL_WIN_COUNT               4u
 #define KSL_SRC_EXT_COUNT           4u
 #define KSL_REACT_INT_COUNT         4u
 #define KSL_REACT_EXT_COUNT         16u
-#define KSL_ALARM_EN_COUNT          4u
 
 /* -----------------------------------------------------------------------------
  * Constant values and keys
@@ -81,7 +79,6 @@
 #define KSL_REACT_INT2_RESET        0x00055153u
 #define KSL_REACT_INT3_RESET        0x00000000u
 #define KSL_REACT_EXT_RESET         0x11111111u
-#define KSL_ALARM_EN_RESET          0xFFFFFFFFu
 #define KSL_RESTORE_TMO_RESET       0x00000100u
 #define KSL_HB_PERIOD_RESET         0x00000400u
 #define KSL_ST_STATUS_RESET         0x00000000u
@@ -273,10 +270,9 @@
 #define KSL_P2_WIN_MASK(n)          (9u + 2u * (uint32_t)(n))
 #define KSL_P2_REACT_INT(k)         (16u + (uint32_t)(k))
 #define KSL_P2_REACT_EXT(k)         (20u + (uint32_t)(k))
-#define KSL_P2_ALARM_EN(k)          (36u + (uint32_t)(k))
-#define KSL_P2_RESTORE_TMO          40u
-#define KSL_P2_HB_PERIOD            41u
-#define KSL_P2_COUNT                42u
+#define KSL_P2_RESTORE_TMO          36u
+#define KSL_P2_HB_PERIOD            37u
+#define KSL_P2_COUNT                38u
 
 /* -----------------------------------------------------------------------------
  * Fault sources and reactions
@@ -305,7 +301,7 @@
 #define KSL_SRC_EXT_BASE            32u
 #define KSL_SRC_ALARM(k)            (KSL_SRC_EXT_BASE + (uint32_t)(k))
 
-#define KSL_REACT_NONE              0u
+#define KSL_REACT_DISABLED          0u
 #define KSL_REACT_IRQ               1u
 #define KSL_REACT_NMI               2u
 #define KSL_REACT_ROLLBACK          3u
