@@ -34,7 +34,6 @@ module ksl_config #(
     output wire [          `KSL_WIN_N*32-1:0] win_base_o,
     output wire [          `KSL_WIN_N*32-1:0] win_mask_o,
     output wire [`KSL_SRC_N*`KSL_REACT_W-1:0] react_o,
-    output wire [           `KSL_ALARM_N-1:0] alarm_en_o,
     output wire                               src_cfg_integ_o,
     output wire [            `KSL_INFO_W-1:0] src_cfg_integ_info_o,
     // commands, one-cycle pulses
@@ -96,12 +95,10 @@ module ksl_config #(
   localparam [ADDR_W-1:0] ADDR_WIN0 = `KSL_REG_WIN_BASE0;
   localparam [ADDR_W-1:0] ADDR_REACT_INT0 = `KSL_REG_REACT_INT0;
   localparam [ADDR_W-1:0] ADDR_REACT_EXT0 = `KSL_REG_REACT_EXT0;
-  localparam [ADDR_W-1:0] ADDR_ALARM_EN0 = `KSL_REG_ALARM_EN0;
   localparam [P2_IDX_W-1:0] IDX_SCALAR0 = `KSL_P2_CTRL;
   localparam [P2_IDX_W-1:0] IDX_WIN0 = `KSL_P2_WIN0;
   localparam [P2_IDX_W-1:0] IDX_REACT_INT0 = `KSL_P2_REACT_INT0;
   localparam [P2_IDX_W-1:0] IDX_REACT_EXT0 = `KSL_P2_REACT_EXT0;
-  localparam [P2_IDX_W-1:0] IDX_ALARM_EN0 = `KSL_P2_ALARM_EN0;
   localparam [P2_IDX_W-1:0] IDX_RESTORE_TMO = `KSL_P2_RESTORE_TMO;
   localparam [P2_IDX_W-1:0] IDX_HB_PERIOD = `KSL_P2_HB_PERIOD;
 
@@ -122,7 +119,8 @@ module ksl_config #(
   // ===========================================================================
   // Register table
   // ===========================================================================
-  // Stored bits of each P2 register
+  // Stored bits of each P2 register. The reactions of the reserved sources
+  // 21 to 31 are not stored, which leaves REACT_INT3 empty.
   function [31:0] implemented_bits;
     input integer index;
     begin
@@ -133,10 +131,12 @@ module ksl_config #(
         implemented_bits = 32'hFFFF_FFFF;
       end else if (index < `KSL_P2_WIN0 || index >= `KSL_P2_RESTORE_TMO) begin
         implemented_bits = 32'h0000_FFFF;
-      end else if (index >= `KSL_P2_ALARM_EN0) begin
-        implemented_bits = 32'hFFFF_FFFF;
       end else if (index < `KSL_P2_REACT_INT0) begin
         implemented_bits = ((index - `KSL_P2_WIN0) % 2 == 0) ? 32'hFFFF_F001 : 32'hFFFF_F000;
+      end else if (index == `KSL_P2_REACT_INT0 + 2) begin
+        implemented_bits = 32'h0007_7777;
+      end else if (index == `KSL_P2_REACT_INT0 + 3) begin
+        implemented_bits = 32'h0000_0000;
       end else begin
         implemented_bits = 32'h7777_7777;
       end
@@ -163,9 +163,7 @@ module ksl_config #(
         `KSL_P2_RESTORE_TMO:    reset_value = `KSL_RST_RESTORE_TMO;
         `KSL_P2_HB_PERIOD:      reset_value = `KSL_RST_HB_PERIOD;
         default: begin
-          if (index >= `KSL_P2_ALARM_EN0) begin
-            reset_value = `KSL_RST_ALARM_EN;
-          end else if (index >= `KSL_P2_REACT_EXT0) begin
+          if (index >= `KSL_P2_REACT_EXT0) begin
             reset_value = `KSL_RST_REACT_EXT;
           end else begin
             reset_value = 32'h0000_0000;
@@ -215,8 +213,6 @@ module ksl_config #(
           p2_index_of = {1'b1, IDX_REACT_INT0 + {4'b0000, addr[3:2]}};
         end else if (addr >= ADDR_REACT_EXT0 && addr < ADDR_REACT_EXT0 + 12'd64) begin
           p2_index_of = {1'b1, IDX_REACT_EXT0 + {2'b00, addr[5:2]}};
-        end else if (addr >= ADDR_ALARM_EN0 && addr < ADDR_ALARM_EN0 + 12'd16) begin
-          p2_index_of = {1'b1, IDX_ALARM_EN0 + {4'b0000, addr[3:2]}};
         end else if (addr == `KSL_REG_RESTORE_TMO) begin
           p2_index_of = {1'b1, IDX_RESTORE_TMO};
         end else if (addr == `KSL_REG_HB_PERIOD) begin
@@ -463,8 +459,6 @@ module ksl_config #(
       assign react_o[gi*REACT_W+:REACT_W] = p2_value[`KSL_P2_REACT_INT0*32+gi*4+:REACT_W];
     end
   endgenerate
-
-  assign alarm_en_o = p2_value[`KSL_P2_ALARM_EN0*32+:ALARM_N];
 
   // Heartbeat period floor
   wire [15:0] hb_period_set = p2_value[`KSL_P2_HB_PERIOD*32+:16];

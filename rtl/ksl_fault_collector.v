@@ -19,7 +19,6 @@ module ksl_fault_collector (
     output wire [                           6:0] loopback_src_o,
     // configuration
     input  wire [   `KSL_SRC_N*`KSL_REACT_W-1:0] react_i,
-    input  wire [              `KSL_ALARM_N-1:0] alarm_en_i,
     input  wire                                  wdg_en_i,
     input  wire [                          31:0] wdg_open_i,
     input  wire [                          31:0] wdg_close_i,
@@ -54,8 +53,9 @@ module ksl_fault_collector (
   localparam integer INFO_W = `KSL_INFO_W;
   localparam integer SRC_W = `KSL_SRC_W;
 
-  localparam [1:0] KIND_ALARM = 2'd0;
-  localparam [1:0] KIND_LOOPBACK = 2'd1;
+  localparam [1:0] KIND_ALARM = `KSL_ALM_KIND_ALARM;
+  localparam [1:0] KIND_LOOPBACK = `KSL_ALM_KIND_LOOPBACK;
+  localparam [1:0] KIND_LEVEL = `KSL_ALM_KIND_LEVEL;
 
   localparam [1:0] RAIL_RESET = 2'b01;
   localparam [1:0] RAIL_FROZEN = 2'b00;
@@ -88,7 +88,9 @@ module ksl_fault_collector (
   // ===========================================================================
   // Reaction classes
   // ===========================================================================
-  // Codes 6 and 7 act as fail-safe, and escalation always takes fail-safe.
+  // Codes 6 and 7 act as fail-safe, and escalation always takes fail-safe,
+  // even with code 0.
+  wire [  INT_N-1:0] int_enabled;
   wire [  INT_N-1:0] int_is_irq;
   wire [  INT_N-1:0] int_is_nmi;
   wire [  INT_N-1:0] int_is_rollback;
@@ -110,6 +112,7 @@ module ksl_fault_collector (
       end else begin : g_configured
         assign react = react_i[gi*REACT_W+:REACT_W];
       end
+      assign int_enabled[gi]      = (react != `KSL_REACT_DISABLED);
       assign int_is_irq[gi]       = (react == `KSL_REACT_IRQ);
       assign int_is_nmi[gi]       = (react == `KSL_REACT_NMI);
       assign int_is_rollback[gi]  = (react == `KSL_REACT_ROLLBACK);
@@ -128,13 +131,19 @@ module ksl_fault_collector (
   // ===========================================================================
   // The root is acknowledged from a register so that nothing is accepted
   // while the collector is in reset.
+  reg [INT_N-1:0] sticky_int_reg;
+  reg [ALARM_N-1:0] sticky_ext_reg;
   reg alarm_ack_reg;
   reg loopback_valid_reg;
   reg [6:0] loopback_src_reg;
 
+  // A level report is an alarm of its source. Every alarm sets the sticky
+  // bit, but only one that finds the bit clear acts, and only when enabled.
   wire alarm_take = alarm_valid_i & alarm_ack_reg;
-  wire alarm_hit = alarm_take & (alarm_kind_i == KIND_ALARM) & alarm_en_i[alarm_src_i];
+  wire alarm_hit = alarm_take & ((alarm_kind_i == KIND_ALARM) | (alarm_kind_i == KIND_LEVEL));
   wire [REACT_W-1:0] alarm_react = ext_react[alarm_src_i];
+  wire alarm_sticky = sticky_ext_reg[alarm_src_i];
+  wire alarm_act = alarm_hit & ~alarm_sticky & (alarm_react != `KSL_REACT_DISABLED);
 
   wire [ALARM_N-1:0] ext_fire;
 
@@ -209,14 +218,14 @@ module ksl_fault_collector (
     end
   endgenerate
 
-  wire int_any = |int_fire;
-  wire fire_any = int_any | alarm_hit;
+  // Sources that take a reaction and count for the first fault
+  wire [INT_N-1:0] int_act = int_fire & int_enabled;
+  wire int_any = |int_act;
+  wire fire_any = int_any | alarm_act;
 
   // ===========================================================================
   // Reactions
   // ===========================================================================
-  reg [INT_N-1:0] sticky_int_reg;
-  reg [ALARM_N-1:0] sticky_ext_reg;
   reg irq_reg;
   reg nmi_reg;
   reg rollback_reg;
@@ -229,12 +238,12 @@ module ksl_fault_collector (
   // sticky bit, which keeps the 128-way decode out of the interrupt term.
   wire irq_next = |(sticky_int_next & int_is_irq) | |(sticky_ext_reg & ~w1c_ext_i & ext_is_irq) |
       (alarm_hit & (alarm_react == `KSL_REACT_IRQ));
-  wire nmi_event = |(int_fire & int_is_nmi) | (alarm_hit & (alarm_react == `KSL_REACT_NMI));
-  wire rollback_event = |(int_fire & int_is_rollback) |
-      (alarm_hit & (alarm_react == `KSL_REACT_ROLLBACK));
-  wire reset_event = |(int_fire & int_is_reset) | (alarm_hit & (alarm_react == `KSL_REACT_RESET));
-  wire fail_safe_event = |(int_fire & int_is_fail_safe) |
-      (alarm_hit & (alarm_react >= `KSL_REACT_FAILSAFE));
+  wire nmi_event = |(int_act & int_is_nmi) | (alarm_act & (alarm_react == `KSL_REACT_NMI));
+  wire rollback_event = |(int_act & int_is_rollback) |
+      (alarm_act & (alarm_react == `KSL_REACT_ROLLBACK));
+  wire reset_event = |(int_act & int_is_reset) | (alarm_act & (alarm_react == `KSL_REACT_RESET));
+  wire fail_safe_event = |(int_act & int_is_fail_safe) |
+      (alarm_act & (alarm_react >= `KSL_REACT_FAILSAFE));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -271,7 +280,7 @@ module ksl_fault_collector (
   reg                  ff_valid_reg;
   reg                  multi_reg;
 
-  wire    [ INT_N-1:0] int_lowest = int_fire & (~int_fire + {{(INT_N - 1) {1'b0}}, 1'b1});
+  wire    [ INT_N-1:0] int_lowest = int_act & (~int_act + {{(INT_N - 1) {1'b0}}, 1'b1});
 
   integer              i;
   reg     [ SRC_W-1:0] int_lowest_src;
@@ -289,7 +298,7 @@ module ksl_fault_collector (
   wire [SRC_W-1:0] alarm_src_number = `KSL_SRC_EXT_BASE + {{(SRC_W - 7) {1'b0}}, alarm_src_i};
   wire ff_held = ff_valid_reg & ~ff_clear_i;
   wire ff_capture = fire_any & ~ff_held;
-  wire several = |(int_fire & ~int_lowest) | (int_any & alarm_hit);
+  wire several = |(int_act & ~int_lowest) | (int_any & alarm_act);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -564,7 +564,6 @@ module ksl_triple_top #(
   wire [             `KSL_WIN_N*32-1:0] cfg_win_base;
   wire [             `KSL_WIN_N*32-1:0] cfg_win_mask;
   wire [   `KSL_SRC_N*`KSL_REACT_W-1:0] cfg_react;
-  wire [              `KSL_ALARM_N-1:0] cfg_alarm_en;
   wire                                  cfg_src_integ;
   wire [               `KSL_INFO_W-1:0] cfg_src_integ_info;
   wire                                  cfg_sw_restore;
@@ -1426,7 +1425,6 @@ module ksl_triple_top #(
       .loopback_valid_o  (fc_loopback_valid),
       .loopback_src_o    (fc_loopback_src),
       .react_i           (cfg_react),
-      .alarm_en_i        (cfg_alarm_en),
       .wdg_en_i          (cfg_ctrl[3]),
       .wdg_open_i        (cfg_wdg_open),
       .wdg_close_i       (cfg_wdg_close),
@@ -1483,7 +1481,6 @@ module ksl_triple_top #(
       .win_base_o          (cfg_win_base),
       .win_mask_o          (cfg_win_mask),
       .react_o             (cfg_react),
-      .alarm_en_o          (cfg_alarm_en),
       .src_cfg_integ_o     (cfg_src_integ),
       .src_cfg_integ_info_o(cfg_src_integ_info),
       .sw_rollback_o       (cfg_sw_restore),

@@ -19,6 +19,7 @@ module ksl_config_sva (
     input logic [    `KSL_INFO_W-1:0] src_cfg_integ_info_o,
     input logic                       unlocked_reg,
     input logic                       inject_reg,
+    input logic [  `KSL_P2_IDX_W-1:0] inject_index_reg,
     input logic [   `KSL_P2_N*32-1:0] p2_true,
     input logic [   `KSL_P2_N*32-1:0] p2_inv,
     input logic                       hit_p2,
@@ -123,6 +124,19 @@ module ksl_config_sva (
   assert property (src_cfg_integ_o |->
       differ_q1[src_cfg_integ_info_o[`KSL_P2_IDX_W-1:0]] &&
       !differ_q2[src_cfg_integ_info_o[`KSL_P2_IDX_W-1:0]]);
+
+  // Nothing is stored for the reserved sources 21 to 31
+  a_reserved_reactions_empty :
+  assert property (p2_true[(`KSL_P2_REACT_INT0+2)*32+20+:12] == '0 &&
+      p2_true[(`KSL_P2_REACT_INT0+3)*32+:32] == '0);
+
+  // An injection past the last index selects no register
+  a_inject_index_range :
+  assert property (inject_reg && inject_index_reg >= `KSL_P2_IDX_W'(P2_N) |=> $stable(
+      p2_inv
+  ) && $stable(
+      p2_true
+  ));
 
   // ---------------------------------------------------------------------------
   // Reset ends with the copies in agreement

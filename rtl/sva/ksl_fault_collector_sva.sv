@@ -5,34 +5,38 @@
 `include "ksl_defs.vh"
 
 module ksl_fault_collector_sva (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic [`KSL_SRC_INT_N-1:0] src_int_i,
-    input logic                      alarm_valid_i,
-    input logic                      alarm_ack_o,
-    input logic [               6:0] alarm_src_i,
-    input logic [               1:0] alarm_kind_i,
-    input logic                      ff_clear_i,
-    input logic                      reset_req_clear_i,
-    input logic                      nmi_req_o,
-    input logic                      rollback_req_o,
-    input logic                      reset_req_o,
-    input logic [               1:0] fail_safe_o,
-    input logic                      fail_safe_active_o,
-    input logic                      ff_valid_o,
-    input logic [    `KSL_SRC_W-1:0] ff_src_o,
-    input logic [   `KSL_INFO_W-1:0] ff_info_o,
-    input logic                      multi_o,
-    input logic [`KSL_SRC_INT_N-1:0] sticky_int_o,
-    input logic                      frozen_a_reg,
-    input logic                      frozen_b_reg,
-    input logic [               1:0] rail_reg,
-    input logic [`KSL_SRC_INT_N-1:0] int_fire,
-    input logic                      alarm_hit,
-    input logic                      fire_any,
-    input logic                      nmi_event,
-    input logic                      rollback_event,
-    input logic                      fail_safe_event
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [         `KSL_SRC_INT_N-1:0] src_int_i,
+    input logic                               alarm_valid_i,
+    input logic                               alarm_ack_o,
+    input logic [                        6:0] alarm_src_i,
+    input logic [                        1:0] alarm_kind_i,
+    input logic                               ff_clear_i,
+    input logic                               reset_req_clear_i,
+    input logic                               nmi_req_o,
+    input logic                               rollback_req_o,
+    input logic                               reset_req_o,
+    input logic [                        1:0] fail_safe_o,
+    input logic                               fail_safe_active_o,
+    input logic                               ff_valid_o,
+    input logic [             `KSL_SRC_W-1:0] ff_src_o,
+    input logic [            `KSL_INFO_W-1:0] ff_info_o,
+    input logic                               multi_o,
+    input logic [         `KSL_SRC_INT_N-1:0] sticky_int_o,
+    input logic [           `KSL_ALARM_N-1:0] sticky_ext_o,
+    input logic [`KSL_SRC_N*`KSL_REACT_W-1:0] react_i,
+    input logic                               frozen_a_reg,
+    input logic                               frozen_b_reg,
+    input logic [                        1:0] rail_reg,
+    input logic [         `KSL_SRC_INT_N-1:0] int_fire,
+    input logic [         `KSL_SRC_INT_N-1:0] int_act,
+    input logic                               alarm_hit,
+    input logic                               alarm_act,
+    input logic                               fire_any,
+    input logic                               nmi_event,
+    input logic                               rollback_event,
+    input logic                               fail_safe_event
 );
 
   function automatic logic [`KSL_SRC_W-1:0] lowest_index(input logic [`KSL_SRC_INT_N-1:0] vector);
@@ -41,6 +45,21 @@ module ksl_fault_collector_sva (
       if (vector[k]) lowest_index = k[`KSL_SRC_W-1:0];
     end
   endfunction
+
+  // Code in force for a source, with escalation fixed at fail-safe
+  function automatic logic [`KSL_REACT_W-1:0] code_of(
+      input logic [`KSL_SRC_N*`KSL_REACT_W-1:0] table_bits, input logic [`KSL_SRC_W-1:0] source);
+    if (source == `KSL_SRC_W'(`KSL_SRC_ESCALATE)) code_of = `KSL_REACT_FAILSAFE;
+    else code_of = table_bits[source*`KSL_REACT_W+:`KSL_REACT_W];
+  endfunction
+
+  logic [`KSL_SRC_INT_N-1:0] enabled;
+
+  always_comb begin
+    for (int k = 0; k < `KSL_SRC_INT_N; k++) begin
+      enabled[k] = code_of(react_i, `KSL_SRC_W'(k)) != `KSL_REACT_DISABLED;
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -140,7 +159,7 @@ module ksl_fault_collector_sva (
   assert property (ff_valid_o && !ff_clear_i && fire_any |=> multi_o);
 
   a_lowest_internal_wins :
-  assert property (!ff_valid_o && int_fire != '0 |=> ff_src_o == $past(lowest_index(int_fire)));
+  assert property (!ff_valid_o && int_act != '0 |=> ff_src_o == $past(lowest_index(int_act)));
 
   // Only the fields of the source table reach the information word
   a_info_fields :
@@ -150,10 +169,39 @@ module ksl_fault_collector_sva (
   assert property (ff_valid_o && ff_src_o >= `KSL_SRC_W'(`KSL_SRC_EXT_BASE) |-> ff_info_o == '0);
 
   a_alarm_source_number :
-  assert property (!ff_valid_o && int_fire == '0 && alarm_hit |=>
+  assert property (!ff_valid_o && int_act == '0 && alarm_act |=>
       ff_src_o == `KSL_SRC_EXT_BASE + $past(
       alarm_src_i
   ));
+
+  // ---------------------------------------------------------------------------
+  // Disabled sources and external repeats
+  // ---------------------------------------------------------------------------
+  a_disabled_never_captured :
+  assert property (fire_any && !(ff_valid_o && !ff_clear_i) |=> code_of(
+      $past(react_i), ff_src_o
+  ) != `KSL_REACT_DISABLED);
+
+  a_disabled_internal_quiet :
+  assert property ((int_fire & enabled) == '0 && !alarm_act |->
+      !fire_any && !nmi_event && !rollback_event && !fail_safe_event);
+
+  a_external_acts_on_rise :
+  assert property (alarm_act |-> !sticky_ext_o[alarm_src_i]);
+
+  a_external_rise_sets :
+  assert property (alarm_act |=> sticky_ext_o[$past(alarm_src_i)]);
+
+  a_external_disabled_quiet :
+  assert property (alarm_hit && code_of(
+      react_i, `KSL_SRC_W'(`KSL_SRC_EXT_BASE) + `KSL_SRC_W'(alarm_src_i)
+  ) == `KSL_REACT_DISABLED |-> !alarm_act);
+
+  a_external_repeat_quiet :
+  assert property (alarm_hit && sticky_ext_o[alarm_src_i] |-> !alarm_act);
+
+  a_external_sticky_any_code :
+  assert property (alarm_hit |=> sticky_ext_o[$past(alarm_src_i)]);
 
   // ---------------------------------------------------------------------------
   // Coverage
@@ -163,6 +211,12 @@ module ksl_fault_collector_sva (
 
   c_multi :
   cover property ($rose(multi_o));
+
+  c_external_repeat :
+  cover property (alarm_hit && sticky_ext_o[alarm_src_i]);
+
+  c_disabled_fire :
+  cover property (int_fire != '0 && int_act == '0);
 
 endmodule
 
