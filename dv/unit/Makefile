@@ -38,8 +38,10 @@ TESTS_log        := log_fifo log_replay log_second_rollback
 TESTS_shadow     := shadow_commit shadow_restore shadow_r2_scrub_race \
                     shadow_r2_scrub_test_words shadow_wq_watermark shadow_st_ecc \
                     shadow_flop_upset
-TESTS_collector  := collector_reactions collector_capture collector_watchdog collector_failsafe
-TESTS_config     := config_regs config_key config_integrity config_injection
+TESTS_collector  := collector_reactions collector_capture collector_disabled_and_repeat \
+                    collector_watchdog collector_failsafe
+TESTS_config     := config_regs config_key config_integrity config_injection \
+                    config_map_changes
 TESTS_fanout     := fanout_delay
 TESTS_rollback   := rollback_sequence rollback_restart rollback_escalation rollback_restore_timeout
 TESTS_router_level1 := router_level1_saturate router_level1_random router_level1_throughput \

@@ -40,7 +40,6 @@ struct CollectorInput {
 // -----------------------------------------------------------------------------
 struct CollectorModel {
     uint8_t  react[kSources] = {};
-    bool     alarm_en[128]   = {};
     bool     wdg_en    = false;
     uint32_t wdg_open  = 0;
     uint32_t wdg_close = 0x100000;
@@ -90,9 +89,10 @@ struct CollectorModel {
             if (!fired[kWatchdog]) info[kWatchdog] = 0;
             fired[kWatchdog] = true;
         }
+        // an alarm or a level report fires its source, a heartbeat is dropped
         bool next_loopback = false;
         if (accepted && in.alarm_valid) {
-            if (in.alarm_kind == 0 && alarm_en[in.alarm_src]) fired[32 + in.alarm_src] = true;
+            if (in.alarm_kind == 0 || in.alarm_kind == 3) fired[32 + in.alarm_src] = true;
             if (in.alarm_kind == 1) {
                 next_loopback = true;
                 loopback_src  = in.alarm_src;
@@ -118,10 +118,17 @@ struct CollectorModel {
         }
         wdg_pending = detect;
 
+        // an enabled source acts, an external one only when its sticky bit rises
+        bool acts[kSources] = {};
+        for (unsigned s = 0; s < kSources; s++) {
+            unsigned code = s == kEscalate ? 5 : react[s];
+            acts[s] = fired[s] && code != 0 && (s < 32 || !sticky[s]);
+        }
+
         unsigned count = 0, lowest = kSources;
         bool any_nmi = false, any_rollback = false, any_reset = false, any_failsafe = false;
         for (unsigned s = 0; s < kSources; s++) {
-            if (!fired[s]) continue;
+            if (!acts[s]) continue;
             count++;
             if (lowest == kSources) lowest = s;
             unsigned code = react[s];
@@ -179,7 +186,6 @@ public:
         dut_->clk = 0;
         dut_->eval();
         set_reactions_default();
-        for (auto& enable : model_.alarm_en) enable = true;
     }
     ~CollectorBench() { dut_->final(); }
 
@@ -247,7 +253,6 @@ private:
         dut_->alarm_kind_i  = in.alarm_kind;
         for (unsigned w = 0; w < 15; w++) dut_->react_i[w] = 0;
         for (unsigned s = 0; s < kSources; s++) put_bits(dut_->react_i, 3 * s, 3, model_.react[s]);
-        for (unsigned a = 0; a < 128; a++) put_bits(dut_->alarm_en_i, a, 1, model_.alarm_en[a]);
         dut_->wdg_en_i            = model_.wdg_en;
         dut_->wdg_open_i          = model_.wdg_open;
         dut_->wdg_close_i         = model_.wdg_close;
@@ -366,6 +371,11 @@ KSL_TEST(collector_reactions, 50000) {
             }
             bench.step(in);
             bench.idle(4);
+            bool sticky = source < 32 ? (bench.dut().sticky_int_o >> source) & 1
+                                      : get_bits(bench.dut().sticky_ext_o, source - 32, 1);
+            check.eq("sticky for code", sticky, 1);
+            check.eq("first fault for code", bench.dut().ff_valid_o, code != 0);
+            check.eq("multiple flag for code", bench.dut().multi_o, 0);
             check.eq("nmi pulses for code", bench.nmi_pulses - nmi, code == 2);
             check.eq("rollback pulses for code", bench.rollback_pulses - rollback, code == 3);
             check.eq("irq level for code", bench.dut().irq_fault_o, code == 1);
@@ -413,10 +423,10 @@ KSL_TEST(collector_reactions, 50000) {
         check.eq("escalation fail-safe", bench.fail_safe_seen(), 1);
     }
 
-    // disabled alarms, loopback and heartbeat packets take no reaction
+    // disabled alarms, repeats, level reports, loopback and heartbeat packets
     bench.reset();
     bench.set_reactions_default();
-    for (unsigned a = 0; a < 128; a++) bench.model().alarm_en[a] = rng.pct(50);
+    for (unsigned a = 0; a < 128; a++) bench.model().react[32 + a] = rng.pct(50) ? 0 : 1 + rng.below(3);
     for (unsigned n = 0; n < 2000; n++) {
         CollectorInput in;
         if (rng.pct(60)) {
@@ -497,6 +507,118 @@ KSL_TEST(collector_capture, 50000) {
     for (unsigned n = 0; n < 8000; n++) {
         bench.step(random_input(rng, 40, 15, false, bench.model()));
         if (n == 5000) bench.reset(1);
+    }
+}
+
+KSL_TEST(collector_disabled_and_repeat, 50000) {
+    CollectorBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.reset();
+    bench.idle(3);
+
+    auto fire_internal = [&](unsigned source) {
+        CollectorInput in;
+        in.src          = 1u << source;
+        in.info[source] = rng.u32();
+        bench.step(in);
+        bench.idle(2);
+    };
+    auto fire_external = [&](unsigned leaf, unsigned kind) {
+        CollectorInput in;
+        in.alarm_valid = true;
+        in.alarm_src   = leaf;
+        in.alarm_kind  = kind;
+        bench.step(in);
+        bench.idle(2);
+    };
+    auto clear_all = [&]() {
+        CollectorInput in;
+        in.ff_clear = true;
+        in.reset_req_clear = true;
+        in.w1c_int = 0xFFFFFFFFu;
+        for (auto& word : in.w1c_ext) word = 0xFFFFFFFFu;
+        bench.step(in);
+        bench.idle(1);
+    };
+
+    for (unsigned round = 0; round < 40; round++) {
+        bench.reset(2);
+        bench.set_reactions_default();
+        bench.idle(2);
+        unsigned internal = rng.below(kDefinedSources);
+        if (internal == kEscalate) internal = 0;
+        unsigned leaf = rng.below(128);
+
+        // a disabled source records its sticky bit and nothing else
+        bench.model().react[internal] = 0;
+        bench.model().react[32 + leaf] = 0;
+        uint64_t rollback = bench.rollback_pulses;
+        fire_internal(internal);
+        fire_external(leaf, rng.pct(50) ? 0 : 3);
+        check.eq("disabled internal sticky", (bench.dut().sticky_int_o >> internal) & 1, 1);
+        check.eq("disabled external sticky", get_bits(bench.dut().sticky_ext_o, leaf, 1), 1);
+        check.eq("disabled sources not captured", bench.dut().ff_valid_o, 0);
+        check.eq("disabled sources set no multiple flag", bench.dut().multi_o, 0);
+        check.eq("disabled sources take no interrupt", bench.dut().irq_fault_o, 0);
+
+        // the code changed between firings: an internal source acts at once
+        bench.model().react[internal] = 3;
+        fire_internal(internal);
+        check.eq("internal acts after the code change", bench.rollback_pulses - rollback, 1);
+        check.eq("internal captured after the code change", bench.dut().ff_src_o, internal);
+
+        // an external source with its sticky bit still set does nothing more
+        bench.model().react[32 + leaf] = 3;
+        fire_external(leaf, 0);
+        fire_external(leaf, 3);
+        check.eq("external repeat while sticky", bench.rollback_pulses - rollback, 1);
+        check.eq("external repeat sets no multiple flag", bench.dut().multi_o, 0);
+
+        // after a W1C of its sticky bit it acts again
+        CollectorInput clear;
+        clear.w1c_ext[leaf / 32] = 1u << (leaf % 32);
+        bench.step(clear);
+        bench.idle(1);
+        fire_external(leaf, round % 2 ? 3 : 0);
+        check.eq("external acts after W1C", bench.rollback_pulses - rollback, 2);
+        check.eq("external after W1C sets the multiple flag", bench.dut().multi_o, 1);
+
+        // a W1C in the cycle of the alarm leaves the bit set, so nothing acts
+        CollectorInput both;
+        both.alarm_valid = true;
+        both.alarm_src   = leaf;
+        both.w1c_ext[leaf / 32] = 1u << (leaf % 32);
+        bench.step(both);
+        bench.idle(2);
+        check.eq("alarm against its own W1C", bench.rollback_pulses - rollback, 2);
+
+        // a level report is an alarm of its source, first fault included
+        clear_all();
+        unsigned other = (leaf + 1 + rng.below(127)) % 128;
+        bench.model().react[32 + other] = 4;
+        fire_external(other, 3);
+        check.eq("level report captured", bench.dut().ff_src_o, 32 + other);
+        check.eq("level report reaction", bench.dut().reset_req_o, 1);
+        fire_external(other, 3);
+        check.eq("repeated level report", bench.dut().multi_o, 0);
+
+        // heartbeats and loopbacks never touch a sticky bit
+        clear_all();
+        fire_external(other, 2);
+        fire_external(other, 1);
+        check.eq("heartbeat and loopback leave sticky clear", get_bits(bench.dut().sticky_ext_o, other, 1), 0);
+        check.eq("heartbeat and loopback not captured", bench.dut().ff_valid_o, 0);
+    }
+
+    // random codes including 0, every packet kind, every clear
+    for (unsigned s = 0; s < kSources; s++) bench.model().react[s] = rng.pct(30) ? 0 : rng.below(5);
+    bench.model().react[kEscalate] = rng.below(5);
+    for (unsigned n = 0; n < 8000; n++) {
+        bench.step(random_input(rng, 40, 15, false, bench.model()));
+        if (rng.pct(1)) {
+            unsigned s = rng.below(kSources);
+            if (s != kEscalate) bench.model().react[s] = rng.below(5);
+        }
     }
 }
 

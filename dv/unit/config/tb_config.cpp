@@ -12,7 +12,9 @@ static const uint32_t kBuildDual  = 0x00000221u;
 static const uint32_t kKeyFirst   = 0x4B534C55u;
 static const uint32_t kKeySecond  = 0xB4ACB3AAu;
 static const uint32_t kWdgKey     = 0x5AFEC0DEu;
-static const unsigned kP2Count    = 42;
+static const unsigned kP2Count    = 38;
+static const unsigned kP2RestoreTmo = 36;
+static const unsigned kP2HbPeriod   = 37;
 
 struct SafetyRegister {
     uint16_t address;
@@ -31,10 +33,12 @@ static std::vector<SafetyRegister> build_safety() {
         regs.push_back({(uint16_t)(0x040 + 8 * n), 0xFFFFF001u, 0});
         regs.push_back({(uint16_t)(0x044 + 8 * n), 0xFFFFF000u, 0});
     }
-    const uint32_t react_int[4] = {0x11511553u, 0x11141551u, 0x00055153u, 0};
-    for (unsigned k = 0; k < 4; k++) regs.push_back({(uint16_t)(0x100 + 4 * k), 0x77777777u, react_int[k]});
+    // sources 21 to 31 are reserved and keep no reaction
+    const uint32_t react_int[4]      = {0x11511553u, 0x11141551u, 0x00055153u, 0};
+    const uint32_t react_int_mask[4] = {0x77777777u, 0x77777777u, 0x00077777u, 0};
+    for (unsigned k = 0; k < 4; k++)
+        regs.push_back({(uint16_t)(0x100 + 4 * k), react_int_mask[k], react_int[k]});
     for (unsigned k = 0; k < 16; k++) regs.push_back({(uint16_t)(0x140 + 4 * k), 0x77777777u, 0x11111111u});
-    for (unsigned k = 0; k < 4; k++) regs.push_back({(uint16_t)(0x180 + 4 * k), 0xFFFFFFFFu, 0xFFFFFFFFu});
     regs.push_back({0x034, 0x0000FFFFu, 0x00000100u});
     regs.push_back({0x038, 0x0000FFFFu, 0x00000400u});
     return regs;
@@ -464,9 +468,8 @@ private:
                 check_.fail("react_o of source %u seen %u expected %u", s,
                             (unsigned)get_bits(dut_->react_o, 3 * s, 3), expected);
         }
-        for (unsigned k = 0; k < 4; k++) check_.eq("alarm_en_o", dut_->alarm_en_o[k], v[36 + k]);
-        check_.eq("restore_tmo_o", dut_->restore_tmo_o, v[40]);
-        check_.eq("hb_period_o", dut_->hb_period_o, v[41] < 256 ? 256u : v[41]);
+        check_.eq("restore_tmo_o", dut_->restore_tmo_o, v[kP2RestoreTmo]);
+        check_.eq("hb_period_o", dut_->hb_period_o, v[kP2HbPeriod] < 256 ? 256u : v[kP2HbPeriod]);
         check_.checks++;
     }
 
@@ -624,6 +627,7 @@ KSL_TEST(config_integrity, 100000) {
     bench.unlock();
     for (unsigned index = 0; index < kP2Count; index++) {
         uint32_t mask = kSafety[index].mask;
+        if (mask == 0) continue;
         unsigned bit;
         do bit = rng.below(32); while (!((mask >> bit) & 1));
         uint64_t before = bench.integrity_pulses;
@@ -693,6 +697,63 @@ KSL_TEST(config_injection, 50000) {
         if (rng.pct(10)) bench.unlock();
     }
     check.expect(bench.command_pulses > 100, "command pulses raised");
+}
+
+KSL_TEST(config_map_changes, 50000) {
+    ConfigBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.reset();
+    bench.idle(2);
+
+    // the former alarm-enable words are unmapped, locked or not
+    for (unsigned pass = 0; pass < 2; pass++) {
+        if (pass == 1) bench.unlock();
+        for (uint32_t address = 0x180; address < 0x190; address += 4) {
+            ApbResult r = bench.read(address);
+            check.eq("unmapped read error", r.error, 1);
+            check.eq("unmapped read data", r.data, 0);
+            r = bench.write(address, 0xFFFFFFFFu);
+            check.eq("unmapped write error", r.error, 1);
+            check.eq("unmapped read after write", bench.read(address).data, 0);
+        }
+    }
+
+    // reactions of the reserved sources read 0 whatever is written
+    const uint32_t patterns[] = {0xFFFFFFFFu, 0x77777777u, 0x12345678u, 0};
+    for (uint32_t pattern : patterns) {
+        bench.write(0x108, pattern);
+        bench.write(0x10C, pattern);
+        check.eq("REACT_INT2 reserved nibbles", bench.read(0x108).data, pattern & 0x00077777u);
+        check.eq("REACT_INT3 stores nothing", bench.read(0x10C).data, 0);
+    }
+
+    // INJ_CFG on the relocated indices and just past the table
+    const unsigned indices[] = {kP2RestoreTmo, kP2HbPeriod, kP2Count, kP2Count + 1, 63};
+    for (unsigned index : indices) {
+        for (unsigned n = 0; n < 4; n++) {
+            unsigned bit = rng.below(16);
+            uint64_t before = bench.integrity_pulses;
+            bench.write(0x06C, 0x80000000u | (bit << 8) | index);
+            bench.idle(5);
+            check.eq("integrity pulses for an INJ_CFG index", bench.integrity_pulses - before,
+                     index < kP2Count ? 1u : 0u);
+            if (index < kP2Count) bench.write(kSafety[index].address, rng.u32());
+            bench.idle(2);
+        }
+    }
+
+    // INJ_CFG on REACT_INT3, and on reserved nibbles of REACT_INT2, has no effect
+    for (unsigned bit = 0; bit < 32; bit++) {
+        uint64_t before = bench.integrity_pulses;
+        bench.write(0x06C, 0x80000000u | (bit << 8) | 19);
+        bench.idle(4);
+        check.eq("INJ_CFG on REACT_INT3", bench.integrity_pulses - before, 0);
+        if (bit >= 20) {
+            bench.write(0x06C, 0x80000000u | (bit << 8) | 18);
+            bench.idle(4);
+            check.eq("INJ_CFG on a reserved nibble", bench.integrity_pulses - before, 0);
+        }
+    }
 }
 
 int main(int argc, char** argv) { return run_unit_main(argc, argv); }
