@@ -2077,11 +2077,11 @@ Port                      Direction  Width   Description
 ``alarm_valid_i``         in         1       Alarm packet valid
 ``alarm_ack_o``           out        1       Alarm packet acknowledge
 ``alarm_src_i``           in         7       Alarm number (source ``32+alarm_src_i``)
-``alarm_kind_i``          in         2       0 alarm, 1 loopback, 2 heartbeat
+``alarm_kind_i``          in         2       0 alarm, 1 loopback, 2 heartbeat, 3 level
+                                             report
 ``loopback_valid_o``      out        1       Loopback packet received (one cycle)
 ``loopback_src_o``        out        7       Alarm number of that loopback
 ``react_i``               in         480     Reaction of source ``s`` at bits [3s+2:3s]
-``alarm_en_i``            in         128     Enable of each external alarm
 ``wdg_en_i``              in         1       Watchdog enable (CTRL bit 3)
 ``wdg_open_i``            in         32      WDG_OPEN
 ``wdg_close_i``           in         32      WDG_CLOSE
@@ -2109,22 +2109,35 @@ Sources and capture
 -------------------
 
 A source fires in cycle *t* when its ``src_int_i`` bit is high, or, for an
-external source, when an alarm packet (kind 0) is accepted in cycle *t* and
-its ``alarm_en_i`` bit is set. A disabled alarm is accepted and dropped. The
-watchdog raises source 12 from inside the collector, in addition to
-``src_int_i[12]``.
+external source, when an alarm (kind 0) or a level report (kind 3) naming it
+is accepted in cycle *t*. The watchdog raises source 12 from inside the
+collector, in addition to ``src_int_i[12]``. In cycle *t+1* the sticky bit
+of every source that fired in *t* is set, whatever its reaction code.
+
+A source that fires also acts when both conditions below hold. Only a
+source that acts takes its reaction and counts for the first-fault register
+and the multiple-fault flag.
+
+* Its code in cycle *t* is not 0. Source 1 always counts as fail-safe.
+* It is internal, or it is external and its sticky bit is clear in cycle
+  *t*, so the bit rises in *t+1*.
+
+A repeated alarm or level report of an external source whose sticky bit is
+still set therefore changes nothing. A W1C of that bit in the same cycle as
+the packet does not help, because the bit stays set. The sticky bit of the
+packet's source is read through a 128-to-1 multiplexer on ``alarm_src_i``,
+in parallel with the multiplexer of its reaction code.
 
 Sources 21 to 31 are reserved. Their ``src_int_i`` bits are ignored, and
 their sticky bits read 0.
 
-In cycle *t+1* the sticky bit of every source that fired in *t* is set. The
-first-fault register captures when it is empty: it takes the lowest source
-number that fired and that source's information word. Only the bits that the
-source table of the Interface Specification defines for that source are
-kept, and the others read 0. External sources carry information word 0, and
-so does the watchdog. The multiple-fault flag is set
-when a source fires while a first fault is already held, or when two or more
-sources fire in one cycle. Both stay until FAULT_CLEAR bit 0.
+The first-fault register captures when it is empty: it takes the lowest
+source number that acts and that source's information word. Only the bits
+that the source table of the Interface Specification defines for that source
+are kept, and the others read 0. External sources carry information word 0,
+and so does the watchdog. The multiple-fault flag is set when a source acts
+while a first fault is already held, or when two or more sources act in one
+cycle. Both stay until FAULT_CLEAR bit 0.
 
 Because internal sources number below every external one and at most one
 packet is accepted per cycle, an internal source always wins the first-fault
@@ -2135,13 +2148,13 @@ Reactions
 
 Each source has a three-bit reaction code, listed in the table below. Source 1
 (rollback escalation) takes fail-safe whatever its code, and its stored code
-has no effect. The outputs change in cycle *t+1* for a source that fires in
+has no effect. The outputs change in cycle *t+1* for a source that acts in
 cycle *t*.
 
 =====  =============  ================================================================
 Code   Reaction       Output
 =====  =============  ================================================================
-0      None           Sticky status only
+0      Disabled       Sticky status only
 1      Interrupt      ``irq_fault_o`` high while any sticky source with code 1 is set
 2      NMI            ``nmi_req_o`` high for one cycle
 3      Rollback       ``rollback_req_o`` high for one cycle
@@ -2152,7 +2165,9 @@ Code   Reaction       Output
 
 ``irq_fault_o`` is recomputed every cycle from the sticky bits and the
 current codes, so a change of a reaction register or a W1C takes effect one
-cycle later. Two sources with code 2 (or 3) in one cycle give one pulse.
+cycle later. A source whose sticky bit was set while it had code 0 raises
+``irq_fault_o`` once its code becomes 1. Two sources with code 2 (or 3) in
+one cycle give one pulse.
 
 Windowed watchdog
 -----------------
@@ -2200,9 +2215,9 @@ and in the first cycle after reset, and high from then on, so a packet is
 accepted in every cycle in which ``alarm_valid_i`` is high. The sender must
 hold the packet while ``alarm_ack_o`` is low. A loopback packet (kind 1) sets
 ``loopback_valid_o`` for one cycle in the next cycle with its alarm number on
-``loopback_src_o``. It takes no reaction and sets no sticky bit, whatever the
-alarm enable. Heartbeat packets (kind 2) and kind 3 are accepted and take no
-reaction.
+``loopback_src_o``. It takes no reaction and sets no sticky bit. Heartbeat
+packets (kind 2) are accepted and dropped. A level report (kind 3) is handled
+as an alarm of the source it names.
 
 Simultaneous events
 -------------------
