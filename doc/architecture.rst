@@ -2412,7 +2412,7 @@ Safety settings
 ---------------
 
 Each P2 register is held twice: a true copy and a copy that stores the
-complement. The forty-two registers are numbered by the P2 index in the
+complement. The thirty-eight registers are numbered by the P2 index in the
 table below, which INJ_CFG uses and which the integrity source reports.
 
 =========  ====================================
@@ -2423,12 +2423,13 @@ Index      Register
 8 to 15    WIN0_BASE, WIN0_MASK, WIN1_BASE, ... WIN3_MASK
 16 to 19   REACT_INT0 to REACT_INT3
 20 to 35   REACT_EXT0 to REACT_EXT15
-36 to 39   ALARM_EN0 to ALARM_EN3
-40, 41     RESTORE_TMO, HB_PERIOD
+36, 37     RESTORE_TMO, HB_PERIOD
 =========  ====================================
 
 Each output carries the true copy, except ``hb_period_o``, which carries
-HB_PERIOD raised to 256 when it is below 256.
+HB_PERIOD raised to 256 when it is below 256. The reactions of the reserved
+sources 21 to 31 are not stored, so REACT_INT2 holds only bits [18:0] and
+REACT_INT3 holds no bit at all. Their codes reach the collector as 0.
 
 A write updates both copies in the same cycle. Every cycle each register's
 copies are compared over all its stored bits. In the first cycle in which a
@@ -2454,8 +2455,8 @@ a write in access cycle *t*:
   nothing to the mask.
 * INJ_CFG rewrites the inverted copy of the chosen register at the end of
   *t+1* with the complement of its true copy, the chosen bit flipped.
-  ``src_cfg_integ_o`` pulses in *t+3*. An index above 41, or a bit that the
-  register does not store, changes nothing and raises nothing. Only the
+  ``src_cfg_integ_o`` pulses in *t+3*. An index of 38 or more, or a bit
+  that the register does not store, changes nothing and raises nothing. Only the
   inverted copy changes, so the outputs and the read value keep the true
   copy.
 * INJ_ALARM pulses ``inj_alarm_valid_o`` in *t+1* with the leaf number on
@@ -2485,8 +2486,9 @@ Implementation
 ==============
 
 The P2 banks sit in ``ksl_config_regs``. Each copy of each register loads
-through its own clock gate (``ksl_clock_gate``), 84 gates in all, and only
-the named bits are stored, 968 bits per copy. The table of stored bits and
+through its own clock gate (``ksl_clock_gate``), 74 gates in all, and only
+the named bits are stored, 807 bits per copy. REACT_INT3, which stores no
+bit, has neither flops nor gates. The table of stored bits and
 reset values is kept in ``ksl_config`` and passed to the banks as
 parameters, so the compare and the read path of the configuration unit see
 the bits that are not stored as constants even when the hierarchy is kept.
@@ -2504,14 +2506,21 @@ reads the registered sticky bits of the alarms. The first-fault information
 multiplexer carries only the bits that the source table defines, and
 reserved sources have no logic. One magnitude comparator serves the
 watchdog, against WDG_OPEN in a service cycle and against WDG_CLOSE in any
-other cycle.
+other cycle. The alarm's sticky bit is read through a second 128-way
+selection on the same source number, which replaces the selection of a
+separate enable bit.
 
 Both units carry bound SystemVerilog checkers (``ksl_fault_collector_sva``
 and ``ksl_config_sva``). They check the APB4 phases and that PSLVERR appears
 only in an access phase, that locked P2 writes are refused and change
 nothing, that the fail-safe pair never toggles once frozen, that the first
 fault is stable until cleared, and that the integrity source fires for every
-new difference between the copies.
+new difference between the copies. The collector checker also checks that a
+source with code 0 is never captured and takes no reaction, that an external
+source acts only when its sticky bit is clear and rises, and that every alarm
+or level report sets its sticky bit. The configuration checker checks that
+the reserved reaction bits stay 0 and that an INJ_CFG index past the table
+changes neither copy.
 
 Wrappers
 ========
