@@ -191,7 +191,7 @@ Data requests      A load or store that does not trap before its access issues
                    retired.
 Fetch              Reads only, ARSIZE of 4 bytes, single beat, INCR up to 16
                    beats or WRAP of 2, 4, 8 or 16 beats, never crossing 4 KB.
-Retire after fetch A core retires at most 8 records (``RETIRE_AHEAD``) after
+Fetch ahead        A core retires at most 8 records (``RETIRE_AHEAD``) after
                    the last instruction-read beat that it accepted, counting
                    instructions, trap entries and halt entries. A core with a
                    larger fetch buffer or an instruction cache must refetch
