@@ -40,8 +40,9 @@ Shadow state               ``ksl_shadow``,                  Commit of the checke
 Rollback sequencer         ``ksl_rollback``                 Freeze, reset, restore, drain, resume,
                                                             escalation
 Alarm network              ``ksl_alarm_tree``,              Leaf synchronizers, router tree,
-                           ``ksl_alarm_router``,            heartbeat, dead-link monitor, root
-                           ``ksl_alarm_leaf``               parity check
+                           ``ksl_alarm_router``,            heartbeat, level report, dead-link
+                           ``ksl_alarm_leaf``               monitor, loopback sequencer, root
+                                                            parity check
 Fault collector            ``ksl_fault_collector``          Reactions, capture, watchdog, fail-safe
                                                             pair
 Configuration              ``ksl_config``,                  APB4 registers, key, safety settings held
@@ -1748,15 +1749,16 @@ Alarm Network
 The alarm network (``ksl_alarm_tree``) carries the 128 alarm pins, the
 self-test loopbacks and a heartbeat per subtree to the collector's alarm
 port. Each pin has a leaf (``ksl_alarm_leaf``), and the leaves feed a tree of
-43 four-input routers (``ksl_alarm_router``) with fixed routing toward the
-root. The router follows the low-cost router of *Redes-em-Chip de Baixo
-Custo* (R. da Silva Cardozo, UFRGS, 2005), chapter 3, in four points:
-handshake flow control on every link (sections 3.3 and 3.4), distributed
-round-robin arbitration that cannot starve an input (section 3.1.4),
-deterministic routing (section 3.1.2), and one internal channel shared by
-all inputs (section 3.1.1). Every packet moves toward the root and never
-waits for a packet further from it, so the tree can neither deadlock nor
-livelock.
+43 routers (``ksl_alarm_router``) with fixed routing toward the root. The
+router follows the low-cost router of *Redes-em-Chip de Baixo Custo* (R. da
+Silva Cardozo, UFRGS, 2005), chapter 3, in four points: handshake flow
+control on every link (sections 3.3 and 3.4), distributed round-robin
+arbitration that cannot starve an input (section 3.1.4), deterministic
+routing (section 3.1.2), and one internal channel shared by all inputs
+(section 3.1.1). It departs from it in its buffering: levels 1 and 2 store
+no packet, and a leaf's pending bit is held until the packet is written into
+a level-3 register. Every packet moves toward the root and never waits for a
+packet further from it, so the tree can neither deadlock nor livelock.
 
 The modules are listed in the table below.
 
@@ -1765,11 +1767,14 @@ Module                  Content
 ======================  =================================================
 ``ksl_alarm_tree``      Leaves, routers, heartbeat counter and slot
                         decode, dead-link monitor, parity check at the
-                        root, injection and loopback decode
-``ksl_alarm_router``    Four input links, round-robin arbiter, two-entry
-                        output stage, heartbeat insertion at level 1
-``ksl_alarm_leaf``      Synchronizer, edge detector, alarm and loopback
-                        pending bits, leaf link
+                        root, loopback sequencer, injection and test line
+                        decode
+``ksl_alarm_router``    Two or four input links, round-robin arbiter,
+                        output passed through or held in one register,
+                        heartbeat and level report at level 1, loopback
+                        label and parity at level 3
+``ksl_alarm_leaf``      Synchronizer with its test input, edge register,
+                        pending bit
 ======================  =================================================
 
 Tree
@@ -1777,38 +1782,44 @@ Tree
 
 The tree has four levels, given in the table below. Leaf ``k`` drives input
 ``k mod 4`` of level-1 router ``k/4``, and router ``j`` of one level drives
-input ``j mod 4`` of router ``j/4`` of the next. The root uses inputs 0 and
-1, and its inputs 2 and 3 are tied idle.
+input ``j mod 4`` of router ``j/4`` of the next. The root has two inputs.
 
-=======  =======  ==============================  =====================
-Level    Routers  Inputs                          Input payload (bits)
-=======  =======  ==============================  =====================
-1        32       Leaves ``4r`` to ``4r+3``        3
-2        8        Level-1 routers ``4q`` to        10
+=======  =======  ==============================  ===========  ==========
+Level    Routers  Inputs                          Output       Output bits
+=======  =======  ==============================  ===========  ==========
+1        32       Leaves ``4r`` to ``4r+3``        Passed       4
+2        8        Level-1 routers ``4q`` to       Passed       6
                   ``4q+3``
-3        2        Level-2 routers ``4p`` to        10
+3        2        Level-2 routers ``4p`` to       Register     9
                   ``4p+3``
-Root     1        Level-3 routers 0 and 1         10
-=======  =======  ==============================  =====================
+Root     1        Level-3 routers 0 and 1         Register     10
+=======  =======  ==============================  ===========  ==========
 
-A packet holds ``[6:0]`` source, ``[8:7]`` kind and ``[9]`` parity, even
-over all ten bits. A leaf link carries ``[1:0]`` kind and ``[2]`` parity,
-even over its three bits. The level-1 router adds the source from its own
-number and the input port, and folds the parity of the source bits into the
-parity bit instead of recomputing it, so a bit flipped on a leaf link still
-shows at the root.
+A leaf link carries valid and acknowledge only. Each level appends its
+granted input number to the packet below the kind, so the level-1 output is
+``{kind, k mod 4}`` and the root's register holds the whole packet
+``{parity, kind, source}``. A level-1 router sets the kind to 0 for a leaf
+packet and to 2 or 3 for its heartbeat. The level-3 router sets the kind to
+1 for the labelled loopback packet and adds the parity bit, so the parity
+covers the two registers and the links between them and the collector.
 
 Links
 -----
 
 Every link has a valid from the sender and an acknowledge from the receiver.
-A transfer happens in a cycle in which both are high. The sender holds valid
-and its payload stable until the transfer. The receiver drives the
-acknowledge from a register and raises it only toward an input that held
-valid in the previous cycle without a transfer, which by the sender's rule
-still holds it. The acknowledge is therefore never high without valid, and
-one input can transfer at most every second cycle. Throughput comes from
-alternating between inputs.
+A transfer happens in a cycle in which both are high. A leaf and a
+registered router output hold valid and the payload until the transfer. The
+output of a passing router is valid while any of its inputs is valid, and
+its payload is that of the input granted in the cycle, so it may change
+without a transfer when another input wins. Nothing is lost by that,
+because every input still holds its own packet.
+
+An input is acknowledged in the cycle in which its arbiter grants it and
+the register that takes the packet is empty or is being emptied. For a
+level-1 or level-2 input that register is the level-3 register above it, so
+the acknowledge is the AND of the grants on the way up and of the level-3
+take, and it reaches the leaf in the same cycle. Each link can carry one
+packet per cycle.
 
 Router ports
 ------------
@@ -1818,124 +1829,149 @@ The router takes the parameters below.
 =============  =======  ======================================================
 Parameter      Default  Meaning
 =============  =======  ======================================================
-``LEVEL1``     0        1 for a level-1 router: inputs are leaf links and it
-                        inserts heartbeats
-``ROUTER_ID``  0        Level-1 router number ``r`` (leaves ``4r`` to
-                        ``4r+3``), unused at other levels
-``IN_W``       10       Input payload width, ``KSL_ALM_LEAF_PKT_W`` (3) at
-                        level 1 and ``KSL_ALM_PKT_W`` (10) elsewhere
+``INPUTS``     4        Number of inputs, 2 or 4
+``IN_W``       4        Input payload width (the leaf's level at level 1)
+``SRC_IN``     2        Source bits already in the input payload
+``LEVEL1``     0        1 for a level-1 router: heartbeat and level report
+``BUFFERED``   0        1 for a one-entry output register
+``SEAL``       0        1 for the first registered level: loopback label and
+                        parity
+``ROUTER_ID``  0        Router number, which gives source bit 6 at level 3
 =============  =======  ======================================================
 
 The router has the ports below.
 
-================  =========  ==========  ============================================
-Port              Direction  Width       Description
-================  =========  ==========  ============================================
-``clk``           in         1           Clock
-``rst_n``         in         1           Synchronous reset, active low
-``in_valid_i``    in         4           Valid of each input
-``in_ack_o``      out        4           Acknowledge of each input, from a register
-``in_pkt_i``      in         4 x IN_W    Payload of input ``k`` at
-                                         ``[IN_W*k +: IN_W]``
-``out_valid_o``   out        1           Output stage holds a packet
-``out_ack_i``     in         1           Acknowledge from the next level
-``out_pkt_o``     out        10          Oldest packet of the output stage
-``hb_slot_i``     in         1           Level 1 only, one-cycle pulse in this
-                                         router's heartbeat slot
-================  =========  ==========  ============================================
+==================  =========  ==============  ============================================
+Port                Direction  Width           Description
+==================  =========  ==============  ============================================
+``clk``             in         1               Clock
+``rst_n``           in         1               Synchronous reset, active low
+``in_valid_i``      in         INPUTS          Valid of each input
+``in_ack_o``        out        INPUTS          Acknowledge of each input, combinational
+``in_pkt_i``        in         INPUTS x IN_W   Payload of input ``k`` at
+                                               ``[IN_W*k +: IN_W]``
+``out_valid_o``     out        1               Output valid
+``out_ack_i``       in         1               Acknowledge from the next level
+``out_pkt_o``       out        OUT_W           Output packet
+``hb_slot_i``       in         1               Level 1 only, one-cycle pulse in this
+                                               router's heartbeat slot
+``hb_hold_i``       in         1               Level 1 only, holds the heartbeat back
+``mark_i``          in         1               Level 3 only, label the followed leaf's packet
+``mark_leaf_i``     in         7               Level 3 only, followed leaf
+``leaf_taken_o``    out        1               Level 3 only, a packet of the followed leaf
+                                               is taken in this cycle
+==================  =========  ==============  ============================================
 
 Router rules
 ------------
 
-The router keeps the rules below, which its testbench checks.
+The router keeps the rules below, which its testbench and ``ksl_alarm_sva``
+check.
 
-1. A transfer on any link happens in a cycle in which valid and acknowledge
-   are both high, and the sender holds valid and payload stable until then.
-   ``in_ack_o[k]`` is high only while ``in_valid_i[k]`` is high, and the
-   router raises it only toward an input that held valid in the previous
-   cycle without a transfer.
-2. The output stage holds two packets, first in first out.
-   ``out_valid_o`` is high while it holds a packet, and ``out_pkt_o`` is the
-   oldest one. A packet accepted on an input in cycle *t* can be presented
-   from cycle *t+1*. No packet is lost, duplicated or changed. A level-1
-   router builds source ``{ROUTER_ID, k}`` for input ``k``, takes the kind
-   from the leaf payload, and sets the parity to the leaf parity XOR
-   ``^source``.
-3. With ``out_ack_i`` held high and at least two inputs holding valid, the
-   router transfers one packet per cycle after the first.
-4. While input ``k`` holds valid, at most three transfers of other inputs
-   happen before its own. Packets of one input leave in arrival order.
-5. At level 1, ``hb_slot_i`` sets a pending heartbeat only if no input
-   packet was transferred since the previous ``hb_slot_i`` pulse, counting
-   the cycle of the pulse itself. The pending heartbeat (source
-   ``{ROUTER_ID, 2'b00}``, kind 2, correct parity) enters the output stage
-   only in a cycle in which no input holds valid and the stage has room, so
-   it delays an input packet by at most one transfer. A pulse while a
-   heartbeat is still pending adds nothing.
-6. ``in_ack_o`` and ``out_valid_o`` are low from the first clock edge that
-   samples ``rst_n`` low up to and including the first cycle after the edge
-   that samples it high again, and the output stage is empty after reset.
-   Reset is synchronous, so in the cycle in which ``rst_n`` is low but not
-   yet sampled the router still behaves as before.
+1. ``in_ack_o[k]`` is high only while ``in_valid_i[k]`` is high, at most one
+   input is acknowledged per cycle, and an input is acknowledged in every
+   cycle in which some input is valid and the output takes a packet.
+2. A passing router's output transfer is exactly one input transfer in the
+   same cycle, or a level-1 heartbeat. A registered router presents a packet
+   accepted in cycle *t* from cycle *t+1* until its transfer. No packet is
+   lost, duplicated or changed, apart from the appended input number, the
+   loopback label and the parity.
+3. While input ``k`` holds valid, at most three transfers of other inputs
+   happen before its own.
+4. At level 1, ``hb_slot_i`` sets a pending heartbeat only if no leaf packet
+   was transferred since the previous pulse, counting the cycle of the pulse
+   itself. The heartbeat is offered only in a cycle in which no leaf is
+   valid and ``hb_hold_i`` is low, as kind 2 with input number 0 when no
+   level is high, or as kind 3 naming the first high level at or after the
+   report pointer. The pointer is 0 after reset and steps by one with each
+   heartbeat transfer.
+5. A registered output is empty after reset. Reset is synchronous.
 
 Router design
 -------------
 
-The arbiter works one cycle ahead. At the end of cycle *t* it takes the
-inputs that are valid in *t* and not acknowledged in *t*, and grants the
-first of them after the last granted input, in the order 0, 1, 2, 3. The
-grant is a fixed priority table for each of the four values of the
-last-granted pointer. It is loaded into the acknowledge register only if the
-output stage will have room in *t+1*, that is when the stage will not hold
-two packets after the pushes and the pop of cycle *t*. The last-granted
-pointer moves only with a grant. The one-hot acknowledge register also
-selects the input payload that is written into the output stage, so the
-shared internal channel is one four-way AND-OR selection.
+The arbiter is a tree of three two-way round-robin nodes, each with one
+flop that points at the side to serve next. The root node chooses between
+inputs 0 and 1 and inputs 2 and 3, and each pair node within its pair. A
+node turns to its other side after it has served one, so a waiting input
+sees at most three transfers of others: one from the other pair, its
+sibling, and the other pair again. The grants select the payload in one
+AND-OR channel, and they give the appended input number. The root router
+uses one node.
 
-The output stage is a head entry, which drives ``out_pkt_o``, and a tail
-entry, each with a valid bit. A push writes the tail entry in every case and
-also the head entry when the head is empty or being popped. A pop moves the
-tail into the head when the tail is valid. The tail valid bit is set only
-while the head is valid. Only the two valid bits are reset, because an entry
-is always written before it is read. A level-1 router stores the input
-number, the kind and the leaf parity, five bits per entry, and forms the
-source and the parity at the output from ``ROUTER_ID``.
+The level report reuses nothing of the arbiter, because it follows its own
+pointer. The four levels are rotated by the report pointer, the first high
+one is found, and the pointer is added back.
 
-Every output of the router comes from a register, apart from
-``out_pkt_o`` of a level-1 router, which passes the parity fold. Every path
-from one level to the next therefore starts at a register of one router and
-ends at a register of the other.
+A registered router loads its register whenever it is empty or being
+emptied and some input is valid. Only the valid bit is reset, because the
+payload is read only with it.
 
 Leaf
 ----
 
 The leaf has the ports below.
 
-===============  =========  =====  ===============================================
-Port             Direction  Width  Description
-===============  =========  =====  ===============================================
-``clk``          in         1      Clock
-``rst_n``        in         1      Synchronous reset, active low
-``pin_i``        in         1      Asynchronous alarm pin
-``inj_i``        in         1      Software injection (one cycle)
-``lb_i``         in         1      Self-test loopback request (one cycle)
-``out_valid_o``  out        1      Leaf link valid
-``out_ack_i``    in         1      Leaf link acknowledge
-``out_pkt_o``    out        3      Leaf link payload ``{parity, kind}``
-===============  =========  =====  ===============================================
+================  =========  =====  ===============================================
+Port              Direction  Width  Description
+================  =========  =====  ===============================================
+``clk``           in         1      Clock
+``rst_n``         in         1      Synchronous reset, active low
+``pin_i``         in         1      Asynchronous alarm pin
+``test_i``        in         1      Test line: the synchronizer samples
+                                    ``test_value_i`` in place of the pin
+``test_value_i``  in         1      Shared test value
+``inj_i``         in         1      Injection (one cycle)
+``level_o``       out        1      Synchronized level
+``out_valid_o``   out        1      Leaf link valid, the pending bit
+``out_ack_i``     in         1      Leaf link acknowledge
+================  =========  =====  ===============================================
 
-The pin passes through ``ksl_sync`` with ``KSL_ALM_SYNC_STAGES`` (2) stages.
-A flop behind the synchronizer keeps the previous synchronized value, and a
-rising edge between the two, or ``inj_i``, sets the alarm pending bit.
-The previous-value flop has no reset, because reset holds the synchronizer
-output at 0, which masks the edge until the flop has taken that 0.
-``lb_i`` sets the loopback pending bit, so a loopback never passes the
-synchronizer and never depends on the pin. The link is valid while either
-bit is set. It offers the alarm when the alarm bit is set and no loopback is
-already on offer. A third flop records that a loopback is on offer and
-keeps the payload stable until its transfer, even if an alarm arrives
-meanwhile. A transfer clears the bit of the kind sent, unless an event sets
-it again in the same cycle.
+A multiplexer ahead of ``ksl_sync`` (``KSL_ALM_SYNC_STAGES``, 2 stages)
+selects the pin or the test value. A flop behind the synchronizer keeps the
+previous synchronized value, and a rising edge between the two, or
+``inj_i``, sets the pending bit. The acknowledge clears it unless an edge
+sets it again in the same cycle. The synchronizer and the edge register
+carry no reset: the tree raises every test line with the value 0 while
+``rst_n`` is low, so the chain is cleared through its input, and the edge
+register follows it.
+
+Loopback sequencer
+------------------
+
+The tree tests one leaf at a time and follows that leaf's level through a
+128-way selection, built as 32 four-way selections and one 32-way. A
+request loads the leaf number and waits until the leaf's subtree offers no
+packet, the leaf shows no rising edge, no injection is on the lines and no
+owed alarm waits. The sequencer then runs the states below, one cycle each
+apart from the last.
+
+=======  ==========  =====================================================
+State    Cycle       Action
+=======  ==========  =====================================================
+FORCE    *w*         Test line of the leaf high, value the inverse of the
+                     selected level, kept as *v*
+SAMPLE   *w+1*       Level kept as the level before the test
+EDGE     *w+2*       Heartbeats held. With *v* 1, a rising edge here is
+                     the test edge
+AFTER    *w+3*       With *v* 0, a rising edge here is the test edge. A
+                     level 0 before and 1 now owes the leaf an alarm
+PEND     to take     The leaf's packet is labelled at level 3 until it is
+                     taken
+=======  ==========  =====================================================
+
+A rising edge in FORCE or SAMPLE sets a waiting flag, which a level-3 take
+of the leaf's packet clears. The test edge counts only while that flag is
+clear or the packet goes up in the same cycle, so the pending bit takes the
+test edge alone. Without a counted test edge the sequencer returns to the
+wait. A rising edge in PEND, other than in the cycle of the take, merges
+into the test packet and is owed. An INJ_ALARM write to the followed leaf
+from FORCE to PEND is owed as well. An owed alarm goes out on the
+injection lines once the sequencer is idle or waiting, ahead of a software
+injection, which then waits one cycle. A new request ends the labelling of
+an older test packet that has not gone up, which can only happen after its
+check has timed out, and that packet then reaches the collector as an
+alarm.
 
 Heartbeat counter and slots
 ---------------------------
@@ -1944,34 +1980,35 @@ One 16-bit counter serves all routers. It counts from 0 to *P*-1, where *P*
 is ``hb_period_i`` or 256 if that is lower, and restarts at 0 when it is at
 or above *P*-1. The restart is decoded from the incremented count, which
 must reach both ``hb_period_i`` and 256, so no decrement or clamp of
-``hb_period_i`` is built. Slot ``s`` is the cycle in which the counter equals ``8s``.
-The tree decodes counter bits [7:3] once, gated by bits [15:8] and [2:0]
-being zero, into one slot pulse per level-1 router. Because *P* is at least
-256, all 32 slots fall in one period, eight cycles apart.
+``hb_period_i`` is built. Slot ``s`` is the cycle in which the counter
+equals ``8s``. The tree decodes counter bits [7:3] once, gated by bits
+[15:8] and [2:0] being zero, into one slot pulse per level-1 router.
+Because *P* is at least 256, all 32 slots fall in one period, eight cycles
+apart.
 
 Dead-link monitor
 -----------------
 
-The monitor keeps two bits of state per subtree and moves them as listed in
-the table below. A sign of life is a packet of correct parity accepted by
-the collector, registered once with its subtree number (source bits [6:2]),
-so it acts one cycle after the acceptance. The check of subtree ``s`` runs in
-slot ``s``, the same cycle as its heartbeat.
+The monitor keeps two bits of state per subtree, in Gray order, and moves
+them as listed in the table below. A sign of life is a packet of correct
+parity accepted by the collector, registered once with its subtree number
+(source bits [6:2]), so it acts one cycle after the acceptance. The check of
+subtree ``s`` runs in slot ``s``, the same cycle as its heartbeat.
 
 =======  ============================  ==============  ===================
 State    Meaning                       Sign of life    Check, no sign
 =======  ============================  ==============  ===================
-0        Heard in this period          0               1
-1        Heard in the period before    0               2
-2        One whole period silent       0               3, raise source 13
-3        Reported                      0               3
+00       Heard in this period          00              01
+01       Heard in the period before    00              11
+11       One whole period silent       00              10, raise source 13
+10       Reported                      00              10
 =======  ============================  ==============  ===================
 
-A sign of life in the cycle of a check wins. Source 13 is registered, and
-its information word is the counter bits [7:3] of the check cycle, which is
-the subtree number. The subtree registers carry no reset, because each is
-read only together with a valid flop that is written in the same cycle. Only one subtree is checked per cycle, so no two reports
-can collide. Reset puts every subtree in state 0.
+A sign of life in the cycle of a check wins. Reset and a sign of life clear
+a subtree through one decode. Source 13 is registered, and its information
+word is the counter bits [7:3] of the check cycle, which is the subtree
+number. Only one subtree is checked per cycle, so no two reports can
+collide.
 
 Parity check at the root
 ------------------------
@@ -2013,43 +2050,51 @@ Latency of all alarms
 ---------------------
 
 With all 128 pins rising in cycle 0, the first alarm moves as listed in the
-table below. Each level adds two cycles, one for the registered acknowledge
-and one for the output stage.
+table below.
 
 =====  =========================================================
 Cycle  Step
 =====  =========================================================
 0      Pins sampled high at the end of the cycle
 2      Synchronized value high, rising edge seen
-3      Alarm pending, leaf link valid
-4      Level-1 acknowledge, transfer
-6      Level-2 transfer
-8      Level-3 transfer
-10     Root transfer
-11     Collector accepts the first alarm
+3      Pending bits set, leaf links valid, both level-3
+       registers loaded through levels 1 and 2
+4      Root register loaded
+5      Collector accepts the first alarm
 =====  =========================================================
 
-From cycle 11 the root alternates between its two inputs and passes one
-packet per cycle, because every level-3 router needs only one packet every
-second cycle and has four inputs to draw from. The last of 128 alarms is
-then accepted in cycle 138, plus one cycle for each heartbeat or loopback
-accepted in between and for each cycle in which the collector holds its
-acknowledge low. No router further from the root limits the rate, so the
-bound stated in the interface specification holds for any acknowledge
-pattern of the collector.
+From cycle 5 the root takes a packet in every cycle, alternating between
+its two inputs while both are valid. A level-3 register is reloaded in the
+cycle in which the root empties it, so the root never waits while a packet
+is anywhere below it. The last of 128 alarms is then accepted in cycle 132,
+plus one cycle for each heartbeat or loopback accepted in between and for
+each cycle in which the collector holds its acknowledge low.
+
+Timing
+------
+
+The long paths run through the passing levels. One starts at a leaf's
+pending bit, passes the OR of the level-1 and level-2 valids into a
+level-3 arbiter, and ends at the level-3 register. The other starts at the
+collector's registered acknowledge, passes the root's and a level-3
+router's take, the level-3, level-2 and level-1 grants, and ends at a
+leaf's pending bit. Their slack at the slow corner is listed in the
+README's synthesis figures, measured by ``make synth``.
 
 Alarm network checkers
 ----------------------
 
-``ksl_alarm_sva`` binds to every router and leaf. It checks on each input
-and output link that valid is held and the payload stable until the
-transfer, that no acknowledge is high without valid, and that the router
-raises an acknowledge only toward an input that held valid in the previous
-cycle without a transfer. It keeps a two-entry reference queue of the
-output stage and checks the occupancy, the order and the contents of every
-packet leaving it, and the reset state of rule 6. It also checks that the
-tail valid bit is set only with the head valid bit and that the two bits
-count the packets of the reference queue.
+``ksl_alarm_sva`` binds to every router, every leaf and the tree. On each
+router it checks that no input is acknowledged without valid, at most one
+per cycle and one whenever the output takes a packet, that each input holds
+valid until acknowledged and waits behind at most three other transfers,
+and that every packet is passed or registered unchanged apart from the
+appended input number, the label and the parity. A registered router holds
+its output until the transfer and is empty after reset. At level 1 it checks
+the kind and the named leaf of every heartbeat against the levels. On each
+leaf it checks that valid is held until the acknowledge. On the tree it
+checks the root handshake, that one packet is labelled per test and that an
+owed alarm leaves once the sequencer stops following its leaf.
 
 Fault Collector
 ===============
@@ -2320,10 +2365,9 @@ Non-interference
 The self-test cannot delay normal work. A comparator injection lands only
 in a channel that is idle in every copy, whose status no release or check
 decision uses in that frame. The shadow state serves the ECC access only in
-an SRAM cycle that nothing else wants and never counts it. The loopback
-pending bit of a leaf is sent after its alarm, and only one loopback is in
-the network at a time, so a real alarm waits behind at most one test packet
-per router.
+an SRAM cycle that nothing else wants and never counts it. A
+loopback test waits for an idle subtree, and only one loopback is in the
+network at a time, so a real alarm waits behind at most one test packet.
 
 Checker and latent faults
 -------------------------

@@ -18,7 +18,9 @@ R12 to R17. The rows M1 to M7 come from the protocol models of ``make model``
 and from working the errored-load case through the rules. The rows A1 to A3
 come from working the alarm network's cases through the plan, the rows S1
 to S3 from working the self-test's, and the rows T1 to T4 from the triple
-build's directed tests, random tests and upset campaign. Each finding below
+build's directed tests, random tests and upset campaign. The rows R19 and
+R21 come from the synthesis figures of the alarm network and from working
+its latent faults through the self-test. Each finding below
 was worked through the plan with a concrete case, and the plan now carries
 the fix. The last column names the test or
 run that would fail without the fix. The state of each test is in the
@@ -57,10 +59,12 @@ The findings are listed in the table below.
        dropped or merged, and a level alarm held high makes the loopback
        fail forever.
      - high
-     - Two pending bits per leaf with the alarm first, edges taken from the
-       synchronized pin only, loopback injected after the synchronizer.
-     - No test yet places a loopback at the leaf of a rising alarm. The leaf
-       checker in ``ksl_alarm_sva`` checks the leaf link rules in every run.
+     - The loopback replaces one synchronizer sample with the inverse of the
+       synchronized level, so a held pin still gives the test edge. The
+       network follows the tested leaf and sends a pin edge during the test
+       as an alarm of its own (R21).
+     - ``top_selftest_alarm_and_loopback`` (pin held high through a round),
+       ``top_alarm_lb_rise_each_cycle``
    * - R4
      - Store AW accepted at *t*, its W at *t+2*, and a younger load's AR at
        *t+1*. Forwarding finds no data and the load returns the old value
@@ -177,6 +181,28 @@ The findings are listed in the table below.
      - The gate flags loads it answered with an error, and their
        access-fault trap records count as committed memory instructions.
      - ``top_load_err_seq``
+   * - R19
+     - The alarm network with two-entry output stages in all 43 routers and
+       two pending bits per leaf measures 8,892 cells, about twice its
+       4,500-cell budget, and every level adds two cycles to an alarm.
+     - medium
+     - Levels 1 and 2 store no packet. The leaf's pending bit holds the
+       packet until a level-3 register takes it, every acknowledge is
+       combinational, and level 3 and the root keep one register each. The
+       leaf link carries no payload, and each level appends its input number.
+     - ``make synth`` (per-unit figure of ``ksl_alarm_tree``),
+       ``top_alarm_all_latency``
+   * - R21
+     - The loopback enters the leaf behind the synchronizer and has a pending
+       bit of its own. A synchronizer output, edge register or alarm pending
+       bit stuck at 0 stops every alarm of the leaf, and the self-test still
+       passes.
+     - high
+     - The loopback enters ahead of the synchronizer and sets the alarm
+       pending bit through the edge register. The network labels the
+       resulting packet and keeps pin edges during the test apart from it.
+     - ``top_alarm_lb_sync_stuck``, ``top_alarm_lb_pend_stuck``,
+       ``top_alarm_lb_rise_each_cycle``
    * - M1
      - An illegal-shape read with ARID 0 is answered locally while the core
        holds RREADY low, and a younger normal load with ARID 0 goes out and
@@ -236,10 +262,11 @@ The findings are listed in the table below.
        acknowledge. Sending the alarm first would change the payload under a
        held valid and break the link handshake.
      - low
-     - A loopback already on offer is sent first, and the alarm follows one
-       transfer later. The specification states this order.
-     - No test yet. The leaf checker in ``ksl_alarm_sva`` catches a payload
-       change under valid.
+     - The leaf link carries no payload (R19), and the level-3 router labels
+       the loopback packet, so nothing on the leaf link can change under
+       valid.
+     - ``top_alarm_lb_rise_each_cycle``. The leaf checker in
+       ``ksl_alarm_sva`` checks that valid is held.
    * - A2
      - The plan's 4,500-cell budget for the alarm network. The 128 leaves
        need six flops each and the 43 routers 22 to 30 each, about 1,850

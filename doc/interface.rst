@@ -631,9 +631,10 @@ Alarm Network
 
 Each pin ``alarm_i[k]`` is an asynchronous input that is synchronized inside
 Kaslo-DCLS. A rising edge of the synchronized pin raises external source
-``32+k`` once, with the reaction set for that source in REACT_EXTk. The alarms travel to the collector as packets
-through a tree of four-input routers, and the tree also carries self-test
-loopbacks and heartbeats that show each part of the tree to be alive.
+``32+k`` once, with the reaction set for that source in REACT_EXTk. The
+alarms travel to the collector as packets through a tree of routers, and the
+tree also carries self-test loopbacks and heartbeats that show each part of
+the tree to be alive.
 
 Pin capture
 -----------
@@ -642,7 +643,8 @@ A pin is sampled at every rising edge of ``clk`` through two synchronizer
 flops. The alarm is raised by a rising edge of the synchronized value, so a
 level held high raises exactly one alarm, and the pin must fall and rise
 again for the next one. The capture rules are listed in the table below,
-where *T* is the clock period (10.417 ns).
+where *T* is the clock period (10.417 ns). They hold at a leaf under a
+loopback test as well.
 
 =======================================  ==========================================
 Pin waveform                             Result
@@ -657,16 +659,35 @@ reset
 =======================================  ==========================================
 
 A rising edge while that leaf's previous alarm is still waiting to be sent
-merges with it, so the collector sees one alarm. The same holds for two
-loopback requests at one leaf. An alarm is never merged with a loopback.
+merges with it, so the collector sees one alarm.
 
 A write of INJ_ALARM with bit 31 set raises an alarm at leaf [6:0] as a
 rising edge would, without touching the pin. It is sent, merged and reacted
-to like a pin alarm. A self-test loopback request enters the leaf after the
-synchronizer and reaches the collector as a loopback packet, which takes no
-reaction. When a leaf holds both an alarm and a loopback that have not been
-offered to the tree, the alarm is sent first. A loopback that has already
-been offered is sent before an alarm that arrives after it.
+to like a pin alarm.
+
+A self-test loopback request tests the leaf through the synchronizer, the
+edge register and the pending bit that its alarms use. In one cycle, the
+test cycle, the leaf's synchronizer samples the inverse of the synchronized
+level in place of the pin. The synchronized value therefore changes for one
+cycle, and the edge register sees a rising edge two cycles after the test
+cycle when the level was low, or three cycles after it when the level was
+high and stays high. The leaf's packet that carries this test edge reaches
+the collector as a loopback packet, which takes no reaction. A loopback
+therefore passes at a leaf whose pin is held high, and the held level raises
+no second alarm.
+
+The test and a real alarm at the same leaf are told apart as follows. The
+test cycle comes only while no packet of the leaf's subtree is waiting and
+no edge of the leaf is being taken, so an alarm that waits goes first. When
+a pin edge arrives after the test cycle and before the test edge, the two
+are not separated, the packet is sent as an alarm, and the test is repeated
+as soon as the subtree is idle again. A pin edge after the test edge, and a
+pin that was low before the test cycle and is high after it, raise an alarm
+of their own, which is sent after the loopback packet. Such an alarm is
+delayed by at most the loopback packet and a few cycles, and it is never
+lost or merged with the test. While the leaf's first packet after the test
+edge waits, every further edge of the leaf merges into one alarm that
+follows it.
 
 Packets
 -------
@@ -685,10 +706,10 @@ Bits     Field     Meaning
 
 Packets with correct parity are handed to the collector. The collector
 raises source ``32+source`` for an alarm or a level report, reports a
-loopback to the self-test, and drops a heartbeat of kind 2. A packet with wrong parity is removed by
-the network and raises source 18 with the received packet in bits [9:0] of
-the information word. It is not passed on as an alarm and does not count as
-a sign of life.
+loopback to the self-test, and drops a heartbeat of kind 2. A packet with
+wrong parity is removed by the network and raises source 18 with the
+received packet in bits [9:0] of the information word. It is not passed on
+as an alarm and does not count as a sign of life.
 
 Latency
 -------
@@ -696,15 +717,19 @@ Latency
 Let cycle 0 be the cycle that ends with the first clock edge at which a pin
 is sampled high, after a low of at least 2 *T*. With no other packets in the
 tree and the collector's acknowledge high, the collector accepts the alarm in
-cycle 11. The tree delivers at most one packet per cycle to the collector.
+cycle 5. The tree delivers at most one packet per cycle to the collector,
+and it delivers one in every cycle while any packet waits in it.
 
 When all 128 pins rise in cycle 0, the last alarm is accepted no later than
-cycle ``138 + H + L + S``. *H* is the number of heartbeats accepted in the
-same stretch, at most 4, *L* the number of loopbacks, at most 1 because the
-self-test keeps one loopback outstanding, and *S* the number of cycles in
-which the collector holds its acknowledge low while a packet waits. The
-design bound is therefore cycle 143 with the acknowledge always high, against
-the specification's limit of 160 cycles.
+cycle ``132 + H + L + S``. *H* is the number of heartbeats accepted in the
+same stretch, *L* the number of loopbacks, at most 1 because the self-test
+keeps one loopback outstanding, and *S* the number of cycles in which the
+collector holds its acknowledge low while a packet waits. Heartbeat slots
+fall eight cycles apart whatever the period, so at most 21 heartbeats are
+accepted in the first 160 cycles. The design bound is therefore cycle 154
+with the acknowledge always high, against the specification's limit of 160
+cycles, and it holds for every heartbeat period from the shortest, 256
+cycles.
 
 Heartbeat and dead link
 -----------------------
@@ -716,7 +741,8 @@ or 256 when HB_PERIOD is below 256. A heartbeat counter runs from 0 to
 ``s`` has its slot in the cycle in which the counter equals ``8s``. In its
 slot, a subtree that has sent no alarm or loopback packet since its previous
 slot sends a heartbeat packet. A heartbeat waits while any leaf of the
-subtree has a packet to send.
+subtree has a packet to send, and for one cycle in each loopback test, the
+cycle in which the tested leaf's synchronized level shows the test.
 
 A heartbeat also reports the level of the subtree's synchronized pins. When
 no pin of the subtree is high it is sent as kind 2 with source ``4s`` and
@@ -724,7 +750,8 @@ takes no reaction. Otherwise it is sent as kind 3 and names one leaf whose
 synchronized pin is high, chosen in rotation: each subtree keeps a pointer
 that is 0 after reset and advances by one leaf after each of its
 heartbeats, and the heartbeat names the first high leaf at or after the
-pointer. A leaf whose pin stays high is therefore named within four
+pointer. The levels are those of the cycle in which the heartbeat enters
+the tree. A leaf whose pin stays high is therefore named within four
 heartbeats of its subtree. The collector treats a level report like an
 alarm of the named source, which has an effect only while that source's
 sticky bit is clear (section Fault Collector). An alarm whose packet was
@@ -741,10 +768,9 @@ It fires once, and again only after the subtree has been heard and has
 fallen silent again. Source 13 fires between 2 *P* + 3 and 3 *P* + 2 cycles
 after the cycle in which the collector accepted the last sign of life from
 the subtree. A subtree whose packets reach the collector within *P* cycles of
-being sent is never reported. Slots of
-different subtrees fall in different cycles, so at most one subtree is
-reported per cycle. After reset every subtree counts as heard in its first
-period.
+being sent is never reported. Slots of different subtrees fall in different
+cycles, so at most one subtree is reported per cycle. After reset every
+subtree counts as heard in its first period.
 
 A change of HB_PERIOD takes effect at once. The counter restarts from 0 when
 it is at or above the new *P*-1, so the periods of that moment can be
@@ -755,9 +781,10 @@ Reset
 -----
 
 While ``rst_n`` is low the network holds no packet, every pending alarm and
-loopback is cleared and the synchronizers hold 0. No packet is offered to
-the collector in the first cycle after reset. A pin that is high across
-reset raises one alarm, which reaches the collector in cycle 11 after
+loopback is cleared, and the synchronizer inputs are held at 0, so that the
+synchronizers hold 0 from the second cycle of reset on. No packet is offered
+to the collector in the first cycle after reset. A pin that is high across
+reset raises one alarm, which reaches the collector in cycle 5 after
 ``rst_n`` is first sampled high, counted as above.
 
 Fault Collector
@@ -1152,8 +1179,9 @@ Mismatch in the cycle of a halt           Absorbed if both cores are not yet hel
                                           the rollback restarts from reset and counts.
 Device read answered after the mismatch   The response is logged and replayed to the re-executed
                                           read.
-Alarm and loopback at one leaf            Both are delivered. The alarm goes first unless the
-                                          loopback was already offered to the tree.
+Alarm and loopback at one leaf            Both are delivered as separate packets. An alarm
+                                          that already waits goes first, and a pin edge
+                                          during the test follows the loopback.
 Pin edge and INJ_ALARM at one leaf        One alarm.
 Scrub against a commit write to one word  The scrub write-back is cancelled, and the commit's
                                           value stays.

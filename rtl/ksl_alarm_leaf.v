@@ -1,81 +1,64 @@
 // =============================================================================
-// ksl_alarm_leaf.v : alarm pin synchronizer and leaf link
+// ksl_alarm_leaf.v : alarm pin synchronizer, edge and pending bit
 // =============================================================================
 
 `include "ksl_defs.vh"
 
 module ksl_alarm_leaf (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    input  wire                           pin_i,
-    input  wire                           inj_i,
-    input  wire                           lb_i,
-    output wire                           out_valid_o,
-    input  wire                           out_ack_i,
-    output wire [`KSL_ALM_LEAF_PKT_W-1:0] out_pkt_o
+    input  wire clk,
+    input  wire rst_n,
+    input  wire pin_i,
+    input  wire test_i,
+    input  wire test_value_i,
+    input  wire inj_i,
+    output wire level_o,
+    output wire out_valid_o,
+    input  wire out_ack_i
 );
 
   // ---------------------------------------------------------------------------
-  // Pin synchronizer and edge
+  // Synchronizer and edge
   // ---------------------------------------------------------------------------
-  wire pin_sync;
-  reg  pin_last_reg;
-  wire pin_rise;
+  // The tree drives test_i during a loopback sample and through reset, so the
+  // chain is cleared and tested through its own input and needs no reset.
+  wire sync_in;
+  wire level;
+  reg  level_last_reg;
+  wire rise;
+
+  assign sync_in = test_i ? test_value_i : pin_i;
 
   ksl_sync #(
       .WIDTH (1),
-      .STAGES(`KSL_ALM_SYNC_STAGES)
+      .STAGES(`KSL_ALM_SYNC_STAGES),
+      .RESET (0)
   ) u_sync (
       .clk  (clk),
       .rst_n(rst_n),
-      .d_i  (pin_i),
-      .q_o  (pin_sync)
+      .d_i  (sync_in),
+      .q_o  (level)
   );
 
-  // No reset on the previous value. Reset holds the synchronizer output at 0,
-  // which masks the edge until this flop has taken that 0.
   always @(posedge clk) begin
-    pin_last_reg <= pin_sync;
+    level_last_reg <= level;
   end
 
-  assign pin_rise = pin_sync & ~pin_last_reg;
+  assign rise = level & ~level_last_reg;
 
   // ---------------------------------------------------------------------------
-  // Pending bits and link
+  // Pending bit
   // ---------------------------------------------------------------------------
-  reg  alarm_pend_reg;
-  reg  lb_pend_reg;
-  reg  lb_offer_reg;
-  wire offer_lb;
-  wire sent_alarm;
-  wire sent_lb;
-
-  // A loopback on offer keeps the link payload until its transfer, so an
-  // alarm that arrives meanwhile waits behind it. The offer flop is only set
-  // while the loopback bit is, so the valid term is left out of the updates.
-  assign offer_lb    = lb_offer_reg | (lb_pend_reg & ~alarm_pend_reg);
-  assign out_valid_o = alarm_pend_reg | lb_pend_reg;
-  assign sent_alarm  = out_ack_i & ~offer_lb;
-  assign sent_lb     = out_ack_i & offer_lb;
+  reg pend_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      alarm_pend_reg <= 1'b0;
-      lb_pend_reg    <= 1'b0;
-      lb_offer_reg   <= 1'b0;
+      pend_reg <= 1'b0;
     end else begin
-      alarm_pend_reg <= (alarm_pend_reg & ~sent_alarm) | pin_rise | inj_i;
-      lb_pend_reg    <= (lb_pend_reg & ~sent_lb) | lb_i;
-      lb_offer_reg   <= offer_lb & ~out_ack_i;
+      pend_reg <= (pend_reg & ~out_ack_i) | rise | inj_i;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Link payload
-  // ---------------------------------------------------------------------------
-  wire [`KSL_ALM_KIND_W-1:0] kind;
-
-  assign kind      = offer_lb ? `KSL_ALM_KIND_LOOPBACK : `KSL_ALM_KIND_ALARM;
-  assign out_pkt_o = {^kind, kind};
+  assign level_o     = level;
+  assign out_valid_o = pend_reg;
 
 endmodule

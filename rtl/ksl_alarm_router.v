@@ -1,201 +1,259 @@
 // =============================================================================
-// ksl_alarm_router.v : four-input alarm router with shared output stage
+// ksl_alarm_router.v : alarm router, round-robin merge of links
 // =============================================================================
 
 `include "ksl_defs.vh"
 
 module ksl_alarm_router #(
+    parameter integer       INPUTS    = 4,
+    parameter integer       IN_W      = 4,
+    parameter integer       SRC_IN    = 2,
     parameter integer       LEVEL1    = 0,
-    parameter         [4:0] ROUTER_ID = 5'd0,
-    parameter integer       IN_W      = `KSL_ALM_PKT_W
+    parameter integer       BUFFERED  = 0,
+    parameter integer       SEAL      = 0,
+    parameter         [6:0] ROUTER_ID = 7'd0,
+    parameter integer       PORT_W    = (INPUTS > 2) ? 2 : 1,
+    parameter integer       OUT_W     = (LEVEL1 != 0) ? `KSL_ALM_KIND_W + PORT_W : IN_W + PORT_W + SEAL
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire [               3:0] in_valid_i,
-    output wire [               3:0] in_ack_o,
-    input  wire [        4*IN_W-1:0] in_pkt_i,
-    output wire                      out_valid_o,
-    input  wire                      out_ack_i,
-    output wire [`KSL_ALM_PKT_W-1:0] out_pkt_o,
-    input  wire                      hb_slot_i
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire [       INPUTS-1:0] in_valid_i,
+    output wire [       INPUTS-1:0] in_ack_o,
+    input  wire [INPUTS*IN_W-1:0]   in_pkt_i,
+    output wire                     out_valid_o,
+    input  wire                     out_ack_i,
+    output wire [        OUT_W-1:0] out_pkt_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                     hb_slot_i,
+    input  wire                     hb_hold_i,
+    input  wire                     mark_i,
+    input  wire [`KSL_ALM_SRC_W-1:0] mark_leaf_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                     leaf_taken_o
 );
 
-  // ---------------------------------------------------------------------------
-  // Entry layout
-  // ---------------------------------------------------------------------------
-  // A level-1 entry holds {input, parity, kind}; the source is rebuilt at the
-  // output from ROUTER_ID and the input number.
-  localparam integer PORT_W = 2;
-  localparam integer ENTRY_W = (LEVEL1 != 0) ? PORT_W + `KSL_ALM_LEAF_PKT_W : `KSL_ALM_PKT_W;
-  localparam [`KSL_ALM_LEAF_PKT_W-1:0] HB_LEAF_PKT = {
-    ^`KSL_ALM_KIND_HEARTBEAT, `KSL_ALM_KIND_HEARTBEAT
-  };
-
-  // ---------------------------------------------------------------------------
-  // Input transfer and shared channel
-  // ---------------------------------------------------------------------------
-  reg  [        3:0] ack_reg;
-  wire [        3:0] transfer;
-  wire               push_in;
-  wire [   IN_W-1:0] sel_pkt;
-  wire               hb_push;
-  wire               push;
-  wire [ENTRY_W-1:0] push_data;
-
-  assign transfer = in_valid_i & ack_reg;
-  assign push_in = |transfer;
-  assign sel_pkt  = ({IN_W{ack_reg[0]}} & in_pkt_i[0+:IN_W]) |
-                    ({IN_W{ack_reg[1]}} & in_pkt_i[IN_W+:IN_W]) |
-                    ({IN_W{ack_reg[2]}} & in_pkt_i[2*IN_W+:IN_W]) |
-                    ({IN_W{ack_reg[3]}} & in_pkt_i[3*IN_W+:IN_W]);
-  assign push = push_in | hb_push;
-
-  // ---------------------------------------------------------------------------
-  // Output stage
-  // ---------------------------------------------------------------------------
-  // The head entry drives the link. The tail entry is written on every push
-  // and only becomes the head when the head was already full, so it needs no
-  // write enable of its own beyond the push.
-  reg                head_valid_reg;
-  reg                tail_valid_reg;
-  reg  [ENTRY_W-1:0] head_reg;
-  reg  [ENTRY_W-1:0] tail_reg;
-  wire               pop;
-  wire               head_load;
-  wire               head_valid_next;
-  wire               tail_valid_next;
-
-  assign pop             = head_valid_reg & out_ack_i;
-  assign head_load       = ~head_valid_reg | pop;
-  assign head_valid_next = tail_valid_reg | (head_valid_reg & ~pop) | push;
-  assign tail_valid_next = ~pop & (tail_valid_reg | (head_valid_reg & push));
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      head_valid_reg <= 1'b0;
-      tail_valid_reg <= 1'b0;
-    end else begin
-      head_valid_reg <= head_valid_next;
-      tail_valid_reg <= tail_valid_next;
-    end
-  end
-
-  // Entries carry no reset because each is written before it is read.
-  always @(posedge clk) begin
-    if (head_load) begin
-      head_reg <= tail_valid_reg ? tail_reg : push_data;
-    end
-    if (push) begin
-      tail_reg <= push_data;
-    end
-  end
-
-  assign out_valid_o = head_valid_reg;
+  localparam integer KIND_W = `KSL_ALM_KIND_W;
+  localparam integer SRC_W = `KSL_ALM_SRC_W;
+  localparam integer HEAD_W = IN_W - SRC_IN;
 
   // ---------------------------------------------------------------------------
   // Round-robin arbiter
   // ---------------------------------------------------------------------------
-  // Candidates are inputs that held valid this cycle without a transfer, so
-  // they still hold it in the next cycle when the acknowledge appears. The
-  // stage has room in the next cycle unless it will hold two packets.
-  reg  [3:0] grant;
-  reg  [1:0] last_reg;
-  wire [3:0] candidates;
-  wire [3:0] ack_next;
+  // Two levels of two-way round robin. Each node turns to its other side
+  // after serving one, so a waiting input sees at most three other transfers
+  // before its own.
+  wire              any_valid;
+  wire [INPUTS-1:0] grant;
+  wire [PORT_W-1:0] port;
+  wire              take;
+  wire              in_transfer;
 
-  assign candidates = in_valid_i & ~ack_reg;
-  assign ack_next   = tail_valid_next ? 4'd0 : grant;
+  assign any_valid   = |in_valid_i;
+  assign in_transfer = any_valid & take;
 
-  always @(*) begin
-    case (last_reg)
-      2'd0: begin
-        grant[1] = candidates[1];
-        grant[2] = candidates[2] & ~candidates[1];
-        grant[3] = candidates[3] & ~candidates[2] & ~candidates[1];
-        grant[0] = candidates[0] & ~candidates[3] & ~candidates[2] & ~candidates[1];
-      end
-      2'd1: begin
-        grant[2] = candidates[2];
-        grant[3] = candidates[3] & ~candidates[2];
-        grant[0] = candidates[0] & ~candidates[3] & ~candidates[2];
-        grant[1] = candidates[1] & ~candidates[0] & ~candidates[3] & ~candidates[2];
-      end
-      2'd2: begin
-        grant[3] = candidates[3];
-        grant[0] = candidates[0] & ~candidates[3];
-        grant[1] = candidates[1] & ~candidates[0] & ~candidates[3];
-        grant[2] = candidates[2] & ~candidates[1] & ~candidates[0] & ~candidates[3];
-      end
-      default: begin
-        grant[0] = candidates[0];
-        grant[1] = candidates[1] & ~candidates[0];
-        grant[2] = candidates[2] & ~candidates[1] & ~candidates[0];
-        grant[3] = candidates[3] & ~candidates[2] & ~candidates[1] & ~candidates[0];
-      end
-    endcase
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ack_reg  <= 4'd0;
-      last_reg <= 2'd3;
-    end else begin
-      ack_reg <= ack_next;
-      if (ack_next != 4'd0) begin
-        last_reg <= {ack_next[3] | ack_next[2], ack_next[3] | ack_next[1]};
-      end
-    end
-  end
-
-  assign in_ack_o = ack_reg;
-
-  // ---------------------------------------------------------------------------
-  // Level-specific payload and heartbeat
-  // ---------------------------------------------------------------------------
   generate
-    if (LEVEL1 != 0) begin : g_level1
-      reg                       hb_pend_reg;
-      reg                       active_reg;
-      wire [        PORT_W-1:0] sel_port;
-      wire [        PORT_W-1:0] head_port;
-      wire [`KSL_ALM_SRC_W-1:0] head_src;
+    if (INPUTS == 4) begin : g_arbiter4
+      reg  [2:0] prefer_reg;
+      wire       left_any;
+      wire       right_any;
+      wire       go_right;
+      wire       left_upper;
+      wire       right_upper;
 
-      // Heartbeat goes only while no input holds valid, so it can delay an
-      // input packet by one transfer at most.
-      assign hb_push = hb_pend_reg & ~(|in_valid_i) & ~tail_valid_reg;
+      // [0] input 1 over 0, [1] input 3 over 2, [2] inputs 2 and 3 over 0 and 1
+      assign left_any    = in_valid_i[0] | in_valid_i[1];
+      assign right_any   = in_valid_i[2] | in_valid_i[3];
+      assign go_right    = right_any & (prefer_reg[2] | ~left_any);
+      assign left_upper  = in_valid_i[1] & (prefer_reg[0] | ~in_valid_i[0]);
+      assign right_upper = in_valid_i[3] & (prefer_reg[1] | ~in_valid_i[2]);
+
+      assign grant[0] = ~go_right & ~left_upper & in_valid_i[0];
+      assign grant[1] = ~go_right & left_upper;
+      assign grant[2] = go_right & ~right_upper & in_valid_i[2];
+      assign grant[3] = go_right & right_upper;
+      assign port     = {go_right, go_right ? right_upper : left_upper};
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          hb_pend_reg <= 1'b0;
-          active_reg  <= 1'b0;
+          prefer_reg <= 3'd0;
+        end else if (in_transfer) begin
+          prefer_reg[2] <= ~go_right;
+          if (go_right) begin
+            prefer_reg[1] <= ~right_upper;
+          end else begin
+            prefer_reg[0] <= ~left_upper;
+          end
+        end
+      end
+    end else if (INPUTS == 2) begin : g_arbiter2
+      reg  prefer_reg;
+      wire go_right;
+
+      assign go_right = in_valid_i[1] & (prefer_reg | ~in_valid_i[0]);
+      assign grant    = {go_right, ~go_right & in_valid_i[0]};
+      assign port     = go_right;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          prefer_reg <= 1'b0;
+        end else if (in_transfer) begin
+          prefer_reg <= ~go_right;
+        end
+      end
+    end else begin : g_bad_inputs
+      ksl_alarm_router_needs_two_or_four_inputs u_error ();
+    end
+  endgenerate
+
+  // An input is acknowledged in the cycle of its grant when the register that
+  // takes the packet, here or further up, is empty or being emptied.
+  assign in_ack_o = grant & {INPUTS{take}};
+
+  // ---------------------------------------------------------------------------
+  // Packet of this cycle
+  // ---------------------------------------------------------------------------
+  wire               offer_valid;
+  wire [  OUT_W-1:0] offer_pkt;
+
+  generate
+    if (LEVEL1 != 0) begin : g_level1
+      reg        hb_pend_reg;
+      reg        active_reg;
+      reg  [1:0] report_pointer_reg;
+      reg  [1:0] offset;
+      reg  [2:0] rotated;
+      wire       hb_mode;
+      wire       hb_transfer;
+      wire       any_high;
+      wire [1:0] report_port;
+
+      // Heartbeats go only while no leaf is valid, behind every alarm
+      assign hb_mode     = hb_pend_reg & ~any_valid & ~hb_hold_i;
+      assign hb_transfer = hb_mode & take;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          hb_pend_reg        <= 1'b0;
+          active_reg         <= 1'b0;
+          report_pointer_reg <= 2'd0;
         end else begin
-          hb_pend_reg <= (hb_pend_reg & ~hb_push) | (hb_slot_i & ~active_reg & ~push_in);
-          active_reg  <= ~hb_slot_i & (active_reg | push_in);
+          hb_pend_reg <= (hb_pend_reg & ~hb_transfer) | (hb_slot_i & ~active_reg & ~in_transfer);
+          active_reg  <= ~hb_slot_i & (active_reg | in_transfer);
+          if (hb_transfer) begin
+            report_pointer_reg <= report_pointer_reg + 2'd1;
+          end
         end
       end
 
-      assign sel_port = {ack_reg[3] | ack_reg[2], ack_reg[3] | ack_reg[1]};
-      assign push_data = hb_push ? {{PORT_W{1'b0}}, HB_LEAF_PKT} : {sel_port, sel_pkt};
+      // Level report, the first high level at or after the report pointer
+      always @(*) begin
+        case (report_pointer_reg)
+          2'd0:    rotated = in_pkt_i[2:0];
+          2'd1:    rotated = in_pkt_i[3:1];
+          2'd2:    rotated = {in_pkt_i[0], in_pkt_i[3:2]};
+          default: rotated = {in_pkt_i[1:0], in_pkt_i[3]};
+        endcase
+        if (rotated[0]) begin
+          offset = 2'd0;
+        end else if (rotated[1]) begin
+          offset = 2'd1;
+        end else if (rotated[2]) begin
+          offset = 2'd2;
+        end else begin
+          offset = 2'd3;
+        end
+      end
 
-      // Parity of the leaf link is carried, not recomputed, so a flipped bit
-      // on the leaf link still shows at the root.
-      assign head_port = head_reg[ENTRY_W-1-:PORT_W];
-      assign head_src = {ROUTER_ID, head_port};
-      assign out_pkt_o = {
-        head_reg[`KSL_ALM_KIND_W] ^ (^head_src), head_reg[`KSL_ALM_KIND_W-1:0], head_src
-      };
+      assign any_high    = |in_pkt_i;
+      assign report_port = any_high ? report_pointer_reg + offset : 2'd0;
 
-      if (IN_W != `KSL_ALM_LEAF_PKT_W) begin : g_bad_width
-        ksl_alarm_router_level1_needs_leaf_width u_error ();
+      // Kind 2 with port 0 when no level is high, else kind 3 naming the leaf
+      assign offer_valid = any_valid | hb_mode;
+      assign offer_pkt   = {hb_mode, hb_mode & any_high, hb_mode ? report_port : port};
+
+      if (IN_W != 1 || PORT_W != 2) begin : g_bad_width
+        ksl_alarm_router_level1_needs_level_inputs u_error ();
       end
     end else begin : g_upper
-      assign hb_push   = 1'b0;
-      assign push_data = sel_pkt;
-      assign out_pkt_o = head_reg;
+      reg  [  IN_W-1:0] selected;
+      wire [HEAD_W-1:0] head;
+      wire [SRC_IN-1:0] tail;
+      integer           input_index;
 
-      if (IN_W != `KSL_ALM_PKT_W) begin : g_bad_width
-        ksl_alarm_router_needs_packet_width u_error ();
+      assign offer_valid = any_valid;
+
+      // Shared channel, one AND-OR selection by the grant
+      always @(*) begin
+        selected = {IN_W{1'b0}};
+        for (input_index = 0; input_index < INPUTS; input_index = input_index + 1) begin
+          selected = selected | ({IN_W{grant[input_index]}} & in_pkt_i[IN_W*input_index+:IN_W]);
+        end
       end
+
+      assign head = selected[IN_W-1:SRC_IN];
+      assign tail = selected[SRC_IN-1:0];
+
+      if (SEAL != 0) begin : g_seal
+        // The first register on the way up labels the loopback packet and
+        // adds the parity, which the root checks. It also tells the tree when
+        // a packet of the followed leaf goes up.
+        wire [ SRC_W-1:0] source;
+        wire              hit;
+        wire [KIND_W-1:0] kind;
+
+        assign source = {ROUTER_ID[SRC_W-SRC_IN-PORT_W-1:0], port, tail};
+        assign hit    = source == mark_leaf_i;
+        assign kind   = (mark_i & hit) ? `KSL_ALM_KIND_LOOPBACK : head;
+        assign offer_pkt = {^{kind, source}, kind, port, tail};
+        assign leaf_taken_o = hit & any_valid & take;
+
+        if (HEAD_W != KIND_W || BUFFERED == 0) begin : g_bad_seal
+          ksl_alarm_router_seal_needs_kind_and_register u_error ();
+        end
+      end else begin : g_pass
+        assign offer_pkt    = {head, port, tail};
+        assign leaf_taken_o = 1'b0;
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Output, registered or passed through
+  // ---------------------------------------------------------------------------
+  generate
+    if (BUFFERED != 0) begin : g_register
+      reg             valid_reg;
+      reg [OUT_W-1:0] pkt_reg;
+
+      assign take = ~valid_reg | out_ack_i;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_reg <= 1'b0;
+        end else begin
+          valid_reg <= offer_valid | (valid_reg & ~out_ack_i);
+        end
+      end
+
+      // No reset on the payload, which is only read with the valid bit
+      always @(posedge clk) begin
+        if (take) begin
+          pkt_reg <= offer_pkt;
+        end
+      end
+
+      assign out_valid_o = valid_reg;
+      assign out_pkt_o   = pkt_reg;
+    end else begin : g_through
+      assign take        = out_ack_i;
+      assign out_valid_o = offer_valid;
+      assign out_pkt_o   = offer_pkt;
+    end
+  endgenerate
+
+  generate
+    if (SEAL == 0 && LEVEL1 != 0) begin : g_no_mark
+      assign leaf_taken_o = 1'b0;
     end
   endgenerate
 

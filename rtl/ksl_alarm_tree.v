@@ -30,10 +30,10 @@ module ksl_alarm_tree (
   localparam integer L1_N = LEAF_N / 4;
   localparam integer L2_N = L1_N / 4;
   localparam integer L3_N = L2_N / 4;
-  localparam integer LEAF_W = `KSL_ALM_LEAF_PKT_W;
   localparam integer PKT_W = `KSL_ALM_PKT_W;
   localparam integer SUB_W = `KSL_ALM_SUBTREE_W;
   localparam integer SLOT_SHIFT = 3;
+  localparam integer LEAF_SRC = `KSL_ALM_SRC_W;
 
   // ---------------------------------------------------------------------------
   // Heartbeat counter and slots
@@ -73,22 +73,36 @@ module ksl_alarm_tree (
   // ---------------------------------------------------------------------------
   // Leaves
   // ---------------------------------------------------------------------------
-  wire [       LEAF_N-1:0] leaf_valid;
-  wire [       LEAF_N-1:0] leaf_ack;
-  wire [LEAF_N*LEAF_W-1:0] leaf_pkt;
+  localparam integer ROW_N = 16;
+  localparam integer COL_N = LEAF_N / ROW_N;
+
+  wire [LEAF_N-1:0] leaf_valid;
+  wire [LEAF_N-1:0] leaf_ack;
+  wire [LEAF_N-1:0] leaf_level;
+  wire [LEAF_N-1:0] leaf_test;
+  wire [LEAF_N-1:0] leaf_inj;
+  wire [ ROW_N-1:0] test_row;
+  wire [ COL_N-1:0] test_col;
+  wire [ ROW_N-1:0] inj_row;
+  wire [ COL_N-1:0] inj_col;
+  wire              test_value;
 
   genvar k;
   generate
     for (k = 0; k < LEAF_N; k = k + 1) begin : g_leaf
+      assign leaf_test[k] = test_row[k/COL_N] & test_col[k%COL_N];
+      assign leaf_inj[k]  = inj_row[k/COL_N] & inj_col[k%COL_N];
+
       ksl_alarm_leaf u_leaf (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .pin_i      (alarm_i[k]),
-          .inj_i      (inj_valid_i && (inj_leaf_i == k)),
-          .lb_i       (lb_valid_i && (lb_leaf_i == k)),
-          .out_valid_o(leaf_valid[k]),
-          .out_ack_i  (leaf_ack[k]),
-          .out_pkt_o  (leaf_pkt[LEAF_W*k+:LEAF_W])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .pin_i       (alarm_i[k]),
+          .test_i      (leaf_test[k]),
+          .test_value_i(test_value),
+          .inj_i       (leaf_inj[k]),
+          .level_o     (leaf_level[k]),
+          .out_valid_o (leaf_valid[k]),
+          .out_ack_i   (leaf_ack[k])
       );
     end
   endgenerate
@@ -96,83 +110,331 @@ module ksl_alarm_tree (
   // ---------------------------------------------------------------------------
   // Routers
   // ---------------------------------------------------------------------------
-  wire [      L1_N-1:0] l1_valid;
-  wire [      L1_N-1:0] l1_ack;
-  wire [L1_N*PKT_W-1:0] l1_pkt;
-  wire [      L2_N-1:0] l2_valid;
-  wire [      L2_N-1:0] l2_ack;
-  wire [L2_N*PKT_W-1:0] l2_pkt;
-  wire [      L3_N-1:0] l3_valid;
-  wire [      L3_N-1:0] l3_ack;
-  wire [L3_N*PKT_W-1:0] l3_pkt;
-  wire [           3:0] root_in_ack;
-  wire                  root_valid;
-  wire                  root_ack;
-  wire [     PKT_W-1:0] root_pkt;
+  // Levels 1 and 2 pass the packet through, level 3 and the root register it.
+  // Each level appends its input number below the kind, so the source is
+  // complete at the root.
+  localparam integer L1_W = 4;
+  localparam integer L2_W = 6;
+  localparam integer L3_W = 9;
+
+  wire [     L1_N-1:0] l1_valid;
+  wire [     L1_N-1:0] l1_ack;
+  wire [L1_N*L1_W-1:0] l1_pkt;
+  wire [     L2_N-1:0] l2_valid;
+  wire [     L2_N-1:0] l2_ack;
+  wire [L2_N*L2_W-1:0] l2_pkt;
+  wire [     L3_N-1:0] l3_valid;
+  wire [     L3_N-1:0] l3_ack;
+  wire [L3_N*L3_W-1:0] l3_pkt;
+  wire [     L3_N-1:0] l3_leaf_taken;
+  wire                 root_valid;
+  wire                 root_ack;
+  wire [    PKT_W-1:0] root_pkt;
+  wire                 hb_hold;
+  wire                 mark;
+  wire [ LEAF_SRC-1:0] mark_leaf;
 
   genvar r;
   generate
     for (r = 0; r < L1_N; r = r + 1) begin : g_level1
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire leaf_taken;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       ksl_alarm_router #(
-          .LEVEL1   (1),
-          .ROUTER_ID(r),
-          .IN_W     (LEAF_W)
+          .INPUTS  (4),
+          .IN_W    (1),
+          .SRC_IN  (0),
+          .LEVEL1  (1),
+          .BUFFERED(0)
       ) u_router (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .in_valid_i (leaf_valid[4*r+:4]),
-          .in_ack_o   (leaf_ack[4*r+:4]),
-          .in_pkt_i   (leaf_pkt[4*LEAF_W*r+:4*LEAF_W]),
-          .out_valid_o(l1_valid[r]),
-          .out_ack_i  (l1_ack[r]),
-          .out_pkt_o  (l1_pkt[PKT_W*r+:PKT_W]),
-          .hb_slot_i  (slot[r])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .in_valid_i  (leaf_valid[4*r+:4]),
+          .in_ack_o    (leaf_ack[4*r+:4]),
+          .in_pkt_i    (leaf_level[4*r+:4]),
+          .out_valid_o (l1_valid[r]),
+          .out_ack_i   (l1_ack[r]),
+          .out_pkt_o   (l1_pkt[L1_W*r+:L1_W]),
+          .hb_slot_i   (slot[r]),
+          .hb_hold_i   (hb_hold),
+          .mark_i      (1'b0),
+          .mark_leaf_i ({LEAF_SRC{1'b0}}),
+          .leaf_taken_o(leaf_taken)
       );
     end
 
     for (r = 0; r < L2_N; r = r + 1) begin : g_level2
-      ksl_alarm_router u_router (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .in_valid_i (l1_valid[4*r+:4]),
-          .in_ack_o   (l1_ack[4*r+:4]),
-          .in_pkt_i   (l1_pkt[4*PKT_W*r+:4*PKT_W]),
-          .out_valid_o(l2_valid[r]),
-          .out_ack_i  (l2_ack[r]),
-          .out_pkt_o  (l2_pkt[PKT_W*r+:PKT_W]),
-          .hb_slot_i  (1'b0)
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire leaf_taken;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      ksl_alarm_router #(
+          .INPUTS  (4),
+          .IN_W    (L1_W),
+          .SRC_IN  (2),
+          .BUFFERED(0)
+      ) u_router (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .in_valid_i  (l1_valid[4*r+:4]),
+          .in_ack_o    (l1_ack[4*r+:4]),
+          .in_pkt_i    (l1_pkt[4*L1_W*r+:4*L1_W]),
+          .out_valid_o (l2_valid[r]),
+          .out_ack_i   (l2_ack[r]),
+          .out_pkt_o   (l2_pkt[L2_W*r+:L2_W]),
+          .hb_slot_i   (1'b0),
+          .hb_hold_i   (1'b0),
+          .mark_i      (1'b0),
+          .mark_leaf_i ({LEAF_SRC{1'b0}}),
+          .leaf_taken_o(leaf_taken)
       );
     end
 
     for (r = 0; r < L3_N; r = r + 1) begin : g_level3
-      ksl_alarm_router u_router (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .in_valid_i (l2_valid[4*r+:4]),
-          .in_ack_o   (l2_ack[4*r+:4]),
-          .in_pkt_i   (l2_pkt[4*PKT_W*r+:4*PKT_W]),
-          .out_valid_o(l3_valid[r]),
-          .out_ack_i  (l3_ack[r]),
-          .out_pkt_o  (l3_pkt[PKT_W*r+:PKT_W]),
-          .hb_slot_i  (1'b0)
+      ksl_alarm_router #(
+          .INPUTS   (4),
+          .IN_W     (L2_W),
+          .SRC_IN   (4),
+          .BUFFERED (1),
+          .SEAL     (1),
+          .ROUTER_ID(r)
+      ) u_router (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .in_valid_i  (l2_valid[4*r+:4]),
+          .in_ack_o    (l2_ack[4*r+:4]),
+          .in_pkt_i    (l2_pkt[4*L2_W*r+:4*L2_W]),
+          .out_valid_o (l3_valid[r]),
+          .out_ack_i   (l3_ack[r]),
+          .out_pkt_o   (l3_pkt[L3_W*r+:L3_W]),
+          .hb_slot_i   (1'b0),
+          .hb_hold_i   (1'b0),
+          .mark_i      (mark),
+          .mark_leaf_i (mark_leaf),
+          .leaf_taken_o(l3_leaf_taken[r])
       );
     end
   endgenerate
 
-  // Root inputs 2 and 3 are unused
-  ksl_alarm_router u_root (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid_i ({2'b00, l3_valid}),
-      .in_ack_o   (root_in_ack),
-      .in_pkt_i   ({{2 * PKT_W{1'b0}}, l3_pkt}),
-      .out_valid_o(root_valid),
-      .out_ack_i  (root_ack),
-      .out_pkt_o  (root_pkt),
-      .hb_slot_i  (1'b0)
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire root_leaf_taken;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ksl_alarm_router #(
+      .INPUTS  (2),
+      .IN_W    (L3_W),
+      .SRC_IN  (6),
+      .BUFFERED(1)
+  ) u_root (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid_i  (l3_valid),
+      .in_ack_o    (l3_ack),
+      .in_pkt_i    (l3_pkt),
+      .out_valid_o (root_valid),
+      .out_ack_i   (root_ack),
+      .out_pkt_o   (root_pkt),
+      .hb_slot_i   (1'b0),
+      .hb_hold_i   (1'b0),
+      .mark_i      (1'b0),
+      .mark_leaf_i ({LEAF_SRC{1'b0}}),
+      .leaf_taken_o(root_leaf_taken)
   );
 
-  assign l3_ack = root_in_ack[L3_N-1:0];
+  // ---------------------------------------------------------------------------
+  // Loopback sequencer
+  // ---------------------------------------------------------------------------
+  // One leaf at a time. In its force cycle the synchronizer input takes the
+  // inverse of the synchronized level, so the leaf's own edge register and
+  // pending bit see a rise two or three cycles later whatever the pin does.
+  // The sequencer follows the leaf's level through a 128-way selection,
+  // starts only while the leaf's subtree is idle, labels the leaf's next
+  // packet as the loopback at level 3, and owes the leaf an alarm for any pin
+  // edge that the test packet absorbed.
+  localparam [2:0] LB_IDLE = 3'd0;
+  localparam [2:0] LB_WAIT = 3'd1;
+  localparam [2:0] LB_FORCE = 3'd2;
+  localparam [2:0] LB_SAMPLE = 3'd3;
+  localparam [2:0] LB_EDGE = 3'd4;
+  localparam [2:0] LB_AFTER = 3'd5;
+  localparam [2:0] LB_PEND = 3'd6;
+
+  reg  [         2:0] lb_state_reg;
+  reg  [LEAF_SRC-1:0] lb_leaf_reg;
+  reg                 lb_value_reg;
+  reg                 lb_before_reg;
+  reg                 lb_seen_reg;
+  reg                 lb_waiting_reg;
+  reg                 lb_new_reg;
+  reg                 sel_last_reg;
+  reg                 owe_reg;
+  wire [    L1_N-1:0] sub_level;
+  wire                sel_level;
+  wire                sel_busy;
+  wire                sel_rise;
+  wire                tracking;
+  wire                test_edge;
+  wire                test_done;
+  wire                leaf_taken;
+  wire                taken;
+  wire                owe_fire;
+  wire                owe_set;
+
+  genvar q;
+  generate
+    for (q = 0; q < L1_N; q = q + 1) begin : g_sub_level
+      wire [3:0] group;
+
+      assign group        = leaf_level[4*q+:4];
+      assign sub_level[q] = group[lb_leaf_reg[1:0]];
+    end
+  endgenerate
+
+  assign sel_level = sub_level[lb_leaf_reg[LEAF_SRC-1:2]];
+  assign sel_busy  = l1_valid[lb_leaf_reg[LEAF_SRC-1:2]];
+  assign sel_rise  = sel_level & ~sel_last_reg;
+  assign tracking  = (lb_state_reg != LB_IDLE) && (lb_state_reg != LB_WAIT);
+
+  // The start waits for an idle subtree and a quiet leaf, so the pending bit
+  // is free in the force cycle. A pin edge after that holds the bit until its
+  // packet goes up, and the test edge counts only if the bit takes it alone.
+  assign test_edge = sel_rise & (~lb_waiting_reg | leaf_taken);
+  assign test_done = lb_seen_reg | (~lb_value_reg & test_edge);
+  assign mark      = (lb_state_reg == LB_PEND) || ((lb_state_reg == LB_AFTER) && lb_seen_reg);
+  assign mark_leaf = lb_leaf_reg;
+  assign leaf_taken = |l3_leaf_taken;
+  assign taken      = mark & leaf_taken;
+  assign hb_hold   = (lb_state_reg == LB_EDGE);
+
+  always @(posedge clk) begin
+    sel_last_reg <= sel_level;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lb_state_reg <= LB_IDLE;
+    end else if (lb_valid_i) begin
+      lb_state_reg <= LB_WAIT;
+    end else begin
+      case (lb_state_reg)
+        LB_WAIT: begin
+          if (!lb_new_reg && !sel_busy && !sel_rise && !inj_on && !owe_reg) begin
+            lb_state_reg <= LB_FORCE;
+          end
+        end
+        LB_FORCE:  lb_state_reg <= LB_SAMPLE;
+        LB_SAMPLE: lb_state_reg <= LB_EDGE;
+        LB_EDGE:   lb_state_reg <= LB_AFTER;
+        LB_AFTER: begin
+          if (!test_done) begin
+            lb_state_reg <= LB_WAIT;
+          end else if (taken) begin
+            lb_state_reg <= LB_IDLE;
+          end else begin
+            lb_state_reg <= LB_PEND;
+          end
+        end
+        LB_PEND:   lb_state_reg <= taken ? LB_IDLE : LB_PEND;
+        default:   lb_state_reg <= LB_IDLE;
+      endcase
+    end
+  end
+
+  // Sample registers carry no reset, each is written in the state before the
+  // one that reads it.
+  always @(posedge clk) begin
+    if (lb_valid_i) begin
+      lb_leaf_reg <= lb_leaf_i;
+    end
+    if (lb_state_reg == LB_FORCE) begin
+      lb_value_reg <= ~sel_level;
+    end
+    if (lb_state_reg == LB_SAMPLE) begin
+      lb_before_reg <= sel_level;
+    end
+    if (lb_state_reg == LB_FORCE) begin
+      lb_waiting_reg <= sel_rise;
+    end else begin
+      lb_waiting_reg <= (lb_waiting_reg & ~leaf_taken) | ((lb_state_reg == LB_SAMPLE) & sel_rise);
+    end
+    if (lb_state_reg == LB_EDGE) begin
+      lb_seen_reg <= lb_value_reg & test_edge;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lb_new_reg <= 1'b0;
+    end else begin
+      lb_new_reg <= lb_valid_i;
+    end
+  end
+
+  assign test_value = rst_n & ~sel_level;
+
+  // A pin that rose in the force cycle and is still high after it, or an
+  // edge or injection that merged into the waiting test packet, is owed.
+  wire inj_defer;
+
+  assign owe_set = inj_defer ||
+                   ((lb_state_reg == LB_AFTER) && test_done && !lb_before_reg && sel_level) ||
+                   ((lb_state_reg == LB_PEND) && sel_rise && !taken);
+  assign owe_fire = owe_reg && (!tracking || lb_valid_i);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owe_reg <= 1'b0;
+    end else begin
+      owe_reg <= (owe_reg & ~owe_fire) | owe_set;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Injection
+  // ---------------------------------------------------------------------------
+  // An owed alarm takes the injection lines first, and a software injection
+  // then waits one cycle, which fits between two APB writes.
+  reg                 inj_pend_reg;
+  reg  [LEAF_SRC-1:0] inj_leaf_reg;
+  wire                inj_fire;
+  wire [LEAF_SRC-1:0] inj_target;
+  wire                inj_on;
+
+  assign inj_defer  = inj_pend_reg && !owe_fire && tracking && (inj_leaf_reg == lb_leaf_reg);
+  assign inj_fire   = inj_pend_reg & ~owe_fire & ~inj_defer;
+  assign inj_target = owe_fire ? lb_leaf_reg : inj_leaf_reg;
+  assign inj_on     = owe_fire | inj_fire;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inj_pend_reg <= 1'b0;
+    end else begin
+      inj_pend_reg <= inj_valid_i | (inj_pend_reg & owe_fire);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (inj_valid_i) begin
+      inj_leaf_reg <= inj_leaf_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Leaf select decode
+  // ---------------------------------------------------------------------------
+  // Reset drives every synchronizer input to 0 through the test lines.
+  genvar d;
+  generate
+    for (d = 0; d < ROW_N; d = d + 1) begin : g_row
+      assign test_row[d] = !rst_n || ((lb_state_reg == LB_FORCE) && (lb_leaf_reg[LEAF_SRC-1:3] == d));
+      assign inj_row[d]  = inj_on && (inj_target[LEAF_SRC-1:3] == d);
+    end
+    for (d = 0; d < COL_N; d = d + 1) begin : g_col
+      assign test_col[d] = !rst_n || (lb_leaf_reg[2:0] == d);
+      assign inj_col[d]  = (inj_target[2:0] == d);
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Parity check at the root
@@ -211,15 +473,18 @@ module ksl_alarm_tree (
   // ---------------------------------------------------------------------------
   // Dead-link monitor
   // ---------------------------------------------------------------------------
-  localparam [1:0] LINK_HEARD = 2'd0;
-  localparam [1:0] LINK_SILENT = 2'd2;
-  localparam [1:0] LINK_REPORTED = 2'd3;
+  // Subtree state in Gray order: heard (00), one silent check (01), two
+  // silent checks (11), reported (10).
+  localparam integer HEARD_ROW_N = 4;
+  localparam integer HEARD_COL_N = L1_N / HEARD_ROW_N;
 
-  reg              heard_reg;
-  reg  [SUB_W-1:0] heard_sub_reg;
-  wire [ L1_N-1:0] fire;
-  reg              dead_reg;
-  reg  [SUB_W-1:0] dead_sub_reg;
+  reg                    heard_reg;
+  reg  [      SUB_W-1:0] heard_sub_reg;
+  wire [      L1_N-1:0] fire;
+  reg                    dead_reg;
+  reg  [      SUB_W-1:0] dead_sub_reg;
+  wire [HEARD_ROW_N-1:0] clear_row;
+  wire [HEARD_COL_N-1:0] clear_col;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -233,22 +498,30 @@ module ksl_alarm_tree (
     heard_sub_reg <= alarm_src_o[`KSL_ALM_SRC_W-1-:SUB_W];
   end
 
+  // Reset and a sign of life clear a subtree through one decode
+  generate
+    for (s = 0; s < HEARD_ROW_N; s = s + 1) begin : g_clear_row
+      assign clear_row[s] = !rst_n || (heard_reg && (heard_sub_reg[SUB_W-1:SUB_W-2] == s));
+    end
+    for (s = 0; s < HEARD_COL_N; s = s + 1) begin : g_clear_col
+      assign clear_col[s] = !rst_n || (heard_sub_reg[SUB_W-3:0] == s);
+    end
+  endgenerate
+
   // A sign of life in the cycle of a check wins over the check
   generate
     for (s = 0; s < L1_N; s = s + 1) begin : g_link
       reg  [1:0] state_reg;
-      wire       heard;
+      wire       clear;
 
-      assign heard   = heard_reg && (heard_sub_reg == s);
-      assign fire[s] = slot[s] && !heard && (state_reg == LINK_SILENT);
+      assign clear   = clear_row[s/HEARD_COL_N] & clear_col[s%HEARD_COL_N];
+      assign fire[s] = slot[s] & ~clear & state_reg[1] & state_reg[0];
 
       always @(posedge clk) begin
-        if (!rst_n) begin
-          state_reg <= LINK_HEARD;
-        end else if (heard) begin
-          state_reg <= LINK_HEARD;
-        end else if (slot[s] && state_reg != LINK_REPORTED) begin
-          state_reg <= state_reg + 2'd1;
+        if (clear) begin
+          state_reg <= 2'b00;
+        end else if (slot[s]) begin
+          state_reg <= {state_reg[1] | state_reg[0], ~state_reg[1]};
         end
       end
     end

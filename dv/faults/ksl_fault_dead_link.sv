@@ -1,7 +1,7 @@
 // =============================================================================
 // ksl_fault_dead_link.sv : test fault, one level-1 router made dead
 // =============================================================================
-// +ksl_dead_link=<r> holds the acknowledge, output stage and heartbeat of
+// +ksl_dead_link=<r> holds the leaf acknowledges and the output valid of
 // level-1 router r at zero from the first clock edge, so subtree r goes
 // silent while every link still keeps its handshake rules.
 // +ksl_dead_link_release=<n> releases the fault at clock edge n.
@@ -35,16 +35,12 @@ module ksl_fault_dead_link (
     for (r = 0; r < `KSL_ALM_SUBTREE_N; r = r + 1) begin : g_router
       always @(posedge clk) begin
         if (router == r && edge_count == 0) begin
-          force g_level1[r].u_router.ack_reg = 4'd0;
-          force g_level1[r].u_router.head_valid_reg = 1'b0;
-          force g_level1[r].u_router.tail_valid_reg = 1'b0;
-          force g_level1[r].u_router.g_level1.hb_pend_reg = 1'b0;
+          force g_level1[r].u_router.in_ack_o = 4'd0;
+          force g_level1[r].u_router.out_valid_o = 1'b0;
         end
         if (router == r && release_edge != 0 && edge_count == release_edge) begin
-          release g_level1[r].u_router.ack_reg;
-          release g_level1[r].u_router.head_valid_reg;
-          release g_level1[r].u_router.tail_valid_reg;
-          release g_level1[r].u_router.g_level1.hb_pend_reg;
+          release g_level1[r].u_router.in_ack_o;
+          release g_level1[r].u_router.out_valid_o;
         end
       end
     end

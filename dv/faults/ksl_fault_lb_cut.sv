@@ -2,8 +2,8 @@
 // ksl_fault_lb_cut.sv : latent fault, one alarm leaf loses its loopback
 // =============================================================================
 
-// With +ksl_fault_lb_leaf=<leaf>, that leaf's loopback pending bit never
-// sets, so a loopback request there is lost. Its real alarm path still
+// With +ksl_fault_lb_leaf=<leaf>, that leaf's test line is held low, so a
+// loopback there never reaches its synchronizer. Its real alarm path still
 // works. Test-only, bound into the dual top by the testbench build.
 
 `include "ksl_defs.vh"
@@ -16,7 +16,7 @@ module ksl_fault_lb_cut;
       initial begin : apply
         integer chosen;
         if ($value$plusargs("ksl_fault_lb_leaf=%d", chosen) && (chosen == leaf)) begin
-          force ksl_dual_top.u_alarm_tree.g_leaf[leaf].u_leaf.lb_pend_reg = 1'b0;
+          force ksl_dual_top.u_alarm_tree.g_leaf[leaf].u_leaf.test_i = 1'b0;
         end
       end
     end

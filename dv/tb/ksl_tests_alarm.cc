@@ -315,6 +315,128 @@ void top_alarm_parity(const std::string& dir, TestResult& result) {
   bench.finish(result);
 }
 
+// ----------------------------------------------------------------------------
+// Loopback through the synchronizer, latent faults and the level report
+// ----------------------------------------------------------------------------
+constexpr uint32_t kCtrlSelftest = 0x7;
+constexpr unsigned kLoopbackCheck = 4;
+
+unsigned selftest_rounds(AlarmBench& bench, TestResult& result) {
+  return bench.read(ksl_alarm::ST_STATUS, result) & 0xFFFF;
+}
+
+// One self-test round with a latent fault applied by its plusarg: source 14
+// names the leaf's loopback check once, and no other check fails.
+void expect_loopback_found(const std::string& dir, TestResult& result, const std::string& plusarg, unsigned leaf,
+                           const std::string& label) {
+  AlarmBench bench(dir, "arith", true, {plusarg});
+  if (!bench.start(result, kCtrlSelftest)) return;
+  bench.harness.apb_write(ksl_alarm::SELFTEST_CFG, 0x800);
+  uint64_t limit = bench.harness.cycle() + 0x800 + 2400;
+  unsigned done = 0;
+  while (done == 0 && bench.harness.cycle() < limit) {
+    bench.harness.step(20);
+    done = selftest_rounds(bench, result);
+  }
+  result.expect(done == 1, label + ": no round completed");
+  uint32_t word = kLoopbackCheck << 8 | leaf;
+  unsigned matching = 0, other = 0;
+  for (const ProbeEvent& event : probe_events()) {
+    if (event.kind != ProbeKind::Source || event.value != 14) continue;
+    if (event.info == word) matching++;
+    else other++;
+  }
+  result.expect(matching == 1, label + ": source 14 with " + hex(word) + " raised " + std::to_string(matching) +
+                                   " times in the first round, expected once");
+  result.expect(other == 0, label + ": " + std::to_string(other) + " other source 14 reports");
+  result.expect(bench.count_alarms() == 0, label + ": " + std::to_string(bench.count_alarms()) +
+                                               " alarm packets with every pin low");
+  bench.finish(result);
+}
+
+// Synchronizer output of one leaf stuck at 0: found by its loopback.
+void top_alarm_lb_sync_stuck(const std::string& dir, TestResult& result) {
+  for (unsigned leaf : {5u, 70u})
+    expect_loopback_found(dir, result, "+ksl_fault_sync_leaf=" + std::to_string(leaf), leaf,
+                          "synchronizer of leaf " + std::to_string(leaf) + " stuck low");
+}
+
+// Alarm pending bit of one leaf stuck at 0: found by its loopback.
+void top_alarm_lb_pend_stuck(const std::string& dir, TestResult& result) {
+  for (unsigned leaf : {6u, 127u})
+    expect_loopback_found(dir, result, "+ksl_fault_pend_leaf=" + std::to_string(leaf), leaf,
+                          "pending bit of leaf " + std::to_string(leaf) + " stuck low");
+}
+
+// A pin edge in each cycle around its leaf's loopback request: one alarm,
+// the loopback still arrives, and no check fails.
+void top_alarm_lb_rise_each_cycle(const std::string& dir, TestResult& result) {
+  const unsigned leaf = 3;
+  for (unsigned offset = 0; offset <= 12; offset++) {
+    std::string label = "pin rising " + std::to_string(offset) + " cycles after the request";
+    AlarmBench bench(dir, "arith", true,
+                     {"+ksl_lb_rise_leaf=" + std::to_string(leaf), "+ksl_lb_rise_offset=" + std::to_string(offset)});
+    if (!bench.start(result, kCtrlSelftest)) return;
+    bench.harness.apb_write(ksl_alarm::SELFTEST_CFG, 0x100);
+    unsigned loopbacks = 0;
+    uint64_t limit = bench.harness.cycle() + 2000;
+    while (loopbacks == 0 && bench.harness.cycle() < limit) {
+      bench.harness.step(1);
+      loopbacks = 0;
+      for (const ProbeEvent& event : probe_events())
+        if (event.kind == ProbeKind::Loopback && event.value == leaf) loopbacks++;
+    }
+    bench.harness.step(200);
+    result.expect(loopbacks == 1, label + ": loopback of leaf 3 not seen");
+    unsigned alarms = bench.count_alarm(leaf, 0, 0);
+    result.expect(alarms == 1, label + ": " + std::to_string(alarms) + " alarm packets, expected 1");
+    for (const ProbeEvent& event : probe_events())
+      if (event.kind == ProbeKind::Source && event.value == 14 && (event.info & 0xFF) <= leaf + 1)
+        result.failures.push_back(label + ": source 14 with " + hex(event.info));
+    uint32_t sticky = bench.read(ksl_alarm::SRC_EXT0, result);
+    result.expect(sticky == 1u << leaf, label + ": SRC_EXT0 reads " + hex(sticky));
+    bench.finish(result);
+  }
+}
+
+// An alarm packet dropped in flight while its pin stays high: the level
+// report of the subtree raises the source within four heartbeat periods.
+void top_alarm_level_report_drop(const std::string& dir, TestResult& result) {
+  const unsigned leaf = 41;
+  const unsigned period = 256;
+  AlarmBench bench(dir, "arith", true, {"+ksl_drop_leaf=" + std::to_string(leaf)});
+  if (!bench.start(result)) return;
+  bench.harness.apb_write(ksl_alarm::HB_PERIOD, period);
+  bench.harness.step(300);
+  size_t from = bench.harness_events();
+  bench.set_pin(leaf, true);
+  uint64_t rise = bench.harness.cycle();
+  bench.harness.step(5 * period);
+  unsigned alarms = bench.count_alarm(leaf, from, 0);
+  result.expect(alarms == 0, std::to_string(alarms) + " alarm packets of the dropped leaf reached the collector");
+  const ProbeEvent* report = nullptr;
+  for (size_t index = from; index < probe_events().size(); index++) {
+    const ProbeEvent& event = probe_events()[index];
+    if (event.kind == ProbeKind::Alarm && event.value == (3u << 7 | leaf)) {
+      report = &event;
+      break;
+    }
+  }
+  result.expect(report != nullptr, "no level report of leaf 41");
+  if (report) {
+    uint64_t after = report->cycle - rise;
+    std::printf("NOTE top_alarm_level_report_drop: first level report %llu cycles after the pin rose\n",
+                static_cast<unsigned long long>(after));
+    result.expect(after <= 4 * period + 20, "level report came " + std::to_string(after) + " cycles after the rise");
+  }
+  uint32_t sticky = bench.read(ksl_alarm::SRC_EXT0 + 4, result);
+  result.expect(sticky == 1u << (leaf - 32), "SRC_EXT1 reads " + hex(sticky) + ", expected source 73 only");
+  uint32_t source = bench.read(ksl_reg::FF_SOURCE, result);
+  result.expect(source == (0x80000000u | (32 + leaf)), "FF_SOURCE reads " + hex(source));
+  bench.set_pin(leaf, false);
+  bench.finish(result);
+}
+
 }  // namespace
 
 const std::vector<TestCase>& alarm_tests() {
@@ -327,6 +449,10 @@ const std::vector<TestCase>& alarm_tests() {
       {"top_alarm_reset", top_alarm_reset},
       {"top_alarm_dead_link", top_alarm_dead_link},
       {"top_alarm_parity", top_alarm_parity},
+      {"top_alarm_lb_sync_stuck", top_alarm_lb_sync_stuck},
+      {"top_alarm_lb_pend_stuck", top_alarm_lb_pend_stuck},
+      {"top_alarm_lb_rise_each_cycle", top_alarm_lb_rise_each_cycle},
+      {"top_alarm_level_report_drop", top_alarm_level_report_drop},
   };
   return tests;
 }

@@ -15,8 +15,8 @@ COMMON     := $(abspath common)
 # Units, tops and tests
 # -----------------------------------------------------------------------------
 UNITS            := compare gate log shadow collector config fanout rollback \
-                    router_level1 router_upper selftest selftest3 voter
-ROUTER_UNITS     := router_level1 router_upper
+                    router_level1 router_through router_buffered router_root selftest selftest3 voter
+ROUTER_UNITS     := router_level1 router_through router_buffered router_root
 
 TOP_compare      := ksl_compare
 TOP_gate         := ksl_commit_gate
@@ -44,10 +44,11 @@ TESTS_config     := config_regs config_key config_integrity config_injection \
                     config_map_changes
 TESTS_fanout     := fanout_delay
 TESTS_rollback   := rollback_sequence rollback_restart rollback_escalation rollback_restore_timeout
-TESTS_router_level1 := router_level1_saturate router_level1_random router_level1_throughput \
-                    router_level1_reset router_level1_parity router_level1_heartbeat
-TESTS_router_upper := router_upper_saturate router_upper_random router_upper_throughput \
-                    router_upper_reset router_upper_no_heartbeat
+TESTS_router_level1 := router_level1_saturate router_level1_random router_level1_reset \
+                    router_level1_heartbeat
+TESTS_router_through := router_through_saturate router_through_random router_through_reset
+TESTS_router_buffered := router_buffered_saturate router_buffered_random router_buffered_reset
+TESTS_router_root := router_root_saturate router_root_random router_root_reset
 TESTS_selftest   := selftest_round selftest_period selftest_faults selftest_abort selftest_idle \
                     selftest_reset
 TESTS_selftest3  := selftest3_round selftest3_faults
@@ -92,14 +93,44 @@ $(BUILD_ABS)/$(1)/tb_$(1): $(or $(BENCH_$(1)),$(1)/tb_$(1).cpp) $(COMMON)/ksl_un
 endef
 $(foreach u,$(filter-out $(ROUTER_UNITS),$(UNITS)),$(eval $(call unit_build,$(u))))
 
-# The two router builds share one bench, with the parameters of a level-1
-# router (leaf links) and of an upper router.
-ROUTER_ID            := 22
+# The router builds share one bench, with the parameters of a level-1 router
+# (leaf links, heartbeat), a level-2 router (passed through), a level-3 router
+# (registered, labelled and sealed) and the root.
 ROUTER_RTL           := $(filter-out $(ROOT_ABS)/rtl/ksl_alarm_router.v,$(RTL_FILES)) $(ROOT_ABS)/rtl/ksl_alarm_router.v
 ROUTER_SVA           := $(ROOT_ABS)/rtl/sva/ksl_alarm_sva.sv
-PARAMS_router_level1 := -GLEVEL1=1 -GIN_W=3 -GROUTER_ID=$(ROUTER_ID) \
-                        -CFLAGS -DKSL_ROUTER_LEVEL1=1 -CFLAGS -DKSL_ROUTER_ID=$(ROUTER_ID)
-PARAMS_router_upper  := -GLEVEL1=0 -GIN_W=10 -CFLAGS -DKSL_ROUTER_LEVEL1=0
+router_params         = $(foreach p,INPUTS IN_W SRC_IN LEVEL1 BUFFERED SEAL ROUTER_ID,-G$(p)=$($(p)_$(1)) -CFLAGS -DKSL_ROUTER_$(p)=$($(p)_$(1)))
+INPUTS_level1 := 4
+IN_W_level1 := 1
+SRC_IN_level1 := 0
+LEVEL1_level1 := 1
+BUFFERED_level1 := 0
+SEAL_level1 := 0
+ROUTER_ID_level1 := 0
+INPUTS_through := 4
+IN_W_through := 4
+SRC_IN_through := 2
+LEVEL1_through := 0
+BUFFERED_through := 0
+SEAL_through := 0
+ROUTER_ID_through := 0
+INPUTS_buffered := 4
+IN_W_buffered := 6
+SRC_IN_buffered := 4
+LEVEL1_buffered := 0
+BUFFERED_buffered := 1
+SEAL_buffered := 1
+ROUTER_ID_buffered := 1
+INPUTS_root := 2
+IN_W_root := 9
+SRC_IN_root := 6
+LEVEL1_root := 0
+BUFFERED_root := 1
+SEAL_root := 0
+ROUTER_ID_root := 0
+PARAMS_router_level1   := $(call router_params,level1)
+PARAMS_router_through  := $(call router_params,through)
+PARAMS_router_buffered := $(call router_params,buffered)
+PARAMS_router_root     := $(call router_params,root)
 
 define router_build
 build-$(1): $(BUILD_ABS)/$(1)/tb_$(1)

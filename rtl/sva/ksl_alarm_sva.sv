@@ -1,5 +1,5 @@
 // =============================================================================
-// ksl_alarm_sva.sv : alarm link, router and leaf checkers
+// ksl_alarm_sva.sv : alarm link, router, leaf and sequencer checkers
 // =============================================================================
 
 `include "ksl_defs.vh"
@@ -8,142 +8,193 @@
 // Router
 // =============================================================================
 module ksl_alarm_router_sva #(
+    parameter integer       INPUTS    = 4,
+    parameter integer       IN_W      = 4,
+    parameter integer       SRC_IN    = 2,
     parameter integer       LEVEL1    = 0,
-    parameter         [4:0] ROUTER_ID = 5'd0,
-    parameter integer       IN_W      = `KSL_ALM_PKT_W
+    parameter integer       BUFFERED  = 0,
+    parameter integer       SEAL      = 0,
+    parameter         [6:0] ROUTER_ID = 7'd0,
+    parameter integer       PORT_W    = 2,
+    parameter integer       OUT_W     = 4
 ) (
     input wire                      clk,
     input wire                      rst_n,
-    input wire [               3:0] in_valid_i,
-    input wire [               3:0] in_ack_o,
-    input wire [        4*IN_W-1:0] in_pkt_i,
+    input wire [        INPUTS-1:0] in_valid_i,
+    input wire [        INPUTS-1:0] in_ack_o,
+    input wire [   INPUTS*IN_W-1:0] in_pkt_i,
     input wire                      out_valid_o,
     input wire                      out_ack_i,
-    input wire [`KSL_ALM_PKT_W-1:0] out_pkt_o,
-    input wire                      hb_push,
-    input wire                      head_valid_reg,
-    input wire                      tail_valid_reg
+    input wire [         OUT_W-1:0] out_pkt_o,
+    input wire                      mark_i,
+    input wire [`KSL_ALM_SRC_W-1:0] mark_leaf_i,
+    input wire                      leaf_taken_o
 );
 
-  localparam integer PKT_W = `KSL_ALM_PKT_W;
+  localparam integer KIND_W = `KSL_ALM_KIND_W;
+  localparam integer SRC_W = `KSL_ALM_SRC_W;
 
   // ---------------------------------------------------------------------------
-  // Expected packet of each input
+  // Input transfer of this cycle and the packet it must become
   // ---------------------------------------------------------------------------
-  function automatic [PKT_W-1:0] expected(input [1:0] port, input [IN_W-1:0] payload);
-    reg [`KSL_ALM_SRC_W-1:0] source;
-    reg [PKT_W+IN_W-1:0] wide;
-    begin
-      source = {ROUTER_ID, port};
-      wide   = {{PKT_W{1'b0}}, payload};
-      if (LEVEL1 != 0) begin
-        expected = {wide[`KSL_ALM_KIND_W] ^ (^source), wide[`KSL_ALM_KIND_W-1:0], source};
-      end else begin
-        expected = wide[PKT_W-1:0];
-      end
-    end
-  endfunction
+  reg              in_transfer;
+  reg [  IN_W-1:0] in_payload;
+  reg [PORT_W-1:0] in_port;
+  wire [OUT_W-1:0] in_packet;
+  wire [SRC_W-1:0] in_source;
+  integer          index;
 
-  localparam [PKT_W-1:0] HEARTBEAT = {
-    ^{`KSL_ALM_KIND_HEARTBEAT, ROUTER_ID, 2'b00}, `KSL_ALM_KIND_HEARTBEAT, ROUTER_ID, 2'b00
-  };
-
-  // ---------------------------------------------------------------------------
-  // Reference output stage
-  // ---------------------------------------------------------------------------
-  reg [PKT_W-1:0] model_q     [0:2];
-  reg [      1:0] model_count;
-
-  always @(posedge clk) begin : model
-    reg     [PKT_W-1:0] pushed;
-    reg                 pushing;
-    reg                 popping;
-    integer             port;
-    if (!rst_n) begin
-      model_count <= 2'd0;
-    end else begin
-      pushing = 1'b0;
-      pushed  = {PKT_W{1'b0}};
-      for (port = 0; port < 4; port = port + 1) begin
-        if (in_valid_i[port] && in_ack_o[port]) begin
-          pushing = 1'b1;
-          pushed  = expected(port[1:0], in_pkt_i[IN_W*port+:IN_W]);
-        end
+  always @(*) begin
+    in_transfer = 1'b0;
+    in_payload  = {IN_W{1'b0}};
+    in_port     = {PORT_W{1'b0}};
+    for (index = 0; index < INPUTS; index = index + 1) begin
+      if (in_valid_i[index] && in_ack_o[index]) begin
+        in_transfer = 1'b1;
+        in_payload  = in_pkt_i[IN_W*index+:IN_W];
+        in_port     = index[PORT_W-1:0];
       end
-      if (hb_push) begin
-        pushing = 1'b1;
-        pushed  = HEARTBEAT;
-      end
-      popping = out_valid_o && out_ack_i;
-
-      if (popping) begin
-        assert (model_count != 2'd0 && out_pkt_o == model_q[0])
-        else $error("alarm router %0d: packet left out of order or changed", ROUTER_ID);
-      end
-
-      if (popping) begin
-        model_q[0] <= (pushing && model_count == 2'd1) ? pushed : model_q[1];
-        model_q[1] <= (pushing && model_count == 2'd2) ? pushed : model_q[2];
-      end else if (pushing) begin
-        model_q[model_count] <= pushed;
-      end
-      model_count <= model_count + {1'b0, pushing} - {1'b0, popping};
     end
   end
+
+  generate
+    if (LEVEL1 != 0) begin : g_expect_level1
+      assign in_packet = {{KIND_W{1'b0}}, in_port};
+      assign in_source = {SRC_W{1'b0}};
+    end else if (SEAL != 0) begin : g_expect_seal
+      wire [ SRC_W-1:0] source;
+      wire [KIND_W-1:0] kind;
+
+      assign source = {ROUTER_ID[SRC_W-SRC_IN-PORT_W-1:0], in_port, in_payload[SRC_IN-1:0]};
+      assign kind = (mark_i && source == mark_leaf_i) ? `KSL_ALM_KIND_LOOPBACK : in_payload[IN_W-1:SRC_IN];
+      assign in_packet = {^{kind, source}, kind, in_port, in_payload[SRC_IN-1:0]};
+      assign in_source = source;
+    end else begin : g_expect_pass
+      assign in_packet = {in_payload[IN_W-1:SRC_IN], in_port, in_payload[SRC_IN-1:0]};
+      assign in_source = {SRC_W{1'b0}};
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Input links
   // ---------------------------------------------------------------------------
   genvar g;
   generate
-    for (g = 0; g < 4; g = g + 1) begin : g_input
+    for (g = 0; g < INPUTS; g = g + 1) begin : g_input
+      reg [2:0] others_reg;
+
       a_ack_needs_valid :
       assert property (@(posedge clk) disable iff (!rst_n) in_ack_o[g] |-> in_valid_i[g]);
 
-      a_ack_after_held_valid :
-      assert property (@(posedge clk) disable iff (!rst_n) in_ack_o[g] |-> $past(
-          in_valid_i[g] && !in_ack_o[g]
-      ));
-
-      a_sender_holds :
+      a_sender_holds_valid :
       assert property (@(posedge clk) disable iff (!rst_n)
-        in_valid_i[g] && !in_ack_o[g] |=> in_valid_i[g] && $stable(
-          in_pkt_i[IN_W*g+:IN_W]
-      ));
+        in_valid_i[g] && !in_ack_o[g] |=> in_valid_i[g]);
+
+      // Transfers of other inputs while this one waits
+      always @(posedge clk) begin
+        if (!rst_n || !in_valid_i[g] || in_ack_o[g]) begin
+          others_reg <= 3'd0;
+        end else if (in_transfer && others_reg != 3'd7) begin
+          others_reg <= others_reg + 3'd1;
+        end
+      end
+
+      a_served_within_three :
+      assert property (@(posedge clk) disable iff (!rst_n) others_reg <= 3'd3);
     end
   endgenerate
 
   a_one_ack :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(in_ack_o));
 
+  a_grant_when_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (|in_valid_i) && (BUFFERED != 0 ? (!out_valid_o || out_ack_i) : out_ack_i) |-> in_transfer);
+
   // ---------------------------------------------------------------------------
-  // Output link and stage
+  // Packets through the router
   // ---------------------------------------------------------------------------
-  a_out_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid_o && !out_ack_i |=> out_valid_o && $stable(
-      out_pkt_o
-  ));
+  generate
+    if (BUFFERED != 0) begin : g_buffered
+      reg             model_valid_reg;
+      reg [OUT_W-1:0] model_pkt_reg;
 
-  a_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    model_count <= 2'd2 && out_valid_o == (model_count != 2'd0));
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          model_valid_reg <= 1'b0;
+        end else begin
+          if (in_transfer) begin
+            model_pkt_reg <= in_packet;
+          end
+          model_valid_reg <= in_transfer | (model_valid_reg & ~out_ack_i);
+        end
+      end
 
-  a_tail_behind_head :
-  assert property (@(posedge clk) disable iff (!rst_n) tail_valid_reg |-> head_valid_reg);
+      a_no_push_when_full :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        in_transfer |-> !model_valid_reg || out_ack_i);
 
-  a_occupancy_bits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    model_count == {1'b0, head_valid_reg} + {1'b0, tail_valid_reg});
+      a_valid_matches :
+      assert property (@(posedge clk) disable iff (!rst_n) out_valid_o == model_valid_reg);
 
-  a_heartbeat_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) hb_push |-> LEVEL1 != 0 && in_valid_i == 4'd0);
+      a_packet_matches :
+      assert property (@(posedge clk) disable iff (!rst_n) out_valid_o |-> out_pkt_o == model_pkt_reg);
+
+      a_out_holds :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid_o && !out_ack_i |=> out_valid_o && $stable(
+          out_pkt_o
+      ));
+    end else begin : g_through
+      // Every output transfer is one input transfer, or a heartbeat at level 1
+      a_out_is_in :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid_o && out_ack_i && in_transfer |-> out_pkt_o == in_packet);
+
+      a_in_is_out :
+      assert property (@(posedge clk) disable iff (!rst_n) in_transfer |-> out_valid_o && out_ack_i);
+
+      a_heartbeat_alone :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid_o && !in_transfer && (|in_valid_i) |-> !out_ack_i);
+
+      if (LEVEL1 != 0) begin : g_heartbeat
+        // Kind 2 names port 0, kind 3 a leaf whose level is high
+        a_heartbeat_kind :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          out_valid_o && !(|in_valid_i) |-> out_pkt_o[OUT_W-1] == 1'b1 &&
+          (out_pkt_o[OUT_W-2] || out_pkt_o[PORT_W-1:0] == 2'd0));
+
+        a_heartbeat_level :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          out_valid_o && !(|in_valid_i) && out_pkt_o[OUT_W-2] |-> in_pkt_i[out_pkt_o[PORT_W-1:0]]);
+
+        a_report_only_without_any_high :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          out_valid_o && !(|in_valid_i) && !out_pkt_o[OUT_W-2] |-> in_pkt_i == 4'd0);
+      end else begin : g_no_heartbeat
+        a_no_heartbeat :
+        assert property (@(posedge clk) disable iff (!rst_n) out_valid_o |-> |in_valid_i);
+      end
+    end
+  endgenerate
+
+  generate
+    if (SEAL != 0) begin : g_mark
+      a_leaf_taken :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        leaf_taken_o |-> in_transfer && in_source == mark_leaf_i);
+    end else begin : g_no_mark
+      a_no_leaf_taken :
+      assert property (@(posedge clk) disable iff (!rst_n) !leaf_taken_o);
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |=> in_ack_o == 4'd0 && !out_valid_o);
+  assert property (@(posedge clk) !rst_n && BUFFERED != 0 |=> !out_valid_o);
 
 endmodule
 
@@ -151,26 +202,17 @@ endmodule
 // Leaf
 // =============================================================================
 module ksl_alarm_leaf_sva (
-    input wire                           clk,
-    input wire                           rst_n,
-    input wire                           out_valid_o,
-    input wire                           out_ack_i,
-    input wire [`KSL_ALM_LEAF_PKT_W-1:0] out_pkt_o
+    input wire clk,
+    input wire rst_n,
+    input wire out_valid_o,
+    input wire out_ack_i
 );
 
   a_leaf_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid_o && !out_ack_i |=> out_valid_o && $stable(
-      out_pkt_o
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid_o && !out_ack_i |=> out_valid_o);
 
-  a_leaf_parity :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid_o |-> (^out_pkt_o) == 1'b0);
-
-  a_leaf_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid_o |->
-    out_pkt_o[`KSL_ALM_KIND_W-1:0] == `KSL_ALM_KIND_ALARM ||
-    out_pkt_o[`KSL_ALM_KIND_W-1:0] == `KSL_ALM_KIND_LOOPBACK);
+  a_leaf_ack_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) out_ack_i |-> out_valid_o);
 
   a_leaf_reset :
   assert property (@(posedge clk) !rst_n |=> !out_valid_o);
@@ -178,7 +220,7 @@ module ksl_alarm_leaf_sva (
 endmodule
 
 // =============================================================================
-// Tree root and sources
+// Tree root, sequencer and sources
 // =============================================================================
 module ksl_alarm_tree_sva (
     input wire                       clk,
@@ -188,7 +230,13 @@ module ksl_alarm_tree_sva (
     input wire [ `KSL_ALM_SRC_W-1:0] alarm_src_o,
     input wire [`KSL_ALM_KIND_W-1:0] alarm_kind_o,
     input wire                       src_dead_o,
-    input wire                       src_parity_o
+    input wire                       src_parity_o,
+    input wire [                2:0] lb_state_reg,
+    input wire                       mark,
+    input wire                       taken,
+    input wire [`KSL_ALM_SRC_W-1:0]  lb_leaf_reg,
+    input wire                       owe_reg,
+    input wire                       lb_valid_i
 );
 
   a_root_holds :
@@ -197,33 +245,53 @@ module ksl_alarm_tree_sva (
       {alarm_kind_o, alarm_src_o}
   ));
 
-  a_root_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) alarm_valid_o |-> alarm_kind_o != 2'd3);
-
   a_dead_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) src_dead_o |=> !src_dead_o);
 
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !alarm_valid_o && !src_dead_o && !src_parity_o);
 
+  // One packet is labelled per test, and it is the tested leaf's
+  a_one_label :
+  assert property (@(posedge clk) disable iff (!rst_n) taken |=> !mark);
+
+  a_label_leaf :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alarm_valid_o && alarm_kind_o == `KSL_ALM_KIND_LOOPBACK |-> alarm_src_o == $past(
+      lb_leaf_reg, 2
+  ) || alarm_src_o == $past(
+      lb_leaf_reg, 1
+  ) || alarm_src_o == lb_leaf_reg);
+
+  // An owed alarm waits only while its leaf is followed
+  a_owe_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    owe_reg && (lb_state_reg == 3'd0 || lb_state_reg == 3'd1) |=> !owe_reg || lb_valid_i);
+
 endmodule
 
 bind ksl_alarm_router ksl_alarm_router_sva #(
+    .INPUTS   (INPUTS),
+    .IN_W     (IN_W),
+    .SRC_IN   (SRC_IN),
     .LEVEL1   (LEVEL1),
+    .BUFFERED (BUFFERED),
+    .SEAL     (SEAL),
     .ROUTER_ID(ROUTER_ID),
-    .IN_W     (IN_W)
+    .PORT_W   (PORT_W),
+    .OUT_W    (OUT_W)
 ) u_ksl_alarm_router_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .in_valid_i    (in_valid_i),
-    .in_ack_o      (in_ack_o),
-    .in_pkt_i      (in_pkt_i),
-    .out_valid_o   (out_valid_o),
-    .out_ack_i     (out_ack_i),
-    .out_pkt_o     (out_pkt_o),
-    .hb_push       (hb_push),
-    .head_valid_reg(head_valid_reg),
-    .tail_valid_reg(tail_valid_reg)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid_i  (in_valid_i),
+    .in_ack_o    (in_ack_o),
+    .in_pkt_i    (in_pkt_i),
+    .out_valid_o (out_valid_o),
+    .out_ack_i   (out_ack_i),
+    .out_pkt_o   (out_pkt_o),
+    .mark_i      (mark_i),
+    .mark_leaf_i (mark_leaf_i),
+    .leaf_taken_o(leaf_taken_o)
 );
 
 bind ksl_alarm_leaf ksl_alarm_leaf_sva u_ksl_alarm_leaf_sva (.*);
