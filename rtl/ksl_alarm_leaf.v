@@ -10,7 +10,6 @@ module ksl_alarm_leaf (
     input  wire pin_i,
     input  wire test_i,
     input  wire test_value_i,
-    input  wire inj_i,
     output wire level_o,
     output wire out_valid_o,
     input  wire out_ack_i
@@ -19,8 +18,9 @@ module ksl_alarm_leaf (
   // ---------------------------------------------------------------------------
   // Synchronizer and edge
   // ---------------------------------------------------------------------------
-  // The tree drives test_i during a loopback sample and through reset, so the
-  // chain is cleared and tested through its own input and needs no reset.
+  // The tree drives test_i for a loopback sample, for an injection and
+  // through reset, so the chain is cleared and tested through its own input
+  // and needs no reset.
   wire sync_in;
   wire level;
   reg  level_last_reg;
@@ -54,7 +54,7 @@ module ksl_alarm_leaf (
     if (!rst_n) begin
       pend_reg <= 1'b0;
     end else begin
-      pend_reg <= (pend_reg & ~out_ack_i) | rise | inj_i;
+      pend_reg <= (pend_reg & ~out_ack_i) | rise;
     end
   end
 

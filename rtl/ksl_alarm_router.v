@@ -13,13 +13,15 @@ module ksl_alarm_router #(
     parameter integer       SEAL      = 0,
     parameter         [6:0] ROUTER_ID = 7'd0,
     parameter integer       PORT_W    = (INPUTS > 2) ? 2 : 1,
-    parameter integer       OUT_W     = (LEVEL1 != 0) ? `KSL_ALM_KIND_W + PORT_W : IN_W + PORT_W + SEAL
+    parameter integer       OUT_W     = (LEVEL1 != 0) ? 1 + PORT_W : IN_W + PORT_W + SEAL
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire [       INPUTS-1:0] in_valid_i,
     output wire [       INPUTS-1:0] in_ack_o,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [INPUTS*IN_W-1:0]   in_pkt_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire                     out_valid_o,
     input  wire                     out_ack_i,
     output wire [        OUT_W-1:0] out_pkt_o,
@@ -117,15 +119,10 @@ module ksl_alarm_router #(
 
   generate
     if (LEVEL1 != 0) begin : g_level1
-      reg        hb_pend_reg;
-      reg        active_reg;
-      reg  [1:0] report_pointer_reg;
-      reg  [1:0] offset;
-      reg  [2:0] rotated;
-      wire       hb_mode;
-      wire       hb_transfer;
-      wire       any_high;
-      wire [1:0] report_port;
+      reg  hb_pend_reg;
+      reg  active_reg;
+      wire hb_mode;
+      wire hb_transfer;
 
       // Heartbeats go only while no leaf is valid, behind every alarm
       assign hb_mode     = hb_pend_reg & ~any_valid & ~hb_hold_i;
@@ -133,46 +130,21 @@ module ksl_alarm_router #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          hb_pend_reg        <= 1'b0;
-          active_reg         <= 1'b0;
-          report_pointer_reg <= 2'd0;
+          hb_pend_reg <= 1'b0;
+          active_reg  <= 1'b0;
         end else begin
           hb_pend_reg <= (hb_pend_reg & ~hb_transfer) | (hb_slot_i & ~active_reg & ~in_transfer);
           active_reg  <= ~hb_slot_i & (active_reg | in_transfer);
-          if (hb_transfer) begin
-            report_pointer_reg <= report_pointer_reg + 2'd1;
-          end
         end
       end
 
-      // Level report, the first high level at or after the report pointer
-      always @(*) begin
-        case (report_pointer_reg)
-          2'd0:    rotated = in_pkt_i[2:0];
-          2'd1:    rotated = in_pkt_i[3:1];
-          2'd2:    rotated = {in_pkt_i[0], in_pkt_i[3:2]};
-          default: rotated = {in_pkt_i[1:0], in_pkt_i[3]};
-        endcase
-        if (rotated[0]) begin
-          offset = 2'd0;
-        end else if (rotated[1]) begin
-          offset = 2'd1;
-        end else if (rotated[2]) begin
-          offset = 2'd2;
-        end else begin
-          offset = 2'd3;
-        end
-      end
-
-      assign any_high    = |in_pkt_i;
-      assign report_port = any_high ? report_pointer_reg + offset : 2'd0;
-
-      // Kind 2 with port 0 when no level is high, else kind 3 naming the leaf
+      // A heartbeat flag over the input number, which is 0 for a heartbeat.
+      // The kind and the level report are added further up.
       assign offer_valid = any_valid | hb_mode;
-      assign offer_pkt   = {hb_mode, hb_mode & any_high, hb_mode ? report_port : port};
+      assign offer_pkt   = {hb_mode, port};
 
-      if (IN_W != 1 || PORT_W != 2) begin : g_bad_width
-        ksl_alarm_router_level1_needs_level_inputs u_error ();
+      if (PORT_W != 2) begin : g_bad_width
+        ksl_alarm_router_level1_needs_four_inputs u_error ();
       end
     end else begin : g_upper
       reg  [  IN_W-1:0] selected;
@@ -182,11 +154,18 @@ module ksl_alarm_router #(
 
       assign offer_valid = any_valid;
 
-      // Shared channel, one AND-OR selection by the grant
+      // Shared channel, one AND-OR selection by the grant, or a plain
+      // two-way selection at the root
       always @(*) begin
         selected = {IN_W{1'b0}};
         for (input_index = 0; input_index < INPUTS; input_index = input_index + 1) begin
-          selected = selected | ({IN_W{grant[input_index]}} & in_pkt_i[IN_W*input_index+:IN_W]);
+          if (INPUTS == 2) begin
+            if (port == input_index[PORT_W-1:0]) begin
+              selected = in_pkt_i[IN_W*input_index+:IN_W];
+            end
+          end else begin
+            selected = selected | ({IN_W{grant[input_index]}} & in_pkt_i[IN_W*input_index+:IN_W]);
+          end
         end
       end
 

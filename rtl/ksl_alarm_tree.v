@@ -80,18 +80,14 @@ module ksl_alarm_tree (
   wire [LEAF_N-1:0] leaf_ack;
   wire [LEAF_N-1:0] leaf_level;
   wire [LEAF_N-1:0] leaf_test;
-  wire [LEAF_N-1:0] leaf_inj;
   wire [ ROW_N-1:0] test_row;
   wire [ COL_N-1:0] test_col;
-  wire [ ROW_N-1:0] inj_row;
-  wire [ COL_N-1:0] inj_col;
   wire              test_value;
 
   genvar k;
   generate
     for (k = 0; k < LEAF_N; k = k + 1) begin : g_leaf
       assign leaf_test[k] = test_row[k/COL_N] & test_col[k%COL_N];
-      assign leaf_inj[k]  = inj_row[k/COL_N] & inj_col[k%COL_N];
 
       ksl_alarm_leaf u_leaf (
           .clk         (clk),
@@ -99,7 +95,6 @@ module ksl_alarm_tree (
           .pin_i       (alarm_i[k]),
           .test_i      (leaf_test[k]),
           .test_value_i(test_value),
-          .inj_i       (leaf_inj[k]),
           .level_o     (leaf_level[k]),
           .out_valid_o (leaf_valid[k]),
           .out_ack_i   (leaf_ack[k])
@@ -113,8 +108,9 @@ module ksl_alarm_tree (
   // Levels 1 and 2 pass the packet through, level 3 and the root register it.
   // Each level appends its input number below the kind, so the source is
   // complete at the root.
-  localparam integer L1_W = 4;
-  localparam integer L2_W = 6;
+  localparam integer L1_W = 3;
+  localparam integer L2_W = 5;
+  localparam integer L2_REPORT_W = 6;
   localparam integer L3_W = 9;
 
   wire [     L1_N-1:0] l1_valid;
@@ -123,6 +119,7 @@ module ksl_alarm_tree (
   wire [     L2_N-1:0] l2_valid;
   wire [     L2_N-1:0] l2_ack;
   wire [L2_N*L2_W-1:0] l2_pkt;
+  wire [L2_N*L2_REPORT_W-1:0] l2_report_pkt;
   wire [     L3_N-1:0] l3_valid;
   wire [     L3_N-1:0] l3_ack;
   wire [L3_N*L3_W-1:0] l3_pkt;
@@ -152,7 +149,7 @@ module ksl_alarm_tree (
           .rst_n       (rst_n),
           .in_valid_i  (leaf_valid[4*r+:4]),
           .in_ack_o    (leaf_ack[4*r+:4]),
-          .in_pkt_i    (leaf_level[4*r+:4]),
+          .in_pkt_i    (4'd0),
           .out_valid_o (l1_valid[r]),
           .out_ack_i   (l1_ack[r]),
           .out_pkt_o   (l1_pkt[L1_W*r+:L1_W]),
@@ -191,10 +188,69 @@ module ksl_alarm_tree (
       );
     end
 
+    // Kind and level report. A level-1 router flags its heartbeat and sends
+    // it with input 0. The kind is set and the leaf named here on the level-2
+    // output, where one selection serves four subtrees. Each subtree keeps
+    // its own pointer, which steps when its heartbeat goes up.
+    for (r = 0; r < L2_N; r = r + 1) begin : g_report
+      reg  [       1:0] pointer_reg     [0:3];
+      wire [       1:0] sub;
+      wire [      15:0] levels;
+      wire [       3:0] group;
+      wire [       1:0] pointer;
+      reg  [       2:0] rotated;
+      reg  [       1:0] offset;
+      wire              heartbeat;
+      wire              any_high;
+      wire [       1:0] named;
+      wire [  L2_W-1:0] packet;
+
+      assign packet    = l2_pkt[L2_W*r+:L2_W];
+      assign heartbeat = packet[L2_W-1];
+      assign sub       = packet[3:2];
+      assign levels    = leaf_level[16*r+:16];
+      assign group     = levels[4*sub+:4];
+      assign pointer   = pointer_reg[sub];
+      assign any_high  = |group;
+
+      always @(*) begin
+        case (pointer)
+          2'd0:    rotated = group[2:0];
+          2'd1:    rotated = group[3:1];
+          2'd2:    rotated = {group[0], group[3:2]};
+          default: rotated = {group[1:0], group[3]};
+        endcase
+        if (rotated[0]) begin
+          offset = 2'd0;
+        end else if (rotated[1]) begin
+          offset = 2'd1;
+        end else if (rotated[2]) begin
+          offset = 2'd2;
+        end else begin
+          offset = 2'd3;
+        end
+      end
+
+      assign named = pointer + offset;
+      assign l2_report_pkt[L2_REPORT_W*r+:L2_REPORT_W] = heartbeat ?
+          {1'b1, any_high, sub, any_high ? named : 2'd0} : {2'b00, packet[3:0]};
+
+      genvar e;
+      for (e = 0; e < 4; e = e + 1) begin : g_pointer
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            pointer_reg[e] <= 2'd0;
+          end else if (l2_valid[r] && l2_ack[r] && heartbeat && sub == e) begin
+            pointer_reg[e] <= pointer_reg[e] + 2'd1;
+          end
+        end
+      end
+    end
+
     for (r = 0; r < L3_N; r = r + 1) begin : g_level3
       ksl_alarm_router #(
           .INPUTS   (4),
-          .IN_W     (L2_W),
+          .IN_W     (L2_REPORT_W),
           .SRC_IN   (4),
           .BUFFERED (1),
           .SEAL     (1),
@@ -204,7 +260,7 @@ module ksl_alarm_tree (
           .rst_n       (rst_n),
           .in_valid_i  (l2_valid[4*r+:4]),
           .in_ack_o    (l2_ack[4*r+:4]),
-          .in_pkt_i    (l2_pkt[4*L2_W*r+:4*L2_W]),
+          .in_pkt_i    (l2_report_pkt[4*L2_REPORT_W*r+:4*L2_REPORT_W]),
           .out_valid_o (l3_valid[r]),
           .out_ack_i   (l3_ack[r]),
           .out_pkt_o   (l3_pkt[L3_W*r+:L3_W]),
@@ -268,7 +324,6 @@ module ksl_alarm_tree (
   reg                 lb_waiting_reg;
   reg                 lb_new_reg;
   reg                 sel_last_reg;
-  reg                 owe_reg;
   wire [    L1_N-1:0] sub_level;
   wire                sel_level;
   wire                sel_busy;
@@ -278,8 +333,10 @@ module ksl_alarm_tree (
   wire                test_done;
   wire                leaf_taken;
   wire                taken;
-  wire                owe_fire;
   wire                owe_set;
+  wire                inj_defer;
+  wire                win_busy;
+  wire                force_start;
 
   genvar q;
   generate
@@ -319,7 +376,7 @@ module ksl_alarm_tree (
     end else begin
       case (lb_state_reg)
         LB_WAIT: begin
-          if (!lb_new_reg && !sel_busy && !sel_rise && !inj_on && !owe_reg) begin
+          if (force_start) begin
             lb_state_reg <= LB_FORCE;
           end
         end
@@ -371,46 +428,70 @@ module ksl_alarm_tree (
     end
   end
 
-  assign test_value = rst_n & ~sel_level;
-
   // A pin that rose in the force cycle and is still high after it, or an
   // edge or injection that merged into the waiting test packet, is owed.
-  wire inj_defer;
+  reg                 owe_reg;
+  reg  [LEAF_SRC-1:0] owe_leaf_reg;
+  wire                owe_start;
 
   assign owe_set = inj_defer ||
                    ((lb_state_reg == LB_AFTER) && test_done && !lb_before_reg && sel_level) ||
                    ((lb_state_reg == LB_PEND) && sel_rise && !taken);
-  assign owe_fire = owe_reg && (!tracking || lb_valid_i);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       owe_reg <= 1'b0;
     end else begin
-      owe_reg <= (owe_reg & ~owe_fire) | owe_set;
+      owe_reg <= (owe_reg & ~owe_start) | owe_set;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (owe_set) begin
+      owe_leaf_reg <= lb_leaf_reg;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Injection
+  // Injection windows
   // ---------------------------------------------------------------------------
-  // An owed alarm takes the injection lines first, and a software injection
-  // then waits one cycle, which fits between two APB writes.
+  // An injection drives the leaf's test line for two cycles, with 0 and then
+  // 1, so the leaf sees a rising edge whatever its pin does, and a pin edge
+  // in those cycles merges with it. A software injection goes first, then an
+  // owed alarm, then a loopback force cycle, so a software injection waits at
+  // most one cycle and the next APB write finds the holding register free.
+  localparam [1:0] WIN_IDLE = 2'd0;
+  localparam [1:0] WIN_LOW = 2'd1;
+  localparam [1:0] WIN_HIGH = 2'd2;
+
+  reg  [         1:0] win_state_reg;
+  reg  [LEAF_SRC-1:0] win_leaf_reg;
   reg                 inj_pend_reg;
   reg  [LEAF_SRC-1:0] inj_leaf_reg;
-  wire                inj_fire;
-  wire [LEAF_SRC-1:0] inj_target;
-  wire                inj_on;
+  wire                inj_start;
+  wire                line_force;
+  wire                line_on;
+  wire [LEAF_SRC-1:0] line_leaf;
 
-  assign inj_defer  = inj_pend_reg && !owe_fire && tracking && (inj_leaf_reg == lb_leaf_reg);
-  assign inj_fire   = inj_pend_reg & ~owe_fire & ~inj_defer;
-  assign inj_target = owe_fire ? lb_leaf_reg : inj_leaf_reg;
-  assign inj_on     = owe_fire | inj_fire;
+  assign win_busy    = (win_state_reg == WIN_LOW);
+  assign inj_defer   = inj_pend_reg && tracking && (inj_leaf_reg == lb_leaf_reg);
+  assign inj_start   = inj_pend_reg & ~win_busy & ~inj_defer;
+  assign owe_start   = owe_reg & ~win_busy & ~inj_pend_reg & ~tracking;
+  assign force_start = !lb_new_reg && !sel_busy && !sel_rise && !win_busy && !inj_pend_reg && !owe_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      inj_pend_reg <= 1'b0;
+      win_state_reg <= WIN_IDLE;
+      inj_pend_reg  <= 1'b0;
     end else begin
-      inj_pend_reg <= inj_valid_i | (inj_pend_reg & owe_fire);
+      if (win_busy) begin
+        win_state_reg <= WIN_HIGH;
+      end else if (inj_start || owe_start) begin
+        win_state_reg <= WIN_LOW;
+      end else begin
+        win_state_reg <= WIN_IDLE;
+      end
+      inj_pend_reg <= inj_valid_i | (inj_pend_reg & win_busy);
     end
   end
 
@@ -418,7 +499,17 @@ module ksl_alarm_tree (
     if (inj_valid_i) begin
       inj_leaf_reg <= inj_leaf_i;
     end
+    if (inj_start) begin
+      win_leaf_reg <= inj_leaf_reg;
+    end else if (owe_start) begin
+      win_leaf_reg <= owe_leaf_reg;
+    end
   end
+
+  assign line_force = (lb_state_reg == LB_FORCE);
+  assign line_on    = line_force || (win_state_reg != WIN_IDLE);
+  assign line_leaf  = line_force ? lb_leaf_reg : win_leaf_reg;
+  assign test_value = rst_n && (line_force ? !sel_level : (win_state_reg == WIN_HIGH));
 
   // ---------------------------------------------------------------------------
   // Leaf select decode
@@ -427,12 +518,10 @@ module ksl_alarm_tree (
   genvar d;
   generate
     for (d = 0; d < ROW_N; d = d + 1) begin : g_row
-      assign test_row[d] = !rst_n || ((lb_state_reg == LB_FORCE) && (lb_leaf_reg[LEAF_SRC-1:3] == d));
-      assign inj_row[d]  = inj_on && (inj_target[LEAF_SRC-1:3] == d);
+      assign test_row[d] = !rst_n || (line_on && (line_leaf[LEAF_SRC-1:3] == d));
     end
     for (d = 0; d < COL_N; d = d + 1) begin : g_col
-      assign test_col[d] = !rst_n || (lb_leaf_reg[2:0] == d);
-      assign inj_col[d]  = (inj_target[2:0] == d);
+      assign test_col[d] = !rst_n || (line_leaf[2:0] == d);
     end
   endgenerate
 
@@ -459,12 +548,11 @@ module ksl_alarm_tree (
     end
   end
 
-  // Information words carry no reset. The collector reads them only with
-  // their source pulse, which always follows a write.
+  // Information words carry no reset and take a new value in every cycle.
+  // The collector reads them only with their source pulse, one cycle after
+  // the cycle that they record.
   always @(posedge clk) begin
-    if (root_valid & ~root_good) begin
-      parity_pkt_reg <= root_pkt;
-    end
+    parity_pkt_reg <= root_pkt;
   end
 
   assign src_parity_o      = parity_err_reg;
@@ -538,9 +626,7 @@ module ksl_alarm_tree (
   end
 
   always @(posedge clk) begin
-    if (|fire) begin
-      dead_sub_reg <= slot_sub;
-    end
+    dead_sub_reg <= slot_sub;
   end
 
   assign src_dead_o      = dead_reg;

@@ -59,7 +59,7 @@ module ksl_alarm_router_sva #(
 
   generate
     if (LEVEL1 != 0) begin : g_expect_level1
-      assign in_packet = {{KIND_W{1'b0}}, in_port};
+      assign in_packet = {1'b0, in_port};
       assign in_source = {SRC_W{1'b0}};
     end else if (SEAL != 0) begin : g_expect_seal
       wire [ SRC_W-1:0] source;
@@ -86,9 +86,13 @@ module ksl_alarm_router_sva #(
       a_ack_needs_valid :
       assert property (@(posedge clk) disable iff (!rst_n) in_ack_o[g] |-> in_valid_i[g]);
 
-      a_sender_holds_valid :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        in_valid_i[g] && !in_ack_o[g] |=> in_valid_i[g]);
+      // Leaves and the level-3 registers hold valid. A passing router can
+      // withdraw a heartbeat for the cycle in which it is held.
+      if (LEVEL1 != 0 || INPUTS == 2) begin : g_holds
+        a_sender_holds_valid :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          in_valid_i[g] && !in_ack_o[g] |=> in_valid_i[g]);
+      end
 
       // Transfers of other inputs while this one waits
       always @(posedge clk) begin
@@ -159,19 +163,10 @@ module ksl_alarm_router_sva #(
         out_valid_o && !in_transfer && (|in_valid_i) |-> !out_ack_i);
 
       if (LEVEL1 != 0) begin : g_heartbeat
-        // Kind 2 names port 0, kind 3 a leaf whose level is high
-        a_heartbeat_kind :
+        // A heartbeat is flagged and carries input 0
+        a_heartbeat_packet :
         assert property (@(posedge clk) disable iff (!rst_n)
-          out_valid_o && !(|in_valid_i) |-> out_pkt_o[OUT_W-1] == 1'b1 &&
-          (out_pkt_o[OUT_W-2] || out_pkt_o[PORT_W-1:0] == 2'd0));
-
-        a_heartbeat_level :
-        assert property (@(posedge clk) disable iff (!rst_n)
-          out_valid_o && !(|in_valid_i) && out_pkt_o[OUT_W-2] |-> in_pkt_i[out_pkt_o[PORT_W-1:0]]);
-
-        a_report_only_without_any_high :
-        assert property (@(posedge clk) disable iff (!rst_n)
-          out_valid_o && !(|in_valid_i) && !out_pkt_o[OUT_W-2] |-> in_pkt_i == 4'd0);
+          out_valid_o && !(|in_valid_i) |-> out_pkt_o == {1'b1, {PORT_W{1'b0}}});
       end else begin : g_no_heartbeat
         a_no_heartbeat :
         assert property (@(posedge clk) disable iff (!rst_n) out_valid_o |-> |in_valid_i);
@@ -236,7 +231,17 @@ module ksl_alarm_tree_sva (
     input wire                       taken,
     input wire [`KSL_ALM_SRC_W-1:0]  lb_leaf_reg,
     input wire                       owe_reg,
-    input wire                       lb_valid_i
+    input wire                       tracking,
+    input wire                       inj_valid_i,
+    input wire                       inj_pend_reg,
+    input wire                       inj_start,
+    input wire                       inj_defer,
+    input wire [                1:0] win_state_reg,
+    input wire                       lb_valid_i,
+    input wire [                 7:0] l2_valid,
+    input wire [                 7:0] l2_ack,
+    input wire [                47:0] l2_report_pkt,
+    input wire [`KSL_ALARM_N-1:0]    leaf_level
 );
 
   a_root_holds :
@@ -263,10 +268,40 @@ module ksl_alarm_tree_sva (
       lb_leaf_reg, 1
   ) || alarm_src_o == lb_leaf_reg);
 
-  // An owed alarm waits only while its leaf is followed
-  a_owe_bounded :
+  // An owed alarm waits only while its leaf is followed or the test lines
+  // are taken
+  a_owe_leaves :
   assert property (@(posedge clk) disable iff (!rst_n)
-    owe_reg && (lb_state_reg == 3'd0 || lb_state_reg == 3'd1) |=> !owe_reg || lb_valid_i);
+    owe_reg && !tracking && !inj_pend_reg && win_state_reg != 2'd1 |=> !owe_reg);
+
+  // The test lines serve one leaf at a time, and a software injection is
+  // taken before the next APB write can replace it
+  a_lines_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) lb_state_reg == 3'd2 |-> win_state_reg == 2'd0);
+
+  // A level report names a high leaf of its subtree, a plain heartbeat
+  // comes only from a subtree with no level high
+  genvar r;
+  generate
+    for (r = 0; r < 8; r = r + 1) begin : g_report
+      wire [5:0] packet;
+      wire [3:0] group;
+
+      assign packet = l2_report_pkt[6*r+:6];
+      assign group  = leaf_level[16*r+4*packet[3:2]+:4];
+
+      a_report_names_high :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        l2_valid[r] && l2_ack[r] && packet[5:4] == 2'd3 |-> group[packet[1:0]]);
+
+      a_heartbeat_none_high :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        l2_valid[r] && l2_ack[r] && packet[5:4] == 2'd2 |-> group == 4'd0 && packet[1:0] == 2'd0);
+    end
+  endgenerate
+
+  a_injection_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) inj_valid_i && inj_pend_reg |-> inj_start || inj_defer);
 
 endmodule
 

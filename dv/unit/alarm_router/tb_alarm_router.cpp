@@ -23,7 +23,7 @@ static const bool     kBuffered = KSL_ROUTER_BUFFERED != 0;
 static const bool     kSeal     = KSL_ROUTER_SEAL != 0;
 static const unsigned kRouterId = KSL_ROUTER_ROUTER_ID;
 static const unsigned kPortW    = kInputs > 2 ? 2 : 1;
-static const unsigned kOutWidth = kLevel1 ? 2 + kPortW : kInWidth + kPortW + (kSeal ? 1 : 0);
+static const unsigned kOutWidth = kLevel1 ? 1 + kPortW : kInWidth + kPortW + (kSeal ? 1 : 0);
 static const unsigned kLoopback = 1;
 
 // -----------------------------------------------------------------------------
@@ -47,7 +47,7 @@ static unsigned expected_packet(unsigned input, unsigned payload, bool mark, uns
 struct Traffic {
     unsigned valid_pct   = 50;    // chance that an idle input raises valid
     unsigned ack_pct     = 70;    // chance of out_ack_i in a cycle
-    unsigned level_pct   = 30;    // chance that a level input is high (level 1)
+    unsigned level_pct   = 30;    // chance that a level input is high, unread by the router
     unsigned slot_period = 0;     // 0: no hb_slot_i pulses
     unsigned hold_pct    = 0;     // chance of hb_hold_i in a cycle
     unsigned mark_pct    = 0;     // chance of mark_i in a cycle (sealing router)
@@ -78,7 +78,7 @@ public:
     bool    saturate = false;   // every input always holds a packet
     bool    hold_inputs = false;   // no new packets
 
-    uint64_t packets_in = 0, packets_out = 0, heartbeats_out = 0, reports_out = 0;
+    uint64_t packets_in = 0, packets_out = 0, heartbeats_out = 0;
     unsigned max_others_before = 0;
 
     void reset(unsigned cycles) {
@@ -87,7 +87,6 @@ public:
         stage_valid_ = false;
         hb_pending_ = false;
         active_ = false;
-        report_pointer_ = 0;
     }
 
     void run(unsigned cycles) {
@@ -188,21 +187,11 @@ private:
                 expected = expected_packet(k, driver_[k].payload, mark, mark_leaf);
             }
 
-        // level 1 heartbeat: only while no input is valid and no hold
+        // level 1 heartbeat: only while no input is valid and no hold, flagged
+        // over input 0
         bool hb_offer = kLevel1 && hb_pending_ && valids == 0 && !hold;
-        unsigned hb_packet = 0;
-        if (hb_offer) {
-            unsigned named = 0;
-            bool any = levels != 0;
-            for (unsigned n = 0; n < 4 && any; n++) {
-                unsigned leaf = (report_pointer_ + n) % 4;
-                if ((levels >> leaf) & 1) {
-                    named = leaf;
-                    break;
-                }
-            }
-            hb_packet = (any ? 3u : 2u) << 2 | named;
-        }
+        unsigned hb_packet = 1u << kPortW;
+        (void)levels;
 
         if (kSeal) {
             bool hit = false;
@@ -234,9 +223,7 @@ private:
                 check_.eq("heartbeat packet", out_pkt, hb_packet);
                 if (ack) {
                     heartbeats_out++;
-                    if ((hb_packet >> 2) == 3) reports_out++;
                     hb_pending_ = false;
-                    report_pointer_ = (report_pointer_ + 1) % 4;
                 }
             }
         }
@@ -271,7 +258,6 @@ private:
     unsigned stage_pkt_ = 0;
     bool     hb_pending_ = false;
     bool     active_ = false;
-    unsigned report_pointer_ = 0;
     bool     slot_now_ = false;
     uint64_t cycle_ = 0;
 };
@@ -351,7 +337,7 @@ static void reset_body(Checker& check, RouterBench& bench) {
 ROUTER_TESTS(router_level1)
 
 // Heartbeats: one per quiet slot, none after a forwarded packet, behind
-// every leaf packet, and the level report in rotation.
+// every leaf packet and never in a held cycle.
 KSL_TEST(router_level1_heartbeat, 80000) {
     RouterBench bench(context, check, seed);
     Rng& rng = bench.rng();
@@ -376,9 +362,8 @@ KSL_TEST(router_level1_heartbeat, 80000) {
     }
     bench.traffic.slot_period = 0;
     bench.drain();
-    printf("  %llu heartbeats, %llu with a level report\n", (unsigned long long)bench.heartbeats_out,
-           (unsigned long long)bench.reports_out);
-    check.expect(bench.heartbeats_out > 100 && bench.reports_out > 50, "heartbeats and level reports seen");
+    printf("  %llu heartbeats\n", (unsigned long long)bench.heartbeats_out);
+    check.expect(bench.heartbeats_out > 100, "heartbeats seen");
 }
 #elif KSL_ROUTER_INPUTS == 2
 ROUTER_TESTS(router_root)
