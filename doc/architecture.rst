@@ -1766,13 +1766,13 @@ The modules are listed in the table below.
 Module                  Content
 ======================  =================================================
 ``ksl_alarm_tree``      Leaves, routers, heartbeat counter and slot
-                        decode, dead-link monitor, parity check at the
-                        root, loopback sequencer, injection and test line
-                        decode
+                        decode, level report, dead-link monitor, parity
+                        check at the root, loopback sequencer, injection
+                        windows and test line decode
 ``ksl_alarm_router``    Two or four input links, round-robin arbiter,
                         output passed through or held in one register,
-                        heartbeat and level report at level 1, loopback
-                        label and parity at level 3
+                        heartbeat at level 1, loopback label and parity at
+                        level 3
 ``ksl_alarm_leaf``      Synchronizer with its test input, edge register,
                         pending bit
 ======================  =================================================
@@ -1787,8 +1787,8 @@ input ``j mod 4`` of router ``j/4`` of the next. The root has two inputs.
 =======  =======  ==============================  ===========  ==========
 Level    Routers  Inputs                          Output       Output bits
 =======  =======  ==============================  ===========  ==========
-1        32       Leaves ``4r`` to ``4r+3``        Passed       4
-2        8        Level-1 routers ``4q`` to       Passed       6
+1        32       Leaves ``4r`` to ``4r+3``        Passed       3
+2        8        Level-1 routers ``4q`` to       Passed       5
                   ``4q+3``
 3        2        Level-2 routers ``4p`` to       Register     9
                   ``4p+3``
@@ -1796,12 +1796,14 @@ Root     1        Level-3 routers 0 and 1         Register     10
 =======  =======  ==============================  ===========  ==========
 
 A leaf link carries valid and acknowledge only. Each level appends its
-granted input number to the packet below the kind, so the level-1 output is
-``{kind, k mod 4}`` and the root's register holds the whole packet
-``{parity, kind, source}``. A level-1 router sets the kind to 0 for a leaf
-packet and to 2 or 3 for its heartbeat. The level-3 router sets the kind to
-1 for the labelled loopback packet and adds the parity bit, so the parity
-covers the two registers and the links between them and the collector.
+granted input number to the packet, so the root's register holds the whole
+packet ``{parity, kind, source}``. A level-1 router sends
+``{heartbeat, k mod 4}``, with input 0 for its heartbeat. On each level-2
+output the tree turns the flag into the kind, 0 for a leaf packet and 2 or
+3 for a heartbeat, and names the leaf of a level report (section Level
+report). The level-3 router sets the kind to 1 for the labelled loopback
+packet and adds the parity bit, so the parity covers the two registers and
+the links between them and the collector.
 
 Links
 -----
@@ -1830,7 +1832,7 @@ The router takes the parameters below.
 Parameter      Default  Meaning
 =============  =======  ======================================================
 ``INPUTS``     4        Number of inputs, 2 or 4
-``IN_W``       4        Input payload width (the leaf's level at level 1)
+``IN_W``       4        Input payload width (unread at level 1)
 ``SRC_IN``     2        Source bits already in the input payload
 ``LEVEL1``     0        1 for a level-1 router: heartbeat and level report
 ``BUFFERED``   0        1 for a one-entry output register
@@ -1880,11 +1882,8 @@ check.
    happen before its own.
 4. At level 1, ``hb_slot_i`` sets a pending heartbeat only if no leaf packet
    was transferred since the previous pulse, counting the cycle of the pulse
-   itself. The heartbeat is offered only in a cycle in which no leaf is
-   valid and ``hb_hold_i`` is low, as kind 2 with input number 0 when no
-   level is high, or as kind 3 naming the first high level at or after the
-   report pointer. The pointer is 0 after reset and steps by one with each
-   heartbeat transfer.
+   itself. The heartbeat is offered, flagged and with input number 0, only
+   in a cycle in which no leaf is valid and ``hb_hold_i`` is low.
 5. A registered output is empty after reset. Reset is synchronous.
 
 Router design
@@ -1898,10 +1897,6 @@ sees at most three transfers of others: one from the other pair, its
 sibling, and the other pair again. The grants select the payload in one
 AND-OR channel, and they give the appended input number. The root router
 uses one node.
-
-The level report reuses nothing of the arbiter, because it follows its own
-pointer. The four levels are rotated by the report pointer, the first high
-one is found, and the pointer is added back.
 
 A registered router loads its register whenever it is empty or being
 emptied and some input is valid. Only the valid bit is reset, because the
@@ -1921,7 +1916,6 @@ Port              Direction  Width  Description
 ``test_i``        in         1      Test line: the synchronizer samples
                                     ``test_value_i`` in place of the pin
 ``test_value_i``  in         1      Shared test value
-``inj_i``         in         1      Injection (one cycle)
 ``level_o``       out        1      Synchronized level
 ``out_valid_o``   out        1      Leaf link valid, the pending bit
 ``out_ack_i``     in         1      Leaf link acknowledge
@@ -1929,9 +1923,10 @@ Port              Direction  Width  Description
 
 A multiplexer ahead of ``ksl_sync`` (``KSL_ALM_SYNC_STAGES``, 2 stages)
 selects the pin or the test value. A flop behind the synchronizer keeps the
-previous synchronized value, and a rising edge between the two, or
-``inj_i``, sets the pending bit. The acknowledge clears it unless an edge
-sets it again in the same cycle. The synchronizer and the edge register
+previous synchronized value, and a rising edge between the two sets the
+pending bit. The acknowledge clears it unless an edge sets it again in the
+same cycle. Loopbacks, injections and reset all reach the leaf through its
+test line. The synchronizer and the edge register
 carry no reset: the tree raises every test line with the value 0 while
 ``rst_n`` is low, so the chain is cleared through its input, and the edge
 register follows it.
@@ -1966,12 +1961,36 @@ clear or the packet goes up in the same cycle, so the pending bit takes the
 test edge alone. Without a counted test edge the sequencer returns to the
 wait. A rising edge in PEND, other than in the cycle of the take, merges
 into the test packet and is owed. An INJ_ALARM write to the followed leaf
-from FORCE to PEND is owed as well. An owed alarm goes out on the
-injection lines once the sequencer is idle or waiting, ahead of a software
-injection, which then waits one cycle. A new request ends the labelling of
-an older test packet that has not gone up, which can only happen after its
-check has timed out, and that packet then reaches the collector as an
-alarm.
+from FORCE to PEND is owed as well. The owed leaf is kept in a register of
+its own, and its alarm is raised by an injection window once the sequencer
+no longer follows the leaf. A new request ends the labelling of an older
+test packet that has not gone up, which can only happen after its check has
+timed out, and that packet then reaches the collector as an alarm.
+
+Injection windows
+-----------------
+
+An injection, from INJ_ALARM or owed by the sequencer, drives the leaf's
+test line for two cycles, with the value 0 and then 1. The leaf's edge
+register sees a rising edge two cycles later whatever the pin does, and a
+pin edge in those two cycles merges with the injection. The test lines have
+one owner per cycle, in the order reset, a running window, a software
+injection, an owed alarm, and the sequencer's force cycle. A software
+injection therefore waits at most one cycle in its holding register, which
+is free again before the next APB write can complete. While software writes
+INJ_ALARM in every second cycle, owed alarms and force cycles wait.
+
+Level report
+------------
+
+On each level-2 output the tree completes the heartbeat of the level-1
+subtree that the output carries, named by the level-2 input number. The
+four synchronized levels of that subtree are rotated by the subtree's
+report pointer, the first high one is found, and the pointer is added back
+to give the named leaf. A subtree with no level high sends kind 2 with leaf
+0. The pointer steps when the heartbeat is transferred into level 3. The
+levels are those of the transfer cycle, and ``hb_hold_i`` keeps every
+heartbeat back in the one cycle in which a loopback shows in a level.
 
 Heartbeat counter and slots
 ---------------------------
@@ -2093,8 +2112,12 @@ appended input number, the label and the parity. A registered router holds
 its output until the transfer and is empty after reset. At level 1 it checks
 the kind and the named leaf of every heartbeat against the levels. On each
 leaf it checks that valid is held until the acknowledge. On the tree it
-checks the root handshake, that one packet is labelled per test and that an
-owed alarm leaves once the sequencer stops following its leaf.
+checks the root handshake, that one packet is labelled per test, that an
+owed alarm leaves once the sequencer stops following its leaf and the test
+lines are free, that the test lines have one owner, that a software
+injection is taken before the next can replace it, and that every level
+report names a high leaf and every plain heartbeat comes from a subtree with
+no level high.
 
 Fault Collector
 ===============

@@ -662,8 +662,9 @@ A rising edge while that leaf's previous alarm is still waiting to be sent
 merges with it, so the collector sees one alarm.
 
 A write of INJ_ALARM with bit 31 set raises an alarm at leaf [6:0] as a
-rising edge would, without touching the pin. It is sent, merged and reacted
-to like a pin alarm.
+rising edge would, without touching the pin. It replaces two samples of the
+pin at the leaf's synchronizer, and a pin edge in those samples merges with
+it. It is sent, merged and reacted to like a pin alarm.
 
 A self-test loopback request tests the leaf through the synchronizer, the
 edge register and the pending bit that its alarms use. In one cycle, the
