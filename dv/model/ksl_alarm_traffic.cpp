@@ -16,7 +16,7 @@ constexpr uint64_t kFailSafeSettle  = 3000;
 constexpr uint64_t kLeafSpacing     = 500;   // same leaf again only after its alarm surely left
 constexpr uint64_t kAlarmSpacing    = 60;    // any two stimuli, so the first fault is unambiguous
 constexpr uint64_t kRollbackSpacing = 1500;  // collector rollbacks never meet a running one
-constexpr unsigned kLeafLatency     = 11;
+constexpr unsigned kLeafLatency     = 5;
 constexpr unsigned kDeliverySlack   = 40;
 constexpr int      kFieldTotal      = 45;
 

@@ -15,8 +15,8 @@
 namespace ksl_alarm {
 constexpr uint16_t HB_PERIOD = 0x038, INJ_ALARM = 0x03C, SELFTEST_CFG = 0x024;
 constexpr uint16_t SRC_EXT0 = 0x0A0, ST_STATUS = 0x0B0, REACT_EXT0 = 0x140, ALARM_EN0 = 0x180;
-constexpr int LEAF_LATENCY = 11;     // pin sampled high in cycle 0, accepted in cycle 11
-constexpr int BURST_BASE = 138;      // all 128 pins: last accepted by cycle 138 + H + L + S
+constexpr int LEAF_LATENCY = 5;      // pin sampled high in cycle 0, accepted in cycle 5
+constexpr int BURST_BASE = 132;      // all 128 pins: last accepted by cycle 132 + H + L + S
 constexpr unsigned KIND_HEARTBEAT = 2;
 }  // namespace ksl_alarm
 
@@ -132,7 +132,7 @@ class AlarmBench {
     return found;
   }
 
-  // Exactly one packet of this leaf and kind since the rise, in cycle 11 when the
+  // Exactly one packet of this leaf and kind since the rise, in cycle 5 when the
   // tree carried nothing else, otherwise delayed by at most the other packets.
   void expect_alarm(TestResult& result, unsigned leaf, uint64_t rise, unsigned kind) {
     std::string name = "leaf " + std::to_string(leaf);
@@ -160,7 +160,8 @@ class AlarmBench {
                             : latency <= ksl_alarm::LEAF_LATENCY + static_cast<int>(others);
     if (!good)
       result.failures.push_back(name + ": accepted in cycle " + std::to_string(latency) + " after the pin rose, " +
-                                std::to_string(others) + " other packets ahead, expected cycle 11");
+                                std::to_string(others) + " other packets ahead, expected cycle " +
+                                std::to_string(ksl_alarm::LEAF_LATENCY));
   }
 
   // Exactly one alarm of this leaf among the events from an index, optionally in a given cycle.

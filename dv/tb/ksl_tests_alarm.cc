@@ -399,19 +399,28 @@ void top_alarm_lb_rise_each_cycle(const std::string& dir, TestResult& result) {
   }
 }
 
-// An alarm packet dropped in flight while its pin stays high: the level
-// report of the subtree raises the source within four heartbeat periods.
+// An alarm packet dropped in flight while its pin stays high: the root
+// removes it for its parity (the test-only fault of top_alarm_parity), and
+// the level report of the subtree raises the source within four heartbeat
+// periods.
 void top_alarm_level_report_drop(const std::string& dir, TestResult& result) {
-  const unsigned leaf = 41;
-  const unsigned period = 256;
-  AlarmBench bench(dir, "arith", true, {"+ksl_drop_leaf=" + std::to_string(leaf)});
+  const unsigned leaf = 41;        // root input 0 carries leaves 0 to 63
+  const uint64_t armed_at = 350;   // past the heartbeat slots of subtrees 0 to 15
+  const unsigned period = 1024;    // HB_PERIOD after reset
+  AlarmBench bench(dir, "arith", true, {"+ksl_alarm_parity=" + std::to_string(armed_at)});
   if (!bench.start(result)) return;
-  bench.harness.apb_write(ksl_alarm::HB_PERIOD, period);
-  bench.harness.step(300);
+  bench.harness.step(armed_at + 100 - bench.harness.cycle());
   size_t from = bench.harness_events();
   bench.set_pin(leaf, true);
   uint64_t rise = bench.harness.cycle();
   bench.harness.step(5 * period);
+
+  unsigned dropped = 0;
+  for (size_t index = from; index < probe_events().size(); index++) {
+    const ProbeEvent& event = probe_events()[index];
+    if (event.kind == ProbeKind::Source && event.value == 18 && (event.info & 0x7F) == (leaf ^ 1u)) dropped++;
+  }
+  result.expect(dropped == 1, "source 18 for the dropped packet raised " + std::to_string(dropped) + " times");
   unsigned alarms = bench.count_alarm(leaf, from, 0);
   result.expect(alarms == 0, std::to_string(alarms) + " alarm packets of the dropped leaf reached the collector");
   const ProbeEvent* report = nullptr;
@@ -432,7 +441,7 @@ void top_alarm_level_report_drop(const std::string& dir, TestResult& result) {
   uint32_t sticky = bench.read(ksl_alarm::SRC_EXT0 + 4, result);
   result.expect(sticky == 1u << (leaf - 32), "SRC_EXT1 reads " + hex(sticky) + ", expected source 73 only");
   uint32_t source = bench.read(ksl_reg::FF_SOURCE, result);
-  result.expect(source == (0x80000000u | (32 + leaf)), "FF_SOURCE reads " + hex(source));
+  result.expect(source == 0x80000012u, "FF_SOURCE reads " + hex(source) + ", expected source 18 first");
   bench.set_pin(leaf, false);
   bench.finish(result);
 }
