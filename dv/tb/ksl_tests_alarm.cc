@@ -446,6 +446,55 @@ void top_alarm_level_report_drop(const std::string& dir, TestResult& result) {
   bench.finish(result);
 }
 
+// Level reports of one subtree with two pins held high: each heartbeat
+// names the first high leaf at or after the subtree's pointer, which steps
+// by one leaf with every heartbeat of the subtree, counted from reset.
+void top_alarm_level_report_rotation(const std::string& dir, TestResult& result) {
+  const unsigned subtree = 10;
+  const unsigned high[2] = {41, 43};
+  const unsigned period = 256;
+  AlarmBench bench(dir, "arith", true);
+  if (!bench.start(result)) return;
+  bench.harness.apb_write(ksl_alarm::HB_PERIOD, period);
+  bench.harness.step(3 * period);
+  size_t from = bench.harness_events();
+  bench.set_pin(high[0], true);
+  bench.set_pin(high[1], true);
+  bench.harness.step(12 * period);
+
+  // heartbeats of the subtree, in order, from reset on
+  std::vector<const ProbeEvent*> beats;
+  for (const ProbeEvent& event : probe_events()) {
+    if (event.kind != ProbeKind::Alarm) continue;
+    unsigned kind = event.value >> 7, source = event.value & 0x7F;
+    if (kind >= 2 && source / 4 == subtree) beats.push_back(&event);
+  }
+  unsigned pointer = 0, reports = 0;
+  for (const ProbeEvent* event : beats) {
+    unsigned kind = event->value >> 7, source = event->value & 0x7F;
+    bool after = event >= &probe_events()[from];
+    unsigned levels = after ? (1u << (high[0] % 4) | 1u << (high[1] % 4)) : 0;
+    unsigned named = 0;
+    for (unsigned step = 0; step < 4 && levels; step++)
+      if ((levels >> ((pointer + step) % 4)) & 1) {
+        named = (pointer + step) % 4;
+        break;
+      }
+    unsigned expected = levels ? (3u << 7 | (4 * subtree + named)) : (2u << 7 | 4 * subtree);
+    if (after) reports++;
+    result.expect(event->value == expected, "heartbeat in cycle " + std::to_string(event->cycle) + " is " +
+                                                hex(event->value) + ", expected " + hex(expected) + " (kind " +
+                                                std::to_string(kind) + ", source " + std::to_string(source) + ")");
+    pointer = (pointer + 1) % 4;
+  }
+  std::printf("NOTE top_alarm_level_report_rotation: %zu heartbeats of subtree 10, %u with both pins high\n",
+              beats.size(), reports);
+  result.expect(reports >= 8, std::to_string(reports) + " heartbeats of subtree 10 with the pins high");
+  bench.set_pin(high[0], false);
+  bench.set_pin(high[1], false);
+  bench.finish(result);
+}
+
 }  // namespace
 
 const std::vector<TestCase>& alarm_tests() {
@@ -462,6 +511,7 @@ const std::vector<TestCase>& alarm_tests() {
       {"top_alarm_lb_pend_stuck", top_alarm_lb_pend_stuck},
       {"top_alarm_lb_rise_each_cycle", top_alarm_lb_rise_each_cycle},
       {"top_alarm_level_report_drop", top_alarm_level_report_drop},
+      {"top_alarm_level_report_rotation", top_alarm_level_report_rotation},
   };
   return tests;
 }
