@@ -6,7 +6,7 @@
 
 module ksl_alarm_leaf (
     input  wire clk,
-    input  wire rst_n,
+    input  wire clear_i,
     input  wire pin_i,
     input  wire test_i,
     input  wire test_value_i,
@@ -34,7 +34,7 @@ module ksl_alarm_leaf (
       .RESET (0)
   ) u_sync (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(1'b1),
       .d_i  (sync_in),
       .q_o  (level)
   );
@@ -50,8 +50,9 @@ module ksl_alarm_leaf (
   // ---------------------------------------------------------------------------
   reg pend_reg;
 
+  // Reset reaches the pending bit as the tree's clear line
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (clear_i) begin
       pend_reg <= 1'b0;
     end else begin
       pend_reg <= (pend_reg & ~out_ack_i) | rise;

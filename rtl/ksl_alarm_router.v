@@ -16,7 +16,7 @@ module ksl_alarm_router #(
     parameter integer       OUT_W     = (LEVEL1 != 0) ? 1 + PORT_W : IN_W + PORT_W + SEAL
 ) (
     input  wire                     clk,
-    input  wire                     rst_n,
+    input  wire                     clear_i,
     input  wire [       INPUTS-1:0] in_valid_i,
     output wire [       INPUTS-1:0] in_ack_o,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -41,9 +41,9 @@ module ksl_alarm_router #(
   // ---------------------------------------------------------------------------
   // Round-robin arbiter
   // ---------------------------------------------------------------------------
-  // Two levels of two-way round robin. Each node turns to its other side
-  // after serving one, so a waiting input sees at most three other transfers
-  // before its own.
+  // Two levels of two-way round robin. Each node remembers the side it
+  // served last and turns to the other, so a waiting input sees at most
+  // three other transfers before its own.
   wire              any_valid;
   wire [INPUTS-1:0] grant;
   wire [PORT_W-1:0] port;
@@ -55,19 +55,20 @@ module ksl_alarm_router #(
 
   generate
     if (INPUTS == 4) begin : g_arbiter4
-      reg  [2:0] prefer_reg;
+      reg  [2:0] served_reg;
       wire       left_any;
       wire       right_any;
       wire       go_right;
       wire       left_upper;
       wire       right_upper;
 
-      // [0] input 1 over 0, [1] input 3 over 2, [2] inputs 2 and 3 over 0 and 1
+      // Side served last: [0] input 1 of 0 and 1, [1] input 3 of 2 and 3,
+      // [2] inputs 2 and 3 of the two pairs
       assign left_any    = in_valid_i[0] | in_valid_i[1];
       assign right_any   = in_valid_i[2] | in_valid_i[3];
-      assign go_right    = right_any & (prefer_reg[2] | ~left_any);
-      assign left_upper  = in_valid_i[1] & (prefer_reg[0] | ~in_valid_i[0]);
-      assign right_upper = in_valid_i[3] & (prefer_reg[1] | ~in_valid_i[2]);
+      assign go_right    = right_any & ~(served_reg[2] & left_any);
+      assign left_upper  = in_valid_i[1] & ~(served_reg[0] & in_valid_i[0]);
+      assign right_upper = in_valid_i[3] & ~(served_reg[1] & in_valid_i[2]);
 
       assign grant[0] = ~go_right & ~left_upper & in_valid_i[0];
       assign grant[1] = ~go_right & left_upper;
@@ -76,14 +77,14 @@ module ksl_alarm_router #(
       assign port     = {go_right, go_right ? right_upper : left_upper};
 
       always @(posedge clk) begin
-        if (!rst_n) begin
-          prefer_reg <= 3'd0;
+        if (clear_i) begin
+          served_reg <= 3'd0;
         end else if (in_transfer) begin
-          prefer_reg[2] <= ~go_right;
+          served_reg[2] <= go_right;
           if (go_right) begin
-            prefer_reg[1] <= ~right_upper;
+            served_reg[1] <= right_upper;
           end else begin
-            prefer_reg[0] <= ~left_upper;
+            served_reg[0] <= left_upper;
           end
         end
       end
@@ -96,7 +97,7 @@ module ksl_alarm_router #(
       assign port     = go_right;
 
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (clear_i) begin
           prefer_reg <= 1'b0;
         end else if (in_transfer) begin
           prefer_reg <= ~go_right;
@@ -129,7 +130,7 @@ module ksl_alarm_router #(
       assign hb_transfer = hb_mode & take;
 
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (clear_i) begin
           hb_pend_reg <= 1'b0;
           active_reg  <= 1'b0;
         end else begin
@@ -207,7 +208,7 @@ module ksl_alarm_router #(
       assign take = ~valid_reg | out_ack_i;
 
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (clear_i) begin
           valid_reg <= 1'b0;
         end else begin
           valid_reg <= offer_valid | (valid_reg & ~out_ack_i);

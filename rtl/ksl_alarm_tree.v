@@ -83,6 +83,10 @@ module ksl_alarm_tree (
   wire [ ROW_N-1:0] test_row;
   wire [ COL_N-1:0] test_col;
   wire              test_value;
+  wire              leaf_clear;
+
+  // Reset is inverted once for every leaf and router
+  assign leaf_clear = ~rst_n;
 
   genvar k;
   generate
@@ -91,7 +95,7 @@ module ksl_alarm_tree (
 
       ksl_alarm_leaf u_leaf (
           .clk         (clk),
-          .rst_n       (rst_n),
+          .clear_i     (leaf_clear),
           .pin_i       (alarm_i[k]),
           .test_i      (leaf_test[k]),
           .test_value_i(test_value),
@@ -146,7 +150,7 @@ module ksl_alarm_tree (
           .BUFFERED(0)
       ) u_router (
           .clk         (clk),
-          .rst_n       (rst_n),
+          .clear_i     (leaf_clear),
           .in_valid_i  (leaf_valid[4*r+:4]),
           .in_ack_o    (leaf_ack[4*r+:4]),
           .in_pkt_i    (4'd0),
@@ -173,7 +177,7 @@ module ksl_alarm_tree (
           .BUFFERED(0)
       ) u_router (
           .clk         (clk),
-          .rst_n       (rst_n),
+          .clear_i     (leaf_clear),
           .in_valid_i  (l1_valid[4*r+:4]),
           .in_ack_o    (l1_ack[4*r+:4]),
           .in_pkt_i    (l1_pkt[4*L1_W*r+:4*L1_W]),
@@ -257,7 +261,7 @@ module ksl_alarm_tree (
           .ROUTER_ID(r)
       ) u_router (
           .clk         (clk),
-          .rst_n       (rst_n),
+          .clear_i     (leaf_clear),
           .in_valid_i  (l2_valid[4*r+:4]),
           .in_ack_o    (l2_ack[4*r+:4]),
           .in_pkt_i    (l2_report_pkt[4*L2_REPORT_W*r+:4*L2_REPORT_W]),
@@ -284,7 +288,7 @@ module ksl_alarm_tree (
       .BUFFERED(1)
   ) u_root (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .clear_i     (leaf_clear),
       .in_valid_i  (l3_valid),
       .in_ack_o    (l3_ack),
       .in_pkt_i    (l3_pkt),

@@ -19,7 +19,7 @@ module ksl_alarm_router_sva #(
     parameter integer       OUT_W     = 4
 ) (
     input wire                      clk,
-    input wire                      rst_n,
+    input wire                      clear_i,
     input wire [        INPUTS-1:0] in_valid_i,
     input wire [        INPUTS-1:0] in_ack_o,
     input wire [   INPUTS*IN_W-1:0] in_pkt_i,
@@ -84,19 +84,19 @@ module ksl_alarm_router_sva #(
       reg [2:0] others_reg;
 
       a_ack_needs_valid :
-      assert property (@(posedge clk) disable iff (!rst_n) in_ack_o[g] |-> in_valid_i[g]);
+      assert property (@(posedge clk) disable iff (clear_i) in_ack_o[g] |-> in_valid_i[g]);
 
       // Leaves and the level-3 registers hold valid. A passing router can
       // withdraw a heartbeat for the cycle in which it is held.
       if (LEVEL1 != 0 || INPUTS == 2) begin : g_holds
         a_sender_holds_valid :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (clear_i)
           in_valid_i[g] && !in_ack_o[g] |=> in_valid_i[g]);
       end
 
       // Transfers of other inputs while this one waits
       always @(posedge clk) begin
-        if (!rst_n || !in_valid_i[g] || in_ack_o[g]) begin
+        if (clear_i || !in_valid_i[g] || in_ack_o[g]) begin
           others_reg <= 3'd0;
         end else if (in_transfer && others_reg != 3'd7) begin
           others_reg <= others_reg + 3'd1;
@@ -104,15 +104,15 @@ module ksl_alarm_router_sva #(
       end
 
       a_served_within_three :
-      assert property (@(posedge clk) disable iff (!rst_n) others_reg <= 3'd3);
+      assert property (@(posedge clk) disable iff (clear_i) others_reg <= 3'd3);
     end
   endgenerate
 
   a_one_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(in_ack_o));
+  assert property (@(posedge clk) disable iff (clear_i) $onehot0(in_ack_o));
 
   a_grant_when_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (clear_i)
     (|in_valid_i) && (BUFFERED != 0 ? (!out_valid_o || out_ack_i) : out_ack_i) |-> in_transfer);
 
   // ---------------------------------------------------------------------------
@@ -124,7 +124,7 @@ module ksl_alarm_router_sva #(
       reg [OUT_W-1:0] model_pkt_reg;
 
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (clear_i) begin
           model_valid_reg <= 1'b0;
         end else begin
           if (in_transfer) begin
@@ -135,41 +135,41 @@ module ksl_alarm_router_sva #(
       end
 
       a_no_push_when_full :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (clear_i)
         in_transfer |-> !model_valid_reg || out_ack_i);
 
       a_valid_matches :
-      assert property (@(posedge clk) disable iff (!rst_n) out_valid_o == model_valid_reg);
+      assert property (@(posedge clk) disable iff (clear_i) out_valid_o == model_valid_reg);
 
       a_packet_matches :
-      assert property (@(posedge clk) disable iff (!rst_n) out_valid_o |-> out_pkt_o == model_pkt_reg);
+      assert property (@(posedge clk) disable iff (clear_i) out_valid_o |-> out_pkt_o == model_pkt_reg);
 
       a_out_holds :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (clear_i)
         out_valid_o && !out_ack_i |=> out_valid_o && $stable(
           out_pkt_o
       ));
     end else begin : g_through
       // Every output transfer is one input transfer, or a heartbeat at level 1
       a_out_is_in :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (clear_i)
         out_valid_o && out_ack_i && in_transfer |-> out_pkt_o == in_packet);
 
       a_in_is_out :
-      assert property (@(posedge clk) disable iff (!rst_n) in_transfer |-> out_valid_o && out_ack_i);
+      assert property (@(posedge clk) disable iff (clear_i) in_transfer |-> out_valid_o && out_ack_i);
 
       a_heartbeat_alone :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (clear_i)
         out_valid_o && !in_transfer && (|in_valid_i) |-> !out_ack_i);
 
       if (LEVEL1 != 0) begin : g_heartbeat
         // A heartbeat is flagged and carries input 0
         a_heartbeat_packet :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (clear_i)
           out_valid_o && !(|in_valid_i) |-> out_pkt_o == {1'b1, {PORT_W{1'b0}}});
       end else begin : g_no_heartbeat
         a_no_heartbeat :
-        assert property (@(posedge clk) disable iff (!rst_n) out_valid_o |-> |in_valid_i);
+        assert property (@(posedge clk) disable iff (clear_i) out_valid_o |-> |in_valid_i);
       end
     end
   endgenerate
@@ -177,11 +177,11 @@ module ksl_alarm_router_sva #(
   generate
     if (SEAL != 0) begin : g_mark
       a_leaf_taken :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (clear_i)
         leaf_taken_o |-> in_transfer && in_source == mark_leaf_i);
     end else begin : g_no_mark
       a_no_leaf_taken :
-      assert property (@(posedge clk) disable iff (!rst_n) !leaf_taken_o);
+      assert property (@(posedge clk) disable iff (clear_i) !leaf_taken_o);
     end
   endgenerate
 
@@ -189,7 +189,7 @@ module ksl_alarm_router_sva #(
   // Reset
   // ---------------------------------------------------------------------------
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n && BUFFERED != 0 |=> !out_valid_o);
+  assert property (@(posedge clk) clear_i && BUFFERED != 0 |=> !out_valid_o);
 
 endmodule
 
@@ -198,19 +198,19 @@ endmodule
 // =============================================================================
 module ksl_alarm_leaf_sva (
     input wire clk,
-    input wire rst_n,
+    input wire clear_i,
     input wire out_valid_o,
     input wire out_ack_i
 );
 
   a_leaf_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid_o && !out_ack_i |=> out_valid_o);
+  assert property (@(posedge clk) disable iff (clear_i) out_valid_o && !out_ack_i |=> out_valid_o);
 
   a_leaf_ack_needs_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) out_ack_i |-> out_valid_o);
+  assert property (@(posedge clk) disable iff (clear_i) out_ack_i |-> out_valid_o);
 
   a_leaf_reset :
-  assert property (@(posedge clk) !rst_n |=> !out_valid_o);
+  assert property (@(posedge clk) clear_i |=> !out_valid_o);
 
 endmodule
 
@@ -317,7 +317,7 @@ bind ksl_alarm_router ksl_alarm_router_sva #(
     .OUT_W    (OUT_W)
 ) u_ksl_alarm_router_sva (
     .clk         (clk),
-    .rst_n       (rst_n),
+    .clear_i     (clear_i),
     .in_valid_i  (in_valid_i),
     .in_ack_o    (in_ack_o),
     .in_pkt_i    (in_pkt_i),

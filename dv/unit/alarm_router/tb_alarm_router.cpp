@@ -61,7 +61,7 @@ public:
     RouterBench(VerilatedContext* context, Checker& check, uint64_t seed)
         : check_(check), rng_(seed), dut_(new Vksl_alarm_router(context)) {
         dut_->clk = 0;
-        dut_->rst_n = 0;
+        dut_->clear_i = 1;
         dut_->in_valid_i = 0;
         dut_->in_pkt_i = 0;
         dut_->out_ack_i = 0;
@@ -130,7 +130,7 @@ public:
         if (mark && rng_.pct(50)) mark_leaf = ((kRouterId << (kSrcIn + kPortW)) | rng_.below(1u << (kSrcIn + kPortW))) & 0x7F;
         slot_now_ = false;
 
-        dut_->rst_n = rst_n;
+        dut_->clear_i = !rst_n;
         dut_->in_valid_i = valids;
         uint64_t packed = 0;
         for (unsigned k = 0; k < kInputs; k++)
