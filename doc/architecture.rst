@@ -1847,7 +1847,8 @@ The router has the ports below.
 Port                Direction  Width           Description
 ==================  =========  ==============  ============================================
 ``clk``             in         1               Clock
-``rst_n``           in         1               Synchronous reset, active low
+``clear_i``         in         1               Synchronous reset, high while the
+                                               tree's ``rst_n`` is low
 ``in_valid_i``      in         INPUTS          Valid of each input
 ``in_ack_o``        out        INPUTS          Acknowledge of each input, combinational
 ``in_pkt_i``        in         INPUTS x IN_W   Payload of input ``k`` at
@@ -1890,7 +1891,7 @@ Router design
 -------------
 
 The arbiter is a tree of three two-way round-robin nodes, each with one
-flop that points at the side to serve next. The root node chooses between
+flop that records the side it served last. The root node chooses between
 inputs 0 and 1 and inputs 2 and 3, and each pair node within its pair. A
 node turns to its other side after it has served one, so a waiting input
 sees at most three transfers of others: one from the other pair, its
@@ -1911,7 +1912,8 @@ The leaf has the ports below.
 Port              Direction  Width  Description
 ================  =========  =====  ===============================================
 ``clk``           in         1      Clock
-``rst_n``         in         1      Synchronous reset, active low
+``clear_i``       in         1      Synchronous clear of the pending bit, high
+                                    while the tree's ``rst_n`` is low
 ``pin_i``         in         1      Asynchronous alarm pin
 ``test_i``        in         1      Test line: the synchronizer samples
                                     ``test_value_i`` in place of the pin
@@ -1929,7 +1931,9 @@ same cycle. Loopbacks, injections and reset all reach the leaf through its
 test line. The synchronizer and the edge register
 carry no reset: the tree raises every test line with the value 0 while
 ``rst_n`` is low, so the chain is cleared through its input, and the edge
-register follows it.
+register follows it. The tree inverts ``rst_n`` once and drives the
+inverse to every leaf and router, so that no leaf or router carries an
+inverter of its own for the reset.
 
 Loopback sequencer
 ------------------
