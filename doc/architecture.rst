@@ -2101,8 +2101,20 @@ pending bit, passes the OR of the level-1 and level-2 valids into a
 level-3 arbiter, and ends at the level-3 register. The other starts at the
 collector's registered acknowledge, passes the root's and a level-3
 router's take, the level-3, level-2 and level-1 grants, and ends at a
-leaf's pending bit. Their slack at the slow corner is listed in the
-README's synthesis figures, measured by ``make synth``.
+leaf's pending bit. Their arrival times on the netlist of ``make synth``,
+taken with OpenSTA at the slow corner and without wire load, are listed in
+the table below against the 10.417 ns period.
+
+=============================================  ============  ==========
+Path                                           Arrival (ns)  Slack (ns)
+=============================================  ============  ==========
+Leaf pending bit to a level-3 register         5.345         4.853
+Leaf pending bit to another leaf's pending     3.589         6.624
+bit, valid up and acknowledge down
+Collector acknowledge to a leaf pending bit    2.416         7.797
+Loopback sequencer state to the owed leaf      6.536         3.663
+register, the worst path into the network
+=============================================  ============  ==========
 
 Alarm network checkers
 ----------------------

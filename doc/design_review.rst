@@ -269,12 +269,12 @@ The findings are listed in the table below.
        ``ksl_alarm_sva`` checks that valid is held.
    * - A2
      - The plan's 4,500-cell budget for the alarm network. The 128 leaves
-       need six flops each and the 43 routers 22 to 30 each, about 1,850
-       flops before any logic, and the mapped network is about twice the
+       needed six flops each and the 43 routers 22 to 30 each, about 1,850
+       flops before any logic, and the mapped network was about twice the
        budget.
      - medium
-     - None yet. The budget is kept as the target and the overrun is listed
-       as a known issue.
+     - The redesign of R19. The network holds 937 flops and measures 4,459
+       cells in the per-unit pass of ``make synth``.
      - ``make synth`` (per-unit figure of ``ksl_alarm_tree``)
    * - A3
      - Several subtrees go silent at once and all reach their second silent
