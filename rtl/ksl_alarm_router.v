@@ -15,23 +15,23 @@ module ksl_alarm_router #(
     parameter integer       PORT_W    = (INPUTS > 2) ? 2 : 1,
     parameter integer       OUT_W     = (LEVEL1 != 0) ? 1 + PORT_W : IN_W + PORT_W + SEAL
 ) (
-    input  wire                     clk,
-    input  wire                     clear_i,
-    input  wire [       INPUTS-1:0] in_valid_i,
-    output wire [       INPUTS-1:0] in_ack_o,
+    input  wire                      clk,
+    input  wire                      clear_i,
+    input  wire [        INPUTS-1:0] in_valid_i,
+    output wire [        INPUTS-1:0] in_ack_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [INPUTS*IN_W-1:0]   in_pkt_i,
+    input  wire [   INPUTS*IN_W-1:0] in_pkt_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                     out_valid_o,
-    input  wire                     out_ack_i,
-    output wire [        OUT_W-1:0] out_pkt_o,
+    output wire                      out_valid_o,
+    input  wire                      out_ack_i,
+    output wire [         OUT_W-1:0] out_pkt_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                     hb_slot_i,
-    input  wire                     hb_hold_i,
-    input  wire                     mark_i,
+    input  wire                      hb_slot_i,
+    input  wire                      hb_hold_i,
+    input  wire                      mark_i,
     input  wire [`KSL_ALM_SRC_W-1:0] mark_leaf_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                     leaf_taken_o
+    output wire                      leaf_taken_o
 );
 
   localparam integer KIND_W = `KSL_ALM_KIND_W;
@@ -70,11 +70,11 @@ module ksl_alarm_router #(
       assign left_upper  = in_valid_i[1] & ~(served_reg[0] & in_valid_i[0]);
       assign right_upper = in_valid_i[3] & ~(served_reg[1] & in_valid_i[2]);
 
-      assign grant[0] = ~go_right & ~left_upper & in_valid_i[0];
-      assign grant[1] = ~go_right & left_upper;
-      assign grant[2] = go_right & ~right_upper & in_valid_i[2];
-      assign grant[3] = go_right & right_upper;
-      assign port     = {go_right, go_right ? right_upper : left_upper};
+      assign grant[0]    = ~go_right & ~left_upper & in_valid_i[0];
+      assign grant[1]    = ~go_right & left_upper;
+      assign grant[2]    = go_right & ~right_upper & in_valid_i[2];
+      assign grant[3]    = go_right & right_upper;
+      assign port        = {go_right, go_right ? right_upper : left_upper};
 
       always @(posedge clk) begin
         if (clear_i) begin
@@ -115,8 +115,8 @@ module ksl_alarm_router #(
   // ---------------------------------------------------------------------------
   // Packet of this cycle
   // ---------------------------------------------------------------------------
-  wire               offer_valid;
-  wire [  OUT_W-1:0] offer_pkt;
+  wire             offer_valid;
+  wire [OUT_W-1:0] offer_pkt;
 
   generate
     if (LEVEL1 != 0) begin : g_level1
@@ -148,10 +148,10 @@ module ksl_alarm_router #(
         ksl_alarm_router_level1_needs_four_inputs u_error ();
       end
     end else begin : g_upper
-      reg  [  IN_W-1:0] selected;
-      wire [HEAD_W-1:0] head;
-      wire [SRC_IN-1:0] tail;
-      integer           input_index;
+      reg     [  IN_W-1:0] selected;
+      wire    [HEAD_W-1:0] head;
+      wire    [SRC_IN-1:0] tail;
+      integer              input_index;
 
       assign offer_valid = any_valid;
 

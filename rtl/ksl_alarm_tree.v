@@ -117,23 +117,23 @@ module ksl_alarm_tree (
   localparam integer L2_REPORT_W = 6;
   localparam integer L3_W = 9;
 
-  wire [     L1_N-1:0] l1_valid;
-  wire [     L1_N-1:0] l1_ack;
-  wire [L1_N*L1_W-1:0] l1_pkt;
-  wire [     L2_N-1:0] l2_valid;
-  wire [     L2_N-1:0] l2_ack;
-  wire [L2_N*L2_W-1:0] l2_pkt;
+  wire [            L1_N-1:0] l1_valid;
+  wire [            L1_N-1:0] l1_ack;
+  wire [       L1_N*L1_W-1:0] l1_pkt;
+  wire [            L2_N-1:0] l2_valid;
+  wire [            L2_N-1:0] l2_ack;
+  wire [       L2_N*L2_W-1:0] l2_pkt;
   wire [L2_N*L2_REPORT_W-1:0] l2_report_pkt;
-  wire [     L3_N-1:0] l3_valid;
-  wire [     L3_N-1:0] l3_ack;
-  wire [L3_N*L3_W-1:0] l3_pkt;
-  wire [     L3_N-1:0] l3_leaf_taken;
-  wire                 root_valid;
-  wire                 root_ack;
-  wire [    PKT_W-1:0] root_pkt;
-  wire                 hb_hold;
-  wire                 mark;
-  wire [ LEAF_SRC-1:0] mark_leaf;
+  wire [            L3_N-1:0] l3_valid;
+  wire [            L3_N-1:0] l3_ack;
+  wire [       L3_N*L3_W-1:0] l3_pkt;
+  wire [            L3_N-1:0] l3_leaf_taken;
+  wire                        root_valid;
+  wire                        root_ack;
+  wire [           PKT_W-1:0] root_pkt;
+  wire                        hb_hold;
+  wire                        mark;
+  wire [        LEAF_SRC-1:0] mark_leaf;
 
   genvar r;
   generate
@@ -197,17 +197,17 @@ module ksl_alarm_tree (
     // output, where one selection serves four subtrees. Each subtree keeps
     // its own pointer, which steps when its heartbeat goes up.
     for (r = 0; r < L2_N; r = r + 1) begin : g_report
-      reg  [       1:0] pointer_reg     [0:3];
-      wire [       1:0] sub;
-      wire [      15:0] levels;
-      wire [       3:0] group;
-      wire [       1:0] pointer;
-      reg  [       2:0] rotated;
-      reg  [       1:0] offset;
-      wire              heartbeat;
-      wire              any_high;
-      wire [       1:0] named;
-      wire [  L2_W-1:0] packet;
+      reg  [     1:0] pointer_reg[0:3];
+      wire [     1:0] sub;
+      wire [    15:0] levels;
+      wire [     3:0] group;
+      wire [     1:0] pointer;
+      reg  [     2:0] rotated;
+      reg  [     1:0] offset;
+      wire            heartbeat;
+      wire            any_high;
+      wire [     1:0] named;
+      wire [L2_W-1:0] packet;
 
       assign packet    = l2_pkt[L2_W*r+:L2_W];
       assign heartbeat = packet[L2_W-1];
@@ -352,21 +352,21 @@ module ksl_alarm_tree (
     end
   endgenerate
 
-  assign sel_level = sub_level[lb_leaf_reg[LEAF_SRC-1:2]];
-  assign sel_busy  = l1_valid[lb_leaf_reg[LEAF_SRC-1:2]];
-  assign sel_rise  = sel_level & ~sel_last_reg;
-  assign tracking  = (lb_state_reg != LB_IDLE) && (lb_state_reg != LB_WAIT);
+  assign sel_level  = sub_level[lb_leaf_reg[LEAF_SRC-1:2]];
+  assign sel_busy   = l1_valid[lb_leaf_reg[LEAF_SRC-1:2]];
+  assign sel_rise   = sel_level & ~sel_last_reg;
+  assign tracking   = (lb_state_reg != LB_IDLE) && (lb_state_reg != LB_WAIT);
 
   // The start waits for an idle subtree and a quiet leaf, so the pending bit
   // is free in the force cycle. A pin edge after that holds the bit until its
   // packet goes up, and the test edge counts only if the bit takes it alone.
-  assign test_edge = sel_rise & (~lb_waiting_reg | leaf_taken);
-  assign test_done = lb_seen_reg | (~lb_value_reg & test_edge);
-  assign mark      = (lb_state_reg == LB_PEND) || ((lb_state_reg == LB_AFTER) && lb_seen_reg);
-  assign mark_leaf = lb_leaf_reg;
+  assign test_edge  = sel_rise & (~lb_waiting_reg | leaf_taken);
+  assign test_done  = lb_seen_reg | (~lb_value_reg & test_edge);
+  assign mark       = (lb_state_reg == LB_PEND) || ((lb_state_reg == LB_AFTER) && lb_seen_reg);
+  assign mark_leaf  = lb_leaf_reg;
   assign leaf_taken = |l3_leaf_taken;
   assign taken      = mark & leaf_taken;
-  assign hb_hold   = (lb_state_reg == LB_EDGE);
+  assign hb_hold    = (lb_state_reg == LB_EDGE);
 
   always @(posedge clk) begin
     sel_last_reg <= sel_level;
@@ -477,10 +477,10 @@ module ksl_alarm_tree (
   wire                line_on;
   wire [LEAF_SRC-1:0] line_leaf;
 
-  assign win_busy    = (win_state_reg == WIN_LOW);
-  assign inj_defer   = inj_pend_reg && tracking && (inj_leaf_reg == lb_leaf_reg);
-  assign inj_start   = inj_pend_reg & ~win_busy & ~inj_defer;
-  assign owe_start   = owe_reg & ~win_busy & ~inj_pend_reg & ~tracking;
+  assign win_busy = (win_state_reg == WIN_LOW);
+  assign inj_defer = inj_pend_reg && tracking && (inj_leaf_reg == lb_leaf_reg);
+  assign inj_start = inj_pend_reg & ~win_busy & ~inj_defer;
+  assign owe_start = owe_reg & ~win_busy & ~inj_pend_reg & ~tracking;
   assign force_start = !lb_new_reg && !sel_busy && !sel_rise && !win_busy && !inj_pend_reg && !owe_reg;
 
   always @(posedge clk) begin
@@ -572,7 +572,7 @@ module ksl_alarm_tree (
 
   reg                    heard_reg;
   reg  [      SUB_W-1:0] heard_sub_reg;
-  wire [      L1_N-1:0] fire;
+  wire [       L1_N-1:0] fire;
   reg                    dead_reg;
   reg  [      SUB_W-1:0] dead_sub_reg;
   wire [HEARD_ROW_N-1:0] clear_row;

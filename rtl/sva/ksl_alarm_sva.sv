@@ -37,12 +37,12 @@ module ksl_alarm_router_sva #(
   // ---------------------------------------------------------------------------
   // Input transfer of this cycle and the packet it must become
   // ---------------------------------------------------------------------------
-  reg              in_transfer;
-  reg [  IN_W-1:0] in_payload;
-  reg [PORT_W-1:0] in_port;
-  wire [OUT_W-1:0] in_packet;
-  wire [SRC_W-1:0] in_source;
-  integer          index;
+  reg                  in_transfer;
+  reg     [  IN_W-1:0] in_payload;
+  reg     [PORT_W-1:0] in_port;
+  wire    [ OUT_W-1:0] in_packet;
+  wire    [ SRC_W-1:0] in_source;
+  integer              index;
 
   always @(*) begin
     in_transfer = 1'b0;
@@ -229,7 +229,7 @@ module ksl_alarm_tree_sva (
     input wire [                2:0] lb_state_reg,
     input wire                       mark,
     input wire                       taken,
-    input wire [`KSL_ALM_SRC_W-1:0]  lb_leaf_reg,
+    input wire [ `KSL_ALM_SRC_W-1:0] lb_leaf_reg,
     input wire                       owe_reg,
     input wire                       tracking,
     input wire                       inj_valid_i,
@@ -238,10 +238,10 @@ module ksl_alarm_tree_sva (
     input wire                       inj_defer,
     input wire [                1:0] win_state_reg,
     input wire                       lb_valid_i,
-    input wire [                 7:0] l2_valid,
-    input wire [                 7:0] l2_ack,
-    input wire [                47:0] l2_report_pkt,
-    input wire [`KSL_ALARM_N-1:0]    leaf_level
+    input wire [                7:0] l2_valid,
+    input wire [                7:0] l2_ack,
+    input wire [               47:0] l2_report_pkt,
+    input wire [   `KSL_ALARM_N-1:0] leaf_level
 );
 
   a_root_holds :
