@@ -1,5 +1,5 @@
 // =============================================================================
-// ksl_alarm_tree.v : alarm leaves, router tree, heartbeat and dead link
+// ksl_alarm_tree.v : alarm leaves, routers, loopback, heartbeat and dead link
 // =============================================================================
 
 `include "ksl_defs.vh"
