@@ -678,17 +678,19 @@ therefore passes at a leaf whose pin is held high, and the held level raises
 no second alarm.
 
 The test and a real alarm at the same leaf are told apart as follows. The
-test cycle comes only while no packet of the leaf's subtree is waiting and
-no edge of the leaf is being taken, so an alarm that waits goes first. When
-a pin edge arrives after the test cycle and before the test edge, the two
-are not separated, the packet is sent as an alarm, and the test is repeated
-as soon as the subtree is idle again. A pin edge after the test edge, and a
-pin that was low before the test cycle and is high after it, raise an alarm
-of their own, which is sent after the loopback packet. Such an alarm is
-delayed by at most the loopback packet and a few cycles, and it is never
-lost or merged with the test. While the leaf's first packet after the test
-edge waits, every further edge of the leaf merges into one alarm that
-follows it.
+test cycle follows a cycle in which no packet of the leaf's subtree waits
+and the leaf's edge register sees no rising edge, so an alarm that waits
+goes first. A pin edge that reaches the edge register after the test cycle
+and before the test edge raises its alarm as usual. When that alarm has not
+left the leaf by the test edge, the two merge into the alarm, and the test
+is repeated as soon as the subtree is idle again. The test is also repeated
+when the pin falls during the test, so that no test edge comes. A pin edge
+after the test edge, and a pin that was low before the test cycle and is
+high after it, raise an alarm of their own, which is sent after the
+loopback packet. Such an alarm is delayed by at most the loopback packet
+and a few cycles, and it is never lost or merged with the test. While the
+leaf's first packet after the test edge waits, every further edge of the
+leaf merges into one alarm that follows it.
 
 Packets
 -------
