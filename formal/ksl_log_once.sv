@@ -15,7 +15,7 @@ module ksl_log_once (
     input logic [   `KSL_DATA_W-1:0] data_i,
     input logic [     `KSL_ID_W-1:0] id_i,
     input logic                      resp_valid_i,
-    input logic [`KSL_LOG_IDX_W-1:0] resp_idx_i,
+    input logic [`KSL_LOG_PTR_W-1:0] resp_idx_i,
     input logic [   `KSL_DATA_W-1:0] resp_data_i,
     input logic [   `KSL_RESP_W-1:0] resp_resp_i,
     input logic [    `KSL_SEQ_W-1:0] commit_mem_count_i,
@@ -33,7 +33,7 @@ module ksl_log_once (
 );
 
   localparam int DEPTH = `KSL_LOG_DEPTH;
-  localparam int IDX_W = `KSL_LOG_IDX_W;
+  localparam int IDX_W = `KSL_LOG_PTR_W;
   localparam int SEQ_W = `KSL_SEQ_W;
 
   function automatic logic older(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
@@ -56,7 +56,7 @@ module ksl_log_once (
   // Unit under proof
   // ---------------------------------------------------------------------------
   logic                      ready_o;
-  logic [`KSL_LOG_IDX_W-1:0] push_idx_o;
+  logic [`KSL_LOG_PTR_W-1:0] push_idx_o;
   logic                      replay_active_o;
   logic [    `KSL_SEQ_W-1:0] replay_seq_o;
   logic                      rq_hit_o;
@@ -117,13 +117,18 @@ module ksl_log_once (
   logic [     SEQ_W-1:0] commit_prev_reg;
   logic [     DEPTH-1:0] entry_write_reg;
   logic [     DEPTH-1:0] entry_answered_reg;
-  logic [     IDX_W-1:0] head_idx;
-  logic [     IDX_W-1:0] resp_offset;
+  logic [       IDX_W:0] head_ahead;
+  logic [       IDX_W:0] head_idx;
+  logic [       IDX_W:0] resp_ahead;
+  logic [       IDX_W:0] resp_offset;
   logic                  resp_live;
 
-  assign head_idx    = push_idx_o - occupancy_o[IDX_W-1:0];
-  assign resp_offset = resp_idx_i - head_idx;
-  assign resp_live   = {1'b0, resp_offset} < occupancy_o;
+  // Indices wrap at the depth, which is not a power of two.
+  assign head_ahead  = {1'b0, push_idx_o} + (IDX_W + 1)'(DEPTH) - (IDX_W + 1)'(occupancy_o);
+  assign head_idx    = head_ahead >= (IDX_W + 1)'(DEPTH) ? head_ahead - (IDX_W + 1)'(DEPTH) : head_ahead;
+  assign resp_ahead  = {1'b0, resp_idx_i} + (IDX_W + 1)'(DEPTH) - head_idx;
+  assign resp_offset = resp_ahead >= (IDX_W + 1)'(DEPTH) ? resp_ahead - (IDX_W + 1)'(DEPTH) : resp_ahead;
+  assign resp_live   = resp_offset < (IDX_W + 1)'(occupancy_o);
 
   always_ff @(posedge clk) begin
     first_reg       <= 1'b0;
@@ -235,9 +240,6 @@ module ksl_log_once (
 
     // the gate holds every read during replay and drives nr_valid low
     assume (!nr_valid_i);
-
-    // the gate pushes only while the log is ready
-    assume (!push_i || ready_o);
 
     // the gate logs in sequence order and only what has not committed
     assume (!push_i || occupancy_o == '0 || older(last_seq_reg, seq_i));

@@ -11,7 +11,7 @@ module ksl_io_log (
     // record, from the gate
     input  wire                      push_i,
     output wire                      ready_o,
-    output wire [`KSL_LOG_IDX_W-1:0] push_idx_o,
+    output wire [`KSL_LOG_PTR_W-1:0] push_idx_o,
     input  wire [    `KSL_SEQ_W-1:0] seq_i,
     input  wire [   `KSL_KIND_W-1:0] kind_i,
     input  wire [   `KSL_ADDR_W-1:0] addr_i,
@@ -20,7 +20,7 @@ module ksl_io_log (
     input  wire [   `KSL_DATA_W-1:0] data_i,
     input  wire [     `KSL_ID_W-1:0] id_i,
     input  wire                      resp_valid_i,
-    input  wire [`KSL_LOG_IDX_W-1:0] resp_idx_i,
+    input  wire [`KSL_LOG_PTR_W-1:0] resp_idx_i,
     input  wire [   `KSL_DATA_W-1:0] resp_data_i,
     input  wire [   `KSL_RESP_W-1:0] resp_resp_i,
     // release by commit
@@ -52,9 +52,10 @@ module ksl_io_log (
 );
 
   localparam integer DEPTH = `KSL_LOG_DEPTH;
-  localparam integer IDX_W = `KSL_LOG_IDX_W;
+  localparam integer IDX_W = `KSL_LOG_PTR_W;
   localparam integer CNT_W = `KSL_LOG_IDX_W + 1;
   localparam integer SEQ_W = `KSL_SEQ_W;
+  localparam integer LAST = DEPTH - 1;
 
   `KSL_SEQ_FUNCTIONS
 
@@ -114,7 +115,11 @@ module ksl_io_log (
   // ---------------------------------------------------------------------------
   // Replay entry
   // ---------------------------------------------------------------------------
-  wire [IDX_W-1:0] replay_idx = head_reg + replay_at_reg[IDX_W-1:0];
+  // The depth is not a power of two, so the offset wraps explicitly.
+  wire [IDX_W:0] replay_sum = {1'b0, head_reg} + {{(IDX_W + 1 - CNT_W) {1'b0}}, replay_at_reg};
+  wire replay_wraps = (replay_sum >= DEPTH[IDX_W:0]);
+  wire [IDX_W-1:0] replay_idx = replay_wraps ? replay_sum[IDX_W-1:0] - DEPTH[IDX_W-1:0] :
+                                               replay_sum[IDX_W-1:0];
   wire [SEQ_W-1:0] replay_seq = entry_seq[replay_idx];
   wire replay_kind = entry_kind[replay_idx] == `KSL_KIND_WRITE;
 
@@ -230,10 +235,10 @@ module ksl_io_log (
       departure_reg  <= 1'b0;
     end else begin
       if (push) begin
-        tail_reg <= tail_reg + 1'b1;
+        tail_reg <= (tail_reg == LAST[IDX_W-1:0]) ? {IDX_W{1'b0}} : tail_reg + 1'b1;
       end
       if (pop) begin
-        head_reg <= head_reg + 1'b1;
+        head_reg <= (head_reg == LAST[IDX_W-1:0]) ? {IDX_W{1'b0}} : head_reg + 1'b1;
       end
       count_reg      <= count_reg + {{(CNT_W - 1) {1'b0}}, push} - {{(CNT_W - 1) {1'b0}}, pop};
       arrived_reg    <= arrived_next;

@@ -11,7 +11,7 @@ module ksl_io_log_sva (
     input logic                      ready_o,
     input logic [    `KSL_SEQ_W-1:0] seq_i,
     input logic                      resp_valid_i,
-    input logic [`KSL_LOG_IDX_W-1:0] resp_idx_i,
+    input logic [`KSL_LOG_PTR_W-1:0] resp_idx_i,
     input logic [    `KSL_SEQ_W-1:0] commit_mem_count_i,
     input logic                      replay_arm_i,
     input logic                      replay_active_o,
@@ -26,8 +26,9 @@ module ksl_io_log_sva (
     input logic [  `KSL_LOG_IDX_W:0] occupancy_o,
     // internal
     input logic                      pop,
+    input logic                      full,
     input logic [    `KSL_SEQ_W-1:0] head_seq,
-    input logic [`KSL_LOG_IDX_W-1:0] head_reg,
+    input logic [`KSL_LOG_PTR_W-1:0] head_reg,
     input logic [  `KSL_LOG_IDX_W:0] count_reg,
     input logic [  `KSL_LOG_IDX_W:0] replay_at_reg,
     input logic [  `KSL_LOG_IDX_W:0] replay_end_reg
@@ -59,13 +60,20 @@ module ksl_io_log_sva (
     end
   end
 
-  wire [`KSL_LOG_IDX_W-1:0] resp_offset = resp_idx_i - head_reg;
+  // Distance of the response entry from the head, modulo the depth
+  wire [`KSL_LOG_PTR_W:0] resp_ahead = {1'b0, resp_idx_i} + DEPTH[`KSL_LOG_PTR_W:0] - {1'b0, head_reg};
+  wire [`KSL_LOG_PTR_W:0] resp_offset = (resp_ahead >= DEPTH[`KSL_LOG_PTR_W:0]) ?
+      resp_ahead - DEPTH[`KSL_LOG_PTR_W:0] : resp_ahead;
 
   // ---------------------------------------------------------------------------
   // FIFO
   // ---------------------------------------------------------------------------
-  a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push_i |-> ready_o);
+  // The depth is the bound of the log derivation for cores that keep the
+  // core contract and a shadow state whose record queue never overflows. A
+  // release that finds the log full is therefore always one whose entry can
+  // take the place of an entry leaving in the same cycle.
+  a_depth_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) push_i && full |-> pop);
 
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) count_reg <= DEPTH[`KSL_LOG_IDX_W:0]);
@@ -88,7 +96,7 @@ module ksl_io_log_sva (
 
   a_response_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   resp_valid_i |-> {1'b0, resp_offset} < count_reg);
+                   resp_valid_i |-> resp_offset < {1'b0, count_reg});
 
   // ---------------------------------------------------------------------------
   // Replay

@@ -6,7 +6,9 @@
 
 #include <deque>
 
-static const unsigned kDepth = 8;
+// Depth of the log derivation: four requests accepted and not retired, and
+// six records held uncommitted in the shadow state's record queue.
+static const unsigned kDepth = 10;
 
 // Sequence numbers wrap at 256 and compare within a window of 128.
 static bool seq_older(unsigned a, unsigned b) {
@@ -64,7 +66,7 @@ struct LogInput {
 class LogBench {
 public:
     LogBench(VerilatedContext* context, Checker& check, uint64_t seed)
-        : check_(check), rng_(seed), dut_(new Vksl_io_log(context)) {
+        : check_(check), context_(context), rng_(seed), dut_(new Vksl_io_log(context)) {
         dut_->clk = 0;
         dut_->eval();
     }
@@ -81,6 +83,10 @@ public:
     uint64_t departures   = 0;
     bool     check_first_cycle = false;   // ready in the first cycle after reset
     bool     last_ready   = true;
+    // A push request on a full log is outside the core contract, so the
+    // checker's depth bound must fire in that cycle.
+    bool     outside_contract = false;
+    unsigned bound_failures   = 0;
     // a gate pushes only while the log shows ready
     bool can_push() const { return entries_.size() < kDepth && dut_->ready_o; }
     bool     last_hit = false, last_match = false, last_done = false;
@@ -130,8 +136,7 @@ public:
                 last_match = match;
                 last_done = done;
             }
-            if (in.push) {
-                check_.expect(dut_->ready_o, "push only while ready");
+            if (in.push && dut_->ready_o) {
                 for (const auto& e : entries_)
                     if (e.index == dut_->push_idx_o) check_.fail("push index %u already in use", e.index);
             }
@@ -198,10 +203,18 @@ public:
             }
         }
 
+        int errors = context_->errorCount();
         dut_->clk = 1;
         dut_->eval();
         dut_->clk = 0;
         dut_->eval();
+        // The expected failure is counted and cleared, so that a later one
+        // still stops the test.
+        if (outside_contract && context_->errorCount() > errors) {
+            bound_failures += context_->errorCount() - errors;
+            context_->gotError(false);
+            context_->gotFinish(false);
+        }
         check_.tick();
         since_reset_ = in.rst_n ? since_reset_ + 1 : 0;
     }
@@ -294,6 +307,7 @@ private:
     }
 
     Checker&                     check_;
+    VerilatedContext*            context_;
     Rng                          rng_;
     std::unique_ptr<Vksl_io_log> dut_;
     std::deque<Record>           entries_;
@@ -365,11 +379,30 @@ KSL_TEST(log_fifo, 100000) {
 
     // fill to full, responses by index in random order, backpressure
     for (unsigned round = 0; round < 40; round++) {
-        fill(bench, 12, 40);
+        fill(bench, kDepth + 4, 40);
         check.eq("log full", bench.entries().size(), kDepth);
         bench.idle(1);
         check.eq("full log refuses", bench.last_ready, 0);
-        for (unsigned n = 0; n < 8; n++) {
+
+        // One push past the depth waits while the log is full, the depth
+        // bound of the checker fires, and the push enters in the cycle after
+        // the head leaves.
+        LogInput extra;
+        bench.push_next(extra);
+        bench.outside_contract = true;
+        bench.step(extra);
+        bench.outside_contract = false;
+        check.eq("push past the depth refused", bench.last_ready, 0);
+        check.eq("log still full", bench.entries().size(), kDepth);
+        check.eq("depth bound fired once", bench.bound_failures, 1);
+        bench.bound_failures = 0;
+        commit_through(bench, bench.entries().front().seq);
+        check.eq("one entry left", bench.entries().size(), kDepth - 1);
+        bench.step(extra);
+        check.eq("waiting push taken", bench.entries().size(), kDepth);
+        check.eq("waiting push is the youngest", bench.entries().back().seq, extra.record.seq);
+
+        for (unsigned n = 0; n < kDepth; n++) {
             LogInput in;
             bench.respond_random(in);
             bench.step(in);
@@ -411,7 +444,7 @@ KSL_TEST(log_replay, 100000) {
     bench.idle(2);
 
     for (unsigned round = 0; round < 60; round++) {
-        fill(bench, rng.range(1, 8), 40);
+        fill(bench, rng.range(1, kDepth), 40);
         bench.idle(1);
         LogInput arm;
         arm.arm = true;
@@ -490,7 +523,7 @@ KSL_TEST(log_second_rollback, 100000) {
     bench.idle(2);
 
     for (unsigned round = 0; round < 60; round++) {
-        fill(bench, rng.range(2, 8), 60);
+        fill(bench, rng.range(2, kDepth), 60);
         LogInput arm;
         arm.arm = true;
         bench.step(arm);
