@@ -68,7 +68,7 @@ module ksl_gate_release (
     input logic     [`KSL_SEQ_W-1:0] commit_mem_count_i,
     input logic                      wq_high_i,
     input logic                      log_ready_i,
-    input logic [`KSL_LOG_IDX_W-1:0] log_push_idx_i,
+    input logic [`KSL_LOG_PTR_W-1:0] log_push_idx_i,
     input logic                      replay_active_i,
     input logic     [`KSL_SEQ_W-1:0] replay_seq_i,
     input logic                      rq_hit_i,
@@ -192,7 +192,7 @@ module ksl_gate_release (
   logic    [`KSL_DATA_W-1:0] log_data_o;
   logic      [`KSL_ID_W-1:0] log_id_o;
   logic                      log_resp_valid_o;
-  logic [`KSL_LOG_IDX_W-1:0] log_resp_idx_o;
+  logic [`KSL_LOG_PTR_W-1:0] log_resp_idx_o;
   logic    [`KSL_DATA_W-1:0] log_resp_data_o;
   logic    [`KSL_RESP_W-1:0] log_resp_resp_o;
   logic                      rq_valid_o;

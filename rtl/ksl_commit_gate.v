@@ -135,7 +135,7 @@ module ksl_commit_gate (
     // I/O log record
     output wire                      log_push_o,
     input  wire                      log_ready_i,
-    input  wire [`KSL_LOG_IDX_W-1:0] log_push_idx_i,
+    input  wire [`KSL_LOG_PTR_W-1:0] log_push_idx_i,
     output wire [    `KSL_SEQ_W-1:0] log_seq_o,
     output wire [   `KSL_KIND_W-1:0] log_kind_o,
     output wire [   `KSL_ADDR_W-1:0] log_addr_o,
@@ -144,7 +144,7 @@ module ksl_commit_gate (
     output wire [   `KSL_DATA_W-1:0] log_data_o,
     output wire [     `KSL_ID_W-1:0] log_id_o,
     output wire                      log_resp_valid_o,
-    output wire [`KSL_LOG_IDX_W-1:0] log_resp_idx_o,
+    output wire [`KSL_LOG_PTR_W-1:0] log_resp_idx_o,
     output wire [   `KSL_DATA_W-1:0] log_resp_data_o,
     output wire [   `KSL_RESP_W-1:0] log_resp_resp_o,
     // I/O log replay

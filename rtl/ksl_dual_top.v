@@ -350,7 +350,7 @@ module ksl_dual_top #(
   // I/O log
   wire                                  log_push;
   wire                                  log_ready;
-  wire [            `KSL_LOG_IDX_W-1:0] log_push_idx;
+  wire [            `KSL_LOG_PTR_W-1:0] log_push_idx;
   wire [                `KSL_SEQ_W-1:0] log_seq;
   wire [               `KSL_KIND_W-1:0] log_kind;
   wire [               `KSL_ADDR_W-1:0] log_addr;
@@ -359,7 +359,7 @@ module ksl_dual_top #(
   wire [               `KSL_DATA_W-1:0] log_data;
   wire [                 `KSL_ID_W-1:0] log_id;
   wire                                  log_resp_valid;
-  wire [            `KSL_LOG_IDX_W-1:0] log_resp_idx;
+  wire [            `KSL_LOG_PTR_W-1:0] log_resp_idx;
   wire [               `KSL_DATA_W-1:0] log_resp_data;
   wire [               `KSL_RESP_W-1:0] log_resp_resp;
   wire                                  log_replay_active;

@@ -202,6 +202,7 @@ module ksl_gate_hold (
   wire                  replay_take;
   wire                  replay_block;
   wire                  release_local;
+  wire                  release_ready;
   wire                  release_system;
   wire                  release_any;
   wire                  release_advance;
@@ -256,8 +257,9 @@ module ksl_gate_hold (
   assign replay_block = replay_active_i && !cand_unlogged;
 
   assign release_local = cand_eligible && cand_illegal && freeze_ok;
-  assign release_system = cand_eligible && !cand_illegal && freeze_ok && order_ok &&
-      (!cand_write || cand_commit_next) && system_space && log_ok && !replay_block;
+  assign release_ready = cand_eligible && !cand_illegal && freeze_ok && order_ok &&
+      (!cand_write || cand_commit_next) && system_space && !replay_block;
+  assign release_system = release_ready && log_ok;
   assign release_any = release_local || replay_take || release_system;
 
   // ---------------------------------------------------------------------------
@@ -409,7 +411,9 @@ module ksl_gate_hold (
   // ---------------------------------------------------------------------------
   // Log record
   // ---------------------------------------------------------------------------
-  assign log_push_o = release_system && log_needed;
+  // The push is a request, and the log writes the entry only with its ready,
+  // so that the log's checker sees a release that waits on a full log.
+  assign log_push_o = release_ready && log_needed;
   assign log_seq_o = cand_seq;
   assign log_kind_o = rq_kind_o;
   assign log_addr_o = entry_addr[release_reg];

@@ -39,7 +39,7 @@ module ksl_gate_reads (
     input  wire [`KSL_HOLD_IDX_W-1:0] rel_ar_slot_i,
     input  wire                       rel_ar_logged_i,
     output wire                       rel_ar_space_o,
-    input  wire [ `KSL_LOG_IDX_W-1:0] log_push_idx_i,
+    input  wire [ `KSL_LOG_PTR_W-1:0] log_push_idx_i,
     // answers made inside the gate
     input  wire                       answer_valid_i,
     input  wire [`KSL_HOLD_IDX_W-1:0] answer_slot_i,
@@ -74,7 +74,7 @@ module ksl_gate_reads (
     output wire                       s_data_rlast,
     // log response
     output reg                        log_resp_valid_o,
-    output reg  [ `KSL_LOG_IDX_W-1:0] log_resp_idx_o,
+    output reg  [ `KSL_LOG_PTR_W-1:0] log_resp_idx_o,
     output reg  [    `KSL_DATA_W-1:0] log_resp_data_o,
     output reg  [    `KSL_RESP_W-1:0] log_resp_resp_o,
     // load error vector update
@@ -105,7 +105,7 @@ module ksl_gate_reads (
   wire [   `KSL_STRB_W-1:0] slot_mask   [0:SLOTS-1];
   wire [   `KSL_DATA_W-1:0] data_reg    [0:SLOTS-1];
   wire [   `KSL_RESP_W-1:0] resp_reg    [0:SLOTS-1];
-  reg  [`KSL_LOG_IDX_W-1:0] log_idx_reg [0:SLOTS-1];
+  reg  [`KSL_LOG_PTR_W-1:0] log_idx_reg [0:SLOTS-1];
 
   reg  [         IDX_W-1:0] head_reg;
   reg  [         IDX_W-1:0] tail_reg;
@@ -212,11 +212,11 @@ module ksl_gate_reads (
   assign m_data_rready = enable_i && !answer_valid_i;
   assign r_handshake   = m_data_rvalid && m_data_rready;
 
-  reg [`KSL_LOG_IDX_W-1:0] r_log_idx;
+  reg [`KSL_LOG_PTR_W-1:0] r_log_idx;
   reg                      r_logged;
   always @(*) begin : response_log_index
     integer k;
-    r_log_idx = {`KSL_LOG_IDX_W{1'b0}};
+    r_log_idx = {`KSL_LOG_PTR_W{1'b0}};
     r_logged  = 1'b0;
     for (k = 0; k < SLOTS; k = k + 1) begin
       if (r_match[k]) begin

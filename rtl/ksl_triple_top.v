@@ -461,7 +461,7 @@ module ksl_triple_top #(
   wire [               `KSL_DATA_W-1:0] gate_log_data;
   wire [                 `KSL_ID_W-1:0] gate_log_id;
   wire                                  gate_log_resp_valid;
-  wire [            `KSL_LOG_IDX_W-1:0] gate_log_resp_idx;
+  wire [            `KSL_LOG_PTR_W-1:0] gate_log_resp_idx;
   wire [               `KSL_DATA_W-1:0] gate_log_resp_data;
   wire [               `KSL_RESP_W-1:0] gate_log_resp_resp;
   wire                                  gate_rq_valid;
@@ -1141,7 +1141,7 @@ module ksl_triple_top #(
       .wq_high_i           (sh_wq_high),
       .log_push_o          (gate_log_push),
       .log_ready_i         (1'b1),
-      .log_push_idx_i      ({`KSL_LOG_IDX_W{1'b0}}),
+      .log_push_idx_i      ({`KSL_LOG_PTR_W{1'b0}}),
       .log_seq_o           (gate_log_seq),
       .log_kind_o          (gate_log_kind),
       .log_addr_o          (gate_log_addr),

@@ -350,7 +350,8 @@ module ksl_commit_gate_sva (
   a_release_system_legal :
   assert property (@(posedge clk) disable iff (!rst_n) release_system |-> !cand_illegal);
   a_log_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) log_push_o |-> log_ready_i);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_push_o |-> release_system == log_ready_i);
 
   // an uncommitted write leaves only as the next one to commit
   a_release_write_next :
@@ -429,7 +430,7 @@ module ksl_commit_gate_sva (
 
   a_log_push_release :
   assert property (@(posedge clk) disable iff (!rst_n)
-      log_push_o == (release_system && log_needed));
+      (log_push_o && log_ready_i) == (release_system && log_needed));
 
   a_answer_holds_system_beat :
   assert property (@(posedge clk) disable iff (!rst_n) answer_valid |-> !m_data_rready);
