@@ -138,10 +138,13 @@ void pipeline(CoreConfig& core, int lookahead) {
   core.buffer_words = 2 * lookahead;
 }
 
+// Entries of the I/O log given by the specification
+const int LOG_DEPTH = 10;
+
 void report_occupancy(const std::string& name, const KslHarness& harness) {
-  std::printf("OCCUPANCY %s hold buffer %d of 4, I/O log %d of 8, core 0 data requests %d of 4, fetch bursts %d of 4 "
+  std::printf("OCCUPANCY %s hold buffer %d of 4, I/O log %d of %d, core 0 data requests %d of 4, fetch bursts %d of 4 "
               "(%llu OCC_STATUS reads)\n",
-              name.c_str(), harness.max_hold_occupancy(), harness.max_log_occupancy(),
+              name.c_str(), harness.max_hold_occupancy(), harness.max_log_occupancy(), LOG_DEPTH,
               harness.core(0).max_data_in_flight(), harness.core(0).max_fetch_in_flight(),
               static_cast<unsigned long long>(harness.occupancy_reads()));
 }
@@ -785,9 +788,9 @@ void top_model_log_full(const std::string& dir, TestResult& result) {
     };
     scenario.verify = [](KslHarness& harness, TestResult& part) {
       report_occupancy(part.name, harness);
-      part.expect(harness.max_log_occupancy() == 8, "I/O log occupancy reached " +
-                                                       std::to_string(harness.max_log_occupancy()) +
-                                                       " of 8 entries, so the full log was not exercised");
+      part.expect(harness.max_log_occupancy() == LOG_DEPTH,
+                  "I/O log occupancy reached " + std::to_string(harness.max_log_occupancy()) + " of " +
+                      std::to_string(LOG_DEPTH) + " entries, so the full log was not exercised");
       uint32_t sticky = read_register(harness, ksl_reg::SRC_INT, part);
       part.expect(sticky == 0 || sticky == 1, "fault sources raised (SRC_INT " + std::to_string(sticky) + ")");
     };
