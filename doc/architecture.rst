@@ -776,9 +776,9 @@ A write or device read released while its sequence number is not committed is
 logged. Normal reads are never logged, also when replay holds them. The commit
 test compares the sequence number with ``commit_mem_count_i`` itself, so the
 log receives its entries in sequence order and never an entry that is already
-committed. A logged request is released only when ``log_ready_i`` is high, and
-``log_push_o`` is asserted in the release cycle with the record fields taken
-from the entry. A read is recorded with strobes and data of zero, and the
+committed. ``log_push_o`` is a request, raised with the record fields taken
+from the entry whenever a logged request meets every other release condition,
+and the request is released in a cycle in which ``log_ready_i`` is also high. A read is recorded with strobes and data of zero, and the
 read tracker keeps the index that ``log_push_idx_i`` gave in that cycle. For a
 logged read, the returning beat is passed to ``log_resp_valid_o`` one cycle
 after the system handshake, with that index, also while frozen.
@@ -860,14 +860,16 @@ I/O log
 Recording
 ---------
 
-The log is a FIFO of ``KSL_LOG_DEPTH`` (8) entries in sequence-number order.
-The gate pushes an entry in the cycle it releases a write or device read to
-the system for a sequence number that has not committed, and only while
-``ready_o`` is high. ``ready_o`` is low when the log is full, in a cycle with
+The log is a FIFO of ``KSL_LOG_DEPTH`` (10) entries in sequence-number order.
+The gate raises ``push_i`` for a write or device read that is ready to leave
+for the system with a sequence number that has not committed, and the entry is
+written, and the access released, in a cycle in which ``ready_o`` is also high.
+``ready_o`` is low when the log is full, in a cycle with
 ``resp_valid_i`` high, and in every cycle in which ``rst_n`` is low, and high in
 the first cycle in which ``rst_n`` is high again. The response cycle is
 excluded because the request and the response share one data input of the
-entries. The entry index is ``push_idx_o`` in the same cycle. A logged
+entries. The entry index is ``push_idx_o`` in the same cycle. Indices run from 0
+to 9 and wrap explicitly, because the depth is not a power of two. A logged
 read's response is written by index from ``resp_valid_i``, also while the gate
 is frozen, and marks the entry as arrived.
 
@@ -896,6 +898,77 @@ its re-executed request. A write has no response data and a read has no write
 data, so one data field serves both. ``resp_valid_i`` must therefore name a
 read entry. Each entry loads through three clock gates, for the request
 fields, the data field and the response code.
+
+Depth
+-----
+
+The depth is the largest number of entries that cores keeping the core
+contract can leave in the log. An entry is counted from the cycle after its
+push to the cycle in which the count of committed memory instructions passes
+its sequence number, which is one cycle after its commit. The two latencies
+that the bound rests on are given below, for a request accepted, or a record
+retired by core 0, in cycle *t*.
+
+==========================================  ============  ======================
+Event                                       Cycle         Source
+==========================================  ============  ======================
+Earliest push of a write or device read     *t+4*         Compare result
+                                                          registered in *t+4*
+Entry first counted                         *t+5*
+Record seen by the shadow state             *t+3*         Data Path Timing
+Record held in the record queue             from *t+4*
+==========================================  ============  ======================
+
+Let the occupancy be read in cycle *T*. Every counted entry belongs to an
+access accepted by *T-5*. Its instruction either had not retired by the end
+of *T-5*, or it had, and then its record has waited in the shadow state's
+record queue since *T-1* at the latest without committing before *T-1*. The
+two terms are bounded as listed in the table below.
+
+=============================================  =======  ==============================
+Term                                           Entries  Bound by
+=============================================  =======  ==============================
+Requests accepted and not retired in *T-5*     4        Core contract, data requests
+Retired records waiting in the record queue    6        Record-queue depth of the
+                                                        shadow state
+Total, ``KSL_LOG_DEPTH``                       10
+=============================================  =======  ==============================
+
+The second term depends on how long commit lags confirmation. The cases that
+set it are listed in the table below.
+
+================================================  ==============  ===========
+Case                                              Logged records  Occupancy
+                                                  in the queue    bound
+================================================  ==============  ===========
+Each record confirmed by the next one a cycle     1               5
+later, no stall (the youngest waits for its
+next pc)
+A load-access-fault trap entry, which waits one   2               6
+cycle at the head for its vector, followed by a
+logged device read
+Commit stalled by a full write queue, for         up to 6         10
+example behind a run of CSR writes that also
+write rd, with logged loads retiring behind it
+================================================  ==============  ===========
+
+A stalled commit holds every younger record, so logged loads that retire
+during the stall stay in the log until the stall has drained. The record
+queue holds at most six records, and a seventh is an overflow that raises
+source 5, so six is the limit of the second term. The depth therefore follows
+the record-queue depth of the shadow state, and must be raised with it.
+
+The testbench stand-ins never issue a data request past a CSR instruction
+and retire a device load only after its answer, so no stall holds a logged
+record and the top-level tests reach an occupancy of 5.
+
+The bound holds when the cores keep the core contract and the record queue
+never overflows. The checker asserts it (``a_depth_bound``): a push request
+never meets a full log unless the head leaves in the same cycle. A core
+outside the contract can fill the log, and the release then waits for
+``ready_o``. That wait cannot deadlock, because every entry older than the
+waiting access commits without it, except the youngest, whose record may need
+the waiting access as its next pc.
 
 Replay
 ------
@@ -1309,7 +1382,8 @@ with assertions on.
 ==============================  ==============================================
 Checker                         Properties
 ==============================  ==============================================
-``ksl_io_log_sva``              No push without ``ready_o``, ``ready_o`` high
+``ksl_io_log_sva``              A push request on a full log only in a cycle
+                                in which the head leaves, ``ready_o`` high
                                 whenever the log is not full, occupancy
                                 bound, pushes in sequence order, pop only of
                                 a committed head and always of one, never a
@@ -2685,7 +2759,7 @@ the property on the unit's outputs.
 Both units load payload registers through the clock-gate wrapper, so the
 tasks run in multiclock mode with the latch model of the wrapper. One clock
 cycle is two solver steps. The RTL sizes are fixed by defines, so the proofs
-run at full size (four hold entries, eight log entries, 8-bit sequence
+run at full size (four hold entries, ten log entries, 8-bit sequence
 numbers). No unbounded proof was obtained. PDR on the log harness needed
 about four minutes to reach five cycles, and k-induction would need
 invariants that tie the harness state to the hold buffer and the log, which
@@ -2697,9 +2771,9 @@ tasks are listed in the table below, with run times measured by
 ================  ====================  ======================  ==========  ========
 Task              Unit                  Property                Depth       Time
 ================  ====================  ======================  ==========  ========
-ksl_gate_release  ``ksl_commit_gate``   Release after           21 steps,   110 s
+ksl_gate_release  ``ksl_commit_gate``   Release after           21 steps,   237 s
                                         agreement               10 cycles
-ksl_log_once      ``ksl_io_log``        Logged access sent      17 steps,   40 s
+ksl_log_once      ``ksl_io_log``        Logged access sent      17 steps,   188 s
                                         once                    8 cycles
 ================  ====================  ======================  ==========  ========
 
@@ -2783,10 +2857,10 @@ The assumptions are listed below.
 Assumption                      Reason
 ==============================  ==========================================
 Reset in the first cycle only   Reset in mid-traffic is outside the task
-Push only while ready, in       Log record rules of the gate
-sequence order, only numbers
-not committed and within 64 of
-the count
+Push requests in sequence       Log record rules of the gate
+order, only for numbers not
+committed and within 64 of the
+count
 Response only for a live read   The tracker keeps the index of a logged
 entry without one               read and returns one beat
 Take only with hit, match and   Replay rules of the gate

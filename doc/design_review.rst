@@ -203,6 +203,22 @@ The findings are listed in the table below.
        resulting packet and keeps pin edges during the test apart from it.
      - ``top_alarm_lb_sync_stuck``, ``top_alarm_lb_pend_stuck``,
        ``top_alarm_lb_rise_each_cycle``
+   * - R22
+     - A core that takes read answers out of order by ID keeps issuing device
+       reads while older ones wait for their answers. More than four released
+       device reads are then uncommitted at once, the log fills, and a release
+       that finds it full must wait or overwrite an entry that a replay still
+       needs.
+     - medium
+     - The core contract allows at most four data requests accepted and not
+       retired, whatever the answer order, and a retired record waits
+       uncommitted only in the shadow state's six-entry record queue. The log
+       holds their sum, ten entries, and the checker asserts that a push
+       request never meets a full log. The release still waits for a free
+       entry, for a core outside the contract.
+     - ``log_fifo`` (the derived depth and one push past it) and
+       ``a_depth_bound`` in ``ksl_io_log_sva`` in every run.
+       ``top_model_log_full`` reaches 5 of 10 entries.
    * - M1
      - An illegal-shape read with ARID 0 is answered locally while the core
        holds RREADY low, and a younger normal load with ARID 0 goes out and
