@@ -902,8 +902,8 @@ fields, the data field and the response code.
 Depth
 -----
 
-The depth is the largest number of entries that cores keeping the core
-contract can leave in the log. An entry is counted from the cycle after its
+The depth equals the bound derived below on the entries that cores keeping
+the core contract can leave in the log. An entry is counted from the cycle after its
 push to the cycle in which the count of committed memory instructions passes
 its sequence number, which is one cycle after its commit. The two latencies
 that the bound rests on are given below, for a request accepted, or a record
@@ -960,7 +960,8 @@ the record-queue depth of the shadow state, and must be raised with it.
 
 The testbench stand-ins never issue a data request past a CSR instruction
 and retire a device load only after its answer, so no stall holds a logged
-record and the top-level tests reach an occupancy of 5.
+record and the top-level tests reach an occupancy of 5 (``make test``,
+``top_model_log_full`` and ``top_outstanding_rollback_time``).
 
 The bound holds when the cores keep the core contract and the record queue
 never overflows. The checker asserts it (``a_depth_bound``): a push request
