@@ -258,18 +258,19 @@ module ksl_compare (
   // ---------------------------------------------------------------------------
   // Status registers, seen in t+3
   // ---------------------------------------------------------------------------
-  reg  [FIELD_N-1:0] real_diff_reg;
-  reg                eq_instr_ar_reg;
-  reg                eq_data_aw_reg;
-  reg                eq_data_w_reg;
-  reg                eq_data_ar_reg;
-  reg                diff_any_reg;
-  reg                rec_valid_reg;
-  reg                rec_checked_reg;
-  reg                rec_pc_eq_reg;
+  reg [FIELD_N-1:0] real_diff_reg;
+  reg               eq_instr_ar_reg;
+  reg               eq_data_aw_reg;
+  reg               eq_data_w_reg;
+  reg               eq_data_ar_reg;
+  reg               diff_any_reg;
+  reg               rec_valid_reg;
+  reg               rec_checked_reg;
+  reg               rec_pc_eq_reg;
 
-  // Reset clears the field results through the suppression mask.
-  wire               keep = rst_n & ~suppress;
+  // The field results share the suppression mask with the reset, which saves
+  // a reset gate on each of them.
+  wire keep = rst_n & ~suppress;
 
   always @(posedge clk) begin
     real_diff_reg <= real_diff & {FIELD_N{keep}};
