@@ -268,16 +268,9 @@ module ksl_compare (
   reg               rec_checked_reg;
   reg               rec_pc_eq_reg;
 
-  // The field results share the suppression mask with the reset, which saves
-  // a reset gate on each of them.
-  wire keep = rst_n & ~suppress;
-
-  always @(posedge clk) begin
-    real_diff_reg <= real_diff & {FIELD_N{keep}};
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
+      real_diff_reg   <= {FIELD_N{1'b0}};
       eq_instr_ar_reg <= 1'b0;
       eq_data_aw_reg  <= 1'b0;
       eq_data_w_reg   <= 1'b0;
@@ -288,6 +281,7 @@ module ksl_compare (
       rec_pc_eq_reg   <= 1'b0;
       st_hit_o        <= 1'b0;
     end else begin
+      real_diff_reg   <= real_diff & {FIELD_N{~suppress}};
       eq_instr_ar_reg <= ~instr_ar_diff & ~suppress;
       eq_data_aw_reg  <= ~data_aw_diff & ~suppress;
       eq_data_w_reg   <= ~data_w_diff & ~suppress;
