@@ -389,29 +389,20 @@ module ksl_gate_hold (
   // ---------------------------------------------------------------------------
   // Write response match
   // ---------------------------------------------------------------------------
-  // One AWID outward, so the response belongs to the oldest open write. The
-  // open flags are turned to age order from the head, the first one is
-  // taken, and its distance from the head gives the index.
-  wire [2*DEPTH-1:0] open_twice = {write_open, write_open};
-  wire [  DEPTH-1:0] open_aged = open_twice[{1'b0, head_reg}+:DEPTH];
-  reg  [  IDX_W-1:0] b_distance;
-  reg  [  IDX_W-1:0] b_idx;
-  reg  [  DEPTH-1:0] b_match;
-  reg                b_found;
-
+  // One AWID outward, so the response belongs to the oldest open write.
+  reg [DEPTH-1:0] b_match;
+  reg             b_found;
   always @(*) begin : write_response_match
-    integer k;
-    b_distance = {IDX_W{1'b0}};
-    for (k = DEPTH - 1; k >= 0; k = k - 1) begin
-      if (open_aged[k]) begin
-        b_distance = k[IDX_W-1:0];
+    integer k, j;
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      b_match[k] = write_open[k];
+      for (j = 0; j < DEPTH; j = j + 1) begin
+        if (write_open[j] && (rank[j] < rank[k])) begin
+          b_match[k] = 1'b0;
+        end
       end
     end
     b_found = |write_open;
-    b_idx   = head_reg + b_distance;
-    for (k = 0; k < DEPTH; k = k + 1) begin
-      b_match[k] = b_found && (b_idx == k[IDX_W-1:0]);
-    end
   end
 
   wire b_handshake;
@@ -693,6 +684,18 @@ module ksl_gate_hold (
   // ---------------------------------------------------------------------------
   // Collector sources
   // ---------------------------------------------------------------------------
+  // b_match is one-hot, so its index selects the address
+  reg [IDX_W-1:0] b_idx;
+  always @(*) begin : write_response_index
+    integer k;
+    b_idx = {IDX_W{1'b0}};
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      if (b_match[k]) begin
+        b_idx = b_idx | k[IDX_W-1:0];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       src_wr_buserr_o <= 1'b0;
