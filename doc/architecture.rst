@@ -2772,9 +2772,9 @@ tasks are listed in the table below, with run times measured by
 ================  ====================  ======================  ==========  ========
 Task              Unit                  Property                Depth       Time
 ================  ====================  ======================  ==========  ========
-ksl_gate_release  ``ksl_commit_gate``   Release after           21 steps,   237 s
+ksl_gate_release  ``ksl_commit_gate``   Release after           21 steps,   233 s
                                         agreement               10 cycles
-ksl_log_once      ``ksl_io_log``        Logged access sent      17 steps,   188 s
+ksl_log_once      ``ksl_io_log``        Logged access sent      17 steps,   133 s
                                         once                    8 cycles
 ================  ====================  ======================  ==========  ========
 
