@@ -19,6 +19,7 @@ constexpr uint64_t kRollbackSpacing = 1500;  // collector rollbacks never meet a
 constexpr unsigned kLeafLatency     = 5;
 constexpr unsigned kDeliverySlack   = 40;
 constexpr int      kFieldTotal      = 45;
+constexpr uint32_t kKindLevel       = 3;
 
 // Compare fields in index order, as in the compare table
 void field_values(const CoreOutputs& a, uint64_t values[kFieldTotal]) {
@@ -164,19 +165,17 @@ bool selftest_clean_run(HarnessConfig config, const ProgramModel& program, uint6
 // -----------------------------------------------------------------------------
 AlarmPlan plan_alarms(std::mt19937& random, uint64_t start, uint64_t length, bool allow_stop) {
     AlarmPlan plan;
-    for (unsigned word = 0; word < 4; word++) plan.enable[word] = random() | random() | random();
 
-    // Mostly none and interrupt, a few rollbacks, reset request only with allow_stop
+    // Mostly disabled and interrupt, a few rollbacks, reset request only with allow_stop
     unsigned reactions[128];
     for (unsigned leaf = 0; leaf < 128; leaf++) {
         unsigned pick = random() % 16;
-        unsigned reaction = pick < 6 ? kReactNone : pick < 13 ? kReactIrq : pick < 15 ? kReactRollback : kReactReset;
+        unsigned reaction = pick < 6 ? kReactDisabled : pick < 13 ? kReactIrq : pick < 15 ? kReactRollback : kReactReset;
         if (reaction == kReactReset && !allow_stop) reaction = kReactIrq;
         reactions[leaf] = reaction;
         plan.react_ext[leaf / 8] |= reaction << (4 * (leaf % 8));
     }
 
-    auto enabled = [&](unsigned leaf) { return (plan.enable[leaf / 32] >> (leaf % 32)) & 1u; };
     unsigned wanted = 8 + random() % 17;
     uint64_t first = start + 400;
     uint64_t last = start + length * 8 / 10;
@@ -185,14 +184,17 @@ AlarmPlan plan_alarms(std::mt19937& random, uint64_t start, uint64_t length, boo
         AlarmStimulus stimulus;
         stimulus.cycle = first + random() % (last > first ? last - first : 1);
         stimulus.leaf = random() % 128;
-        stimulus.inject = random() % 10 < 3;
+        if (!plan.stimuli.empty() && random() % 10 < 4) stimulus.leaf = plan.stimuli[random() % plan.stimuli.size()].leaf;
+        unsigned pick = random() % 10;
+        stimulus.inject = pick < 3;
+        stimulus.clear = pick >= 8 && !plan.stimuli.empty();
         stimulus.high = 2 + random() % 5;
         bool fits = true;
         for (const AlarmStimulus& other : plan.stimuli) {
             uint64_t gap = other.cycle > stimulus.cycle ? other.cycle - stimulus.cycle : stimulus.cycle - other.cycle;
             if (gap < kAlarmSpacing || (other.leaf == stimulus.leaf && gap < kLeafSpacing)) fits = false;
         }
-        bool rollback = enabled(stimulus.leaf) && reactions[stimulus.leaf] == kReactRollback;
+        bool rollback = !stimulus.clear && reactions[stimulus.leaf] == kReactRollback;
         if (rollback) {
             // At most two, so that three within RB_WINDOW never escalate
             if (rollbacks.size() >= 2) fits = false;
@@ -204,7 +206,7 @@ AlarmPlan plan_alarms(std::mt19937& random, uint64_t start, uint64_t length, boo
         plan.stimuli.push_back(stimulus);
     }
 
-    // Fail-safe as the last stimulus, on an enabled leaf not used before
+    // Fail-safe as the last stimulus, on a leaf not used before
     if (allow_stop) {
         AlarmStimulus stop;
         stop.cycle = start + length * 9 / 10;
@@ -212,7 +214,7 @@ AlarmPlan plan_alarms(std::mt19937& random, uint64_t start, uint64_t length, boo
         for (unsigned tries = 0; tries < 128; tries++, stop.leaf = (stop.leaf + 1) % 128) {
             bool used = false;
             for (const AlarmStimulus& other : plan.stimuli) used = used || other.leaf == stop.leaf;
-            if (enabled(stop.leaf) && !used) break;
+            if (!used) break;
         }
         stop.inject = random() % 2;
         stop.high = 3;
@@ -228,50 +230,48 @@ AlarmPlan plan_alarms(std::mt19937& random, uint64_t start, uint64_t length, boo
 // -----------------------------------------------------------------------------
 // Alarm prediction
 // -----------------------------------------------------------------------------
-// Every applied stimulus is one packet at the collector, enabled or not. An
-// enabled one sets its sticky bit and takes its reaction; external sources
+// Every applied alarm stimulus is one packet at the collector and sets its
+// sticky bit. The collector model decides which ones act; external sources
 // carry information word 0.
 AlarmExpect predict_alarms(const AlarmPlan& plan, Prediction& prediction) {
     AlarmExpect alarms;
     CollectorExpect& expect = prediction.collector;
     bool internal_possible = !expect.first_fault.empty();
     bool internal_sure = expect.sticky_must != 0;
-    unsigned raised = 0;
+    Config reactions;
+    for (unsigned word = 0; word < 16; word++) reactions.react_ext[word] = plan.react_ext[word];
+    CollectorModel collector(reactions);
     bool first = true;
     for (const AlarmStimulus& stimulus : plan.stimuli) {
         if (!stimulus.applied) continue;
+        int source = kSrcInternal + static_cast<int>(stimulus.leaf);
+        if (stimulus.clear) {
+            collector.write_one_to_clear(1 + static_cast<int>(stimulus.leaf / 32), 1u << (stimulus.leaf % 32));
+            continue;
+        }
         alarms.deliveries[stimulus.leaf]++;
-        if (!((plan.enable[stimulus.leaf / 32] >> (stimulus.leaf % 32)) & 1u)) continue;
-        alarms.sticky[stimulus.leaf / 32] |= 1u << (stimulus.leaf % 32);
-        raised++;
+        std::vector<int> acted = collector.fire({{source, 0}});
+        if (acted.empty()) continue;
+        alarms.acted++;
         if (first) {
             FirstFault fault;
-            fault.source = 32 + static_cast<int>(stimulus.leaf);
+            fault.source = source;
             fault.info = 0;
             expect.first_fault.insert(fault);
             first = false;
         }
-        switch ((plan.react_ext[stimulus.leaf / 8] >> (4 * (stimulus.leaf % 8))) & 7u) {
-        case kReactIrq:
-            expect.irq_fault = Tri::kYes;
-            break;
-        case kReactRollback:
-            expect.rollbacks_min++;
-            expect.rollbacks_max++;
-            break;
-        case kReactReset:
-            expect.reset_request = Tri::kYes;
-            break;
-        case kReactNone:
-            break;
-        default:
-            expect.fail_safe = Tri::kYes;
-            expect.traffic_complete = false;
-            break;
-        }
     }
-    if (raised >= 2 || (raised == 1 && internal_sure)) expect.multiple = Tri::kYes;
-    else if (raised == 1 && internal_possible) expect.multiple = Tri::kEither;
+    for (unsigned word = 0; word < 4; word++) alarms.sticky[word] = collector.sticky_word(1 + static_cast<int>(word));
+    if (collector.irq_fault()) expect.irq_fault = Tri::kYes;
+    expect.rollbacks_min += collector.rollback_requests;
+    expect.rollbacks_max += collector.rollback_requests;
+    if (collector.reset_request) expect.reset_request = Tri::kYes;
+    if (collector.fail_safe) {
+        expect.fail_safe = Tri::kYes;
+        expect.traffic_complete = false;
+    }
+    if (alarms.acted >= 2 || (alarms.acted == 1 && internal_sure)) expect.multiple = Tri::kYes;
+    else if (alarms.acted == 1 && internal_possible) expect.multiple = Tri::kEither;
     return alarms;
 }
 
@@ -283,8 +283,6 @@ void alarm_run(HarnessConfig config, const ProgramModel& program, uint64_t lengt
     AlarmPlan plan = plan_alarms(random, 0, length, allow_stop);
     for (unsigned word = 0; word < 16; word++)
         config.setup_writes.push_back({static_cast<uint16_t>(kRegReactExt0 + 4 * word), plan.react_ext[word]});
-    for (unsigned word = 0; word < 4; word++)
-        config.setup_writes.push_back({static_cast<uint16_t>(kRegAlarmEn0 + 4 * word), plan.enable[word]});
 
     KslHarness harness(config);
     if (!harness.loaded()) {
@@ -305,7 +303,10 @@ void alarm_run(HarnessConfig config, const ProgramModel& program, uint64_t lengt
         if (harness.program_done() || harness.fail_safe_seen()) break;
         stimulus.cycle = harness.cycle();
         stimulus.applied = true;
-        if (stimulus.inject) {
+        if (stimulus.clear) {
+            if (!harness.apb_write(static_cast<uint16_t>(kRegSrcExt0 + 4 * (stimulus.leaf / 32)), 1u << (stimulus.leaf % 32)))
+                failures.push_back("SRC_EXT write answered PSLVERR");
+        } else if (stimulus.inject) {
             harness.unlock();
             if (!harness.apb_write(kRegInjAlarm, 0x80000000u | stimulus.leaf))
                 failures.push_back("INJ_ALARM write answered PSLVERR");
@@ -316,10 +317,9 @@ void alarm_run(HarnessConfig config, const ProgramModel& program, uint64_t lengt
             pins[stimulus.leaf / 32] &= ~(1u << (stimulus.leaf % 32));
             harness.set_alarm_pins(pins);
         }
-        notes.push_back(std::string(stimulus.inject ? "INJ_ALARM" : "pin") + " leaf " + std::to_string(stimulus.leaf) +
-                        " at cycle " + cycle_text(stimulus.cycle) + ", reaction " +
-                        std::to_string((plan.react_ext[stimulus.leaf / 8] >> (4 * (stimulus.leaf % 8))) & 7u) +
-                        ((plan.enable[stimulus.leaf / 32] >> (stimulus.leaf % 32)) & 1u ? "" : ", disabled"));
+        notes.push_back(std::string(stimulus.clear ? "sticky clear" : stimulus.inject ? "INJ_ALARM" : "pin") + " leaf " +
+                        std::to_string(stimulus.leaf) + " at cycle " + cycle_text(stimulus.cycle) + ", reaction " +
+                        std::to_string((plan.react_ext[stimulus.leaf / 8] >> (4 * (stimulus.leaf % 8))) & 7u));
     }
     harness.step(kDeliverySlack);
     bool finished = run_program(harness, config.watchdog);
@@ -358,7 +358,7 @@ void alarm_run(HarnessConfig config, const ProgramModel& program, uint64_t lengt
         if (!alarms.deliveries.count(entry.first))
             failures.push_back("leaf " + std::to_string(entry.first) + ": alarm accepted without a stimulus");
     for (const AlarmStimulus& stimulus : plan.stimuli) {
-        if (!stimulus.applied) continue;
+        if (!stimulus.applied || stimulus.clear) continue;
         bool timely = false;
         for (const ProbeEvent& event : probe_events())
             if (event.kind == ProbeKind::Alarm && event.value == stimulus.leaf && event.cycle >= stimulus.cycle &&
@@ -369,10 +369,26 @@ void alarm_run(HarnessConfig config, const ProgramModel& program, uint64_t lengt
                                std::to_string(kLeafLatency + kDeliverySlack) + " cycles of cycle " +
                                cycle_text(stimulus.cycle));
     }
+    // A level report names a leaf whose pin was high shortly before
+    unsigned reports = 0;
+    for (const ProbeEvent& event : probe_events()) {
+        if (event.kind != ProbeKind::Alarm || (event.value >> 7) != kKindLevel) continue;
+        reports++;
+        bool high = false;
+        for (const AlarmStimulus& stimulus : plan.stimuli)
+            if (stimulus.applied && !stimulus.clear && !stimulus.inject && stimulus.leaf == (event.value & 0x7Fu) &&
+                event.cycle >= stimulus.cycle && event.cycle <= stimulus.cycle + stimulus.high + kLeafLatency + kDeliverySlack)
+                high = true;
+        if (!high)
+            failures.push_back("level report of leaf " + std::to_string(event.value & 0x7Fu) + " in cycle " +
+                               cycle_text(event.cycle) + " without its pin high");
+    }
+    if (reports) notes.push_back(std::to_string(reports) + " level reports during pin pulses");
     if (selftest_enabled(config)) check_selftest_ran(harness, failures, notes);
     unsigned applied = 0;
     for (const AlarmStimulus& stimulus : plan.stimuli) applied += stimulus.applied;
-    notes.push_back(std::to_string(applied) + " of " + std::to_string(plan.stimuli.size()) + " alarm stimuli applied");
+    notes.push_back(std::to_string(applied) + " of " + std::to_string(plan.stimuli.size()) + " alarm stimuli applied, " +
+                    std::to_string(alarms.acted) + " acted");
 }
 
 } // namespace ksl_model

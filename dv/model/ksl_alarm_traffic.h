@@ -59,24 +59,27 @@ struct AlarmStimulus {
     uint64_t cycle   = 0;      // planned; the applied cycle replaces it
     unsigned leaf    = 0;
     bool     inject  = false;  // INJ_ALARM instead of a pin pulse
+    bool     clear   = false;  // W1C of the leaf's sticky bit instead of an alarm
     unsigned high    = 2;      // pin high cycles
     bool     applied = false;
 };
 
 struct AlarmPlan {
     uint32_t                   react_ext[16] = {};
-    uint32_t                   enable[4]     = {};
     std::vector<AlarmStimulus> stimuli;
 };
 
-// Random reactions and enables, pin pulses and INJ_ALARM writes over a run of
-// the given length. NMI is never chosen, because it changes the program path
-// that the trace follows. Fail-safe and reset request only with allow_stop.
+// Random reactions (code 0 disables a source), pin pulses, INJ_ALARM writes and
+// sticky-bit clears over a run of the given length. Leaves are often reused, so
+// that alarms meet a sticky bit still set. NMI is never chosen, because it
+// changes the program path that the trace follows. Fail-safe and reset request
+// only with allow_stop.
 AlarmPlan plan_alarms(std::mt19937& random, uint64_t start, uint64_t length, bool allow_stop);
 
 // Alarm prediction on top of the program's fault-free collector expectation
 struct AlarmExpect {
     uint32_t sticky[4] = {};
+    unsigned acted = 0;
     std::map<unsigned, unsigned> deliveries;   // leaf -> alarm packets accepted
 };
 AlarmExpect predict_alarms(const AlarmPlan& plan, Prediction& prediction);

@@ -176,6 +176,8 @@ std::vector<std::string> harness_failures(KslHarness& harness) {
     for (const auto& fetch : harness.system().fetch_outside)
         failures.push_back("fetch left normal memory at " + hex32(fetch.address));
     if (harness.hung()) failures.push_back("cycle watchdog expired");
+    for (int index = 0; index < 2; index++)
+        for (const auto& text : harness.contract(index).errors()) failures.push_back("core contract: " + text);
 
     // The harness keeps simulating after an assertion, so its error flag is read here
     if (Verilated::threadContextp()->gotError()) failures.push_back(kAssertionFailure);

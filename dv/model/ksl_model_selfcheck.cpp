@@ -315,6 +315,59 @@ void check_collector_cases(Tally& tally) {
                 h.first_fault.size() == 1 && h.first_fault.begin()->source == 0,
             h);
 
+    // A disabled internal source: sticky only, no first fault, no reaction
+    Config quiet_config;
+    quiet_config.set_reaction(kSrcWriteError, kReactDisabled);
+    Prediction disabled;
+    RefModel(quiet_config).predict_collector({error}, disabled);
+    const CollectorExpect& k = disabled.collector;
+    verdict("disabled_internal",
+            k.sticky_must == 0x80u && k.first_fault.empty() && k.multiple == Tri::kNo && k.irq_fault == Tri::kNo, k);
+
+    // Event-level collector: repeats, disabled sources, clears
+    auto state = [&](const CollectorModel& model) {
+        char text[200];
+        std::snprintf(text, sizeof text, "ff %d/%d info 0x%x multiple %d irq %d reset %d rollbacks %u sticky %08x %08x",
+                      model.ff_valid, model.ff_source, model.ff_info, model.multiple, model.irq_fault(),
+                      model.reset_request, model.rollback_requests, model.sticky_word(0), model.sticky_word(2));
+        return std::string(text);
+    };
+    Config alarms_config;
+    alarms_config.set_reaction(32 + 40, kReactDisabled);
+    alarms_config.set_reaction(32 + 41, kReactReset);
+    CollectorModel collector(alarms_config);
+    bool pass = collector.fire({{32 + 40, 0}}).empty() && collector.sticky(32 + 40) && !collector.ff_valid &&
+                !collector.irq_fault();
+    tally.record(pass, "model_collector.disabled_external", pass ? "" : state(collector));
+    pass = collector.fire({{32 + 41, 0}}).size() == 1 && collector.ff_valid && collector.ff_source == 73 &&
+           !collector.multiple && collector.reset_request;
+    collector.fault_clear(3);
+    pass = pass && collector.fire({{32 + 41, 0}}).empty() && !collector.ff_valid && !collector.reset_request;
+    tally.record(pass, "model_collector.external_repeat", pass ? "" : state(collector));
+    collector.write_one_to_clear(2, 1u << 9);
+    pass = collector.fire({{32 + 41, 0}}).size() == 1 && collector.ff_source == 73 && collector.reset_request;
+    tally.record(pass, "model_collector.external_after_clear", pass ? "" : state(collector));
+    collector.set_reaction(32 + 40, kReactIrq);
+    pass = collector.irq_fault() && collector.fire({{32 + 40, 0}}).empty();
+    tally.record(pass, "model_collector.enabled_with_sticky_set", pass ? "" : state(collector));
+    CollectorModel internal(config);
+    pass = internal.fire({{kSrcSwAlarm, 0}}).size() == 1 && !internal.multiple &&
+           internal.fire({{kSrcSwAlarm, 0}}).size() == 1 && internal.multiple && internal.ff_source == kSrcSwAlarm;
+    internal.fault_clear(1);
+    pass = pass && internal.fire({{kSrcSwAlarm, 0}, {kSrcWriteError, 0x40u}}).size() == 2 && internal.multiple &&
+           internal.ff_source == kSrcWriteError && internal.ff_info == 0x40u;
+    tally.record(pass, "model_collector.internal_repeat", pass ? "" : state(internal));
+
+    // Register map: reserved reaction nibbles and P2 indices
+    pass = Config::react_int_stored(2, 0xFFFFFFFFu) == 0x00077777u && Config::react_int_stored(3, 0xFFFFFFFFu) == 0 &&
+           Config::react_int_stored(0, 0xFFFFFFFFu) == 0x77777777u && config.reaction(21) == kReactDisabled;
+    tally.record(pass, "model_config.reserved_nibbles", "");
+    pass = p2_index(kRegRestoreTmo) == 36 && p2_index(kRegHbPeriod) == 37 && p2_address(36) == kRegRestoreTmo &&
+           p2_address(37) == kRegHbPeriod && p2_address(38) == 0 && p2_index(0x180) == -1 &&
+           p2_index(kRegReactExt0 + 60) == 35 && p2_index(kRegWinBase0 + 28) == 15;
+    for (int index = 0; index < kP2Count; index++) pass = pass && p2_index(p2_address(index)) == index;
+    tally.record(pass, "model_config.p2_index", "");
+
     // Field index to code
     bool codes = field_code(0) == 0x10 && field_code(9) == 0x19 && field_code(10) == 0x20 && field_code(19) == 0x30 &&
                  field_code(23) == 0x34 && field_code(24) == 0x40 && field_code(34) == 0x50 &&

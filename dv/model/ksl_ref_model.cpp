@@ -117,8 +117,45 @@ bool Config::is_normal(uint32_t addr) const {
     return false;
 }
 
+int p2_index(uint16_t address) {
+    if (address >= kRegCtrl && address <= kRegWdgClose && address % 4 == 0) return (address - kRegCtrl) / 4;
+    if (address >= kRegWinBase0 && address < kRegWinBase0 + 8 * kWindowCount && address % 4 == 0)
+        return 8 + (address - kRegWinBase0) / 4;
+    if (address >= kRegReactInt0 && address < kRegReactInt0 + 16 && address % 4 == 0)
+        return 16 + (address - kRegReactInt0) / 4;
+    if (address >= kRegReactExt0 && address < kRegReactExt0 + 64 && address % 4 == 0)
+        return 20 + (address - kRegReactExt0) / 4;
+    if (address == kRegRestoreTmo) return 36;
+    if (address == kRegHbPeriod) return 37;
+    return -1;
+}
+
+uint16_t p2_address(int index) {
+    if (index < 0 || index >= kP2Count) return 0;
+    if (index < 8) return static_cast<uint16_t>(kRegCtrl + 4 * index);
+    if (index < 16) return static_cast<uint16_t>(kRegWinBase0 + 4 * (index - 8));
+    if (index < 20) return static_cast<uint16_t>(kRegReactInt0 + 4 * (index - 16));
+    if (index < 36) return static_cast<uint16_t>(kRegReactExt0 + 4 * (index - 20));
+    return index == 36 ? kRegRestoreTmo : kRegHbPeriod;
+}
+
+uint32_t Config::react_int_stored(int k, uint32_t value) {
+    uint32_t mask = 0;
+    for (int nibble = 0; nibble < 8; nibble++)
+        if (8 * k + nibble < kSrcReservedFirst) mask |= 7u << (4 * nibble);
+    return value & mask;
+}
+
+void Config::set_reaction(int source, int code) {
+    if (source >= kSrcReservedFirst && source < kSrcInternal) return;
+    uint32_t& word = source < kSrcInternal ? react_int[source / 8] : react_ext[(source - kSrcInternal) / 8];
+    int nibble = source % 8;
+    word = (word & ~(0xFu << (4 * nibble))) | ((static_cast<uint32_t>(code) & 7u) << (4 * nibble));
+}
+
 int Config::reaction(int source) const {
     if (source == kSrcEscalation) return kReactFailSafe;
+    if (source >= kSrcReservedFirst && source < kSrcInternal) return kReactDisabled;
     uint32_t word;
     int nibble;
     if (source < 32) {
@@ -859,16 +896,20 @@ void RefModel::predict_collector(const std::vector<FaultEvent>& plan, Prediction
             event.earliest < first_mismatch + kDetectionSlack)
             expect.mismatch_code_known = false;
 
-    // First fault: any event that no other event surely precedes
+    // First fault: any enabled event that no other enabled event surely precedes.
+    // A disabled source only sets its sticky bit.
+    auto enabled = [&](const CollectorEvent& event) { return config_.reaction(event.source) != kReactDisabled; };
     unsigned total_min = 0;
     unsigned total_max = 0;
     for (const CollectorEvent& event : events) {
+        if (!enabled(event)) continue;
         total_min += event.count_min;
         total_max += event.count_max;
         if (event.count_max == 0) continue;
         bool preceded = false;
         for (const CollectorEvent& other : events)
-            if (&other != &event && other.count_min > 0 && other.latest < event.earliest) preceded = true;
+            if (&other != &event && enabled(other) && other.count_min > 0 && other.latest < event.earliest)
+                preceded = true;
         if (preceded) continue;
         FirstFault first;
         first.source = event.source;
@@ -882,6 +923,60 @@ void RefModel::predict_collector(const std::vector<FaultEvent>& plan, Prediction
             if ((expect.sticky_may & ~expect.sticky_must & (1u << source)) && config_.reaction(source) == kReactIrq)
                 expect.irq_fault = Tri::kEither;
     }
+}
+
+// -----------------------------------------------------------------------------
+// Collector state
+// -----------------------------------------------------------------------------
+std::vector<int> CollectorModel::fire(std::vector<SourceFire> fired) {
+    std::sort(fired.begin(), fired.end(), [](const SourceFire& a, const SourceFire& b) { return a.source < b.source; });
+    std::vector<int> acted;
+    const SourceFire* first = nullptr;
+    for (const SourceFire& one : fired) {
+        bool rises = !sticky(one.source);
+        sticky_[one.source / 32] |= 1u << (one.source % 32);
+        int code = config_.reaction(one.source);
+        if (code == kReactDisabled || (one.source >= kSrcInternal && !rises)) continue;
+        if (!acted.empty() && acted.back() == one.source) continue;
+        acted.push_back(one.source);
+        if (!first) first = &one;
+        switch (code) {
+        case kReactNmi:      nmi_requests++; break;
+        case kReactRollback: rollback_requests++; break;
+        case kReactReset:    reset_request = true; break;
+        case kReactFailSafe: fail_safe = true; break;
+        default: break;
+        }
+    }
+    if (acted.empty()) return acted;
+    if (ff_valid || acted.size() >= 2) multiple = true;
+    if (!ff_valid) {
+        ff_valid = true;
+        ff_source = first->source;
+        ff_info = first->info;
+    }
+    return acted;
+}
+
+void CollectorModel::write_one_to_clear(int word, uint32_t ones) {
+    if (word == 0) ones &= (1u << kSrcReservedFirst) - 1;
+    sticky_[word] &= ~ones;
+}
+
+void CollectorModel::fault_clear(uint32_t bits) {
+    if (bits & 1u) {
+        ff_valid = false;
+        ff_source = 0;
+        ff_info = 0;
+        multiple = false;
+    }
+    if (bits & 2u) reset_request = false;
+}
+
+bool CollectorModel::irq_fault() const {
+    for (int source = 0; source < kSrcCount; source++)
+        if (sticky(source) && config_.reaction(source) == kReactIrq) return true;
+    return false;
 }
 
 } // namespace ksl_model

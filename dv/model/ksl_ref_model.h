@@ -44,6 +44,8 @@ enum Register : uint16_t {
     kRegWdgOpen     = 0x028,
     kRegWdgClose    = 0x02C,
     kRegWdgService  = 0x030,
+    kRegRestoreTmo  = 0x034,
+    kRegHbPeriod    = 0x038,
     kRegWinBase0    = 0x040,
     kRegSwCmd       = 0x060,
     kRegInjCmp      = 0x064,
@@ -61,8 +63,12 @@ enum Register : uint16_t {
     kRegSrcExt0     = 0x0A0,
     kRegReactInt0   = 0x100,
     kRegReactExt0   = 0x140,
-    kRegAlarmEn0    = 0x180,
 };
+
+// P2 registers by index, as INJ_CFG and the integrity source name them
+constexpr int kP2Count = 38;
+int      p2_index(uint16_t address);   // -1 for any other address
+uint16_t p2_address(int index);        // 0 for an index of kP2Count or more
 
 enum Source : int {
     kSrcMismatch   = 0,
@@ -81,10 +87,13 @@ enum Source : int {
     kSrcDeadLink   = 13,
     kSrcSelftest   = 14,
     kSrcSwAlarm    = 15,
+    kSrcReservedFirst = 21,
+    kSrcInternal   = 32,
+    kSrcCount      = 160,
 };
 
 enum Reaction : int {
-    kReactNone     = 0,
+    kReactDisabled = 0,
     kReactIrq      = 1,
     kReactNmi      = 2,
     kReactRollback = 3,
@@ -123,6 +132,10 @@ struct Config {
 
     bool is_normal(uint32_t addr) const;
     int  reaction(int source) const;
+    void set_reaction(int source, int code);
+    // Value that REACT_INTk reads after a write: bit 3 of every nibble and the
+    // nibbles of the reserved sources are not stored
+    static uint32_t react_int_stored(int k, uint32_t value);
     bool rollback_enabled() const { return (ctrl & 1u) != 0; }
     // P2 register writes (address, value) that set this configuration over APB
     std::vector<std::pair<uint16_t, uint32_t>> apb_writes() const;
@@ -272,6 +285,47 @@ struct CollectorExpect {
     uint8_t             mismatch_code = 0;
     // Traffic is complete when no fault stops the program
     bool                traffic_complete = true;
+};
+
+// -----------------------------------------------------------------------------
+// Collector state, one event at a time
+// -----------------------------------------------------------------------------
+// Every source sets its sticky bit. An enabled one (code 1 to 7) acts: it takes
+// its reaction and is a fault for the first-fault register. Internal sources act
+// every time they fire, external ones only when their sticky bit rises. Alarm
+// packets and level reports are both fire() of source 32 plus the leaf.
+struct SourceFire {
+    int      source = 0;
+    uint32_t info   = 0;
+};
+
+class CollectorModel {
+public:
+    explicit CollectorModel(const Config& config) : config_(config) {}
+
+    // Sources firing in one cycle; returns those that acted, lowest first
+    std::vector<int> fire(std::vector<SourceFire> fired);
+    void write_one_to_clear(int word, uint32_t ones);   // word 0 SRC_INT, 1 to 4 SRC_EXT0 to SRC_EXT3
+    void fault_clear(uint32_t bits);                     // FAULT_CLEAR
+    void set_reaction(int source, int code) { config_.set_reaction(source, code); }
+
+    bool     sticky(int source) const { return (sticky_[source / 32] >> (source % 32)) & 1u; }
+    uint32_t sticky_word(int word) const { return sticky_[word]; }
+    bool     irq_fault() const;
+    const Config& config() const { return config_; }
+
+    bool     ff_valid      = false;
+    int      ff_source     = 0;
+    uint32_t ff_info       = 0;
+    bool     multiple      = false;
+    bool     reset_request = false;
+    bool     fail_safe     = false;
+    unsigned nmi_requests      = 0;
+    unsigned rollback_requests = 0;
+
+private:
+    Config   config_;
+    uint32_t sticky_[5] = {};
 };
 
 // -----------------------------------------------------------------------------

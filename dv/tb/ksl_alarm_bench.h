@@ -14,10 +14,13 @@
 
 namespace ksl_alarm {
 constexpr uint16_t HB_PERIOD = 0x038, INJ_ALARM = 0x03C, SELFTEST_CFG = 0x024;
-constexpr uint16_t SRC_EXT0 = 0x0A0, ST_STATUS = 0x0B0, REACT_EXT0 = 0x140, ALARM_EN0 = 0x180;
+constexpr uint16_t SRC_EXT0 = 0x0A0, ST_STATUS = 0x0B0, REACT_EXT0 = 0x140, SW_CMD = 0x060, INJ_CFG = 0x06C;
+constexpr uint16_t RESTORE_TMO = 0x034;
+constexpr uint16_t REMOVED_ENABLE0 = 0x180;   // former ALARM_EN0 to ALARM_EN3, now unmapped
 constexpr int LEAF_LATENCY = 5;      // pin sampled high in cycle 0, accepted in cycle 5
 constexpr int BURST_BASE = 132;      // all 128 pins: last accepted by cycle 132 + H + L + S
 constexpr unsigned KIND_HEARTBEAT = 2;
+constexpr unsigned KIND_LEVEL = 3;
 }  // namespace ksl_alarm
 
 inline std::string hex(uint32_t value) {
@@ -83,12 +86,23 @@ class AlarmBench {
     return value;
   }
 
-  void set_reaction(unsigned leaf, unsigned reaction, TestResult& result) {
-    uint16_t address = ksl_alarm::REACT_EXT0 + 4 * (leaf / 8);
+  // Reaction code of an external source (leaf) or, with internal set, of source 0 to 20
+  void set_reaction(unsigned leaf, unsigned reaction, TestResult& result, bool internal = false) {
+    uint16_t address = (internal ? ksl_reg::REACT_INT0 : ksl_alarm::REACT_EXT0) + 4 * (leaf / 8);
     uint32_t value = read(address, result);
     value &= ~(0xFu << (4 * (leaf % 8)));
     value |= reaction << (4 * (leaf % 8));
     if (!harness.apb_write(address, value)) result.failures.push_back("REACT_EXT write answered PSLVERR");
+  }
+
+  // Steps until the condition holds, at most limit cycles; returns the cycles taken or -1
+  template <typename Condition>
+  int wait_until(Condition condition, int limit) {
+    for (int cycles = 0; cycles <= limit; cycles++) {
+      if (condition()) return cycles;
+      harness.step(1);
+    }
+    return -1;
   }
 
   size_t harness_events() const { return probe_events().size(); }

@@ -15,6 +15,10 @@ constexpr uint8_t PROT_FETCH = 0x4;
 constexpr uint8_t CACHE_DATA = 0x2;
 constexpr int MAX_OUTSTANDING = 4;
 
+// Buffered words are fetched again from this many records after a beat, so that
+// a loop running from the buffer seldom meets the retire-after-fetch bound.
+constexpr int REFETCH_AT = ksl::RETIRE_AHEAD / 2;
+
 std::string hex(uint32_t value) {
   char text[16];
   std::snprintf(text, sizeof text, "0x%08x", value);
@@ -101,6 +105,7 @@ void CoreStandIn::reset_state() {
   for (auto& queue : fetch_queue_) queue.clear();
   fetch_outstanding_ = 0;
   next_fetch_id_ = 0;
+  since_fetch_ = 0;
   stores_.clear();
   write_ids_.clear();
   load_outstanding_ = 0;
@@ -189,7 +194,7 @@ void CoreStandIn::clock(const CoreInputs& in, uint64_t cycle) {
     if (in.resume && state_ == State::HALTED) resume(in);
   }
 
-  if (state_ == State::HALT_RECORD && !record_pending_) {
+  if (state_ == State::HALT_RECORD && !record_pending_ && retire_allowed()) {
     out_.retire_valid = true;
     out_.retire_pc = pos_ < static_cast<int>(trace_->entries.size()) && pos_ > 0
                          ? trace_->entries[pos_].pc : ksl::RESET_PC;
@@ -236,6 +241,7 @@ void CoreStandIn::handle_responses(const CoreInputs& in) {
 
   // fetch data
   if (in.irvalid && out_.irready) {
+    since_fetch_ = 0;
     auto& queue = fetch_queue_[in.irid & 3];
     if (queue.empty()) {
       error("fetch data with ID " + std::to_string(in.irid) + " and no burst outstanding");
@@ -431,8 +437,10 @@ bool CoreStandIn::words_ready(const TraceEntry& entry, uint32_t& bits) const {
   return true;
 }
 
+// A halting core at the retire-after-fetch bound fetches its next word again, so that its halt record can follow
 void CoreStandIn::plan_fetch() {
-  if (state_ != State::RUN || out_.iarvalid || fetch_outstanding_ >= MAX_OUTSTANDING) return;
+  bool halting = state_ == State::HALTING && since_fetch_ >= ksl::RETIRE_AHEAD;
+  if ((state_ != State::RUN && !halting) || out_.iarvalid || fetch_outstanding_ >= MAX_OUTSTANDING) return;
 
   std::vector<uint32_t> needed;
   int last = std::min<int>(pos_ + config_.lookahead, static_cast<int>(trace_->entries.size()));
@@ -454,13 +462,18 @@ void CoreStandIn::plan_fetch() {
   uint32_t start = 0;
   bool found = false;
   for (uint32_t word : needed) {
-    if (!fetch_buffer_.count(word) && !fetch_inflight_.count(word)) {
+    if (!halting && !fetch_buffer_.count(word) && !fetch_inflight_.count(word)) {
       start = word;
       found = true;
       break;
     }
   }
-  if (!found) return;
+  if (!found) {
+    // refetch of buffered words
+    if (since_fetch_ < REFETCH_AT || fetch_outstanding_ > 0 || needed.empty()) return;
+    start = needed.front();
+    refetches_++;
+  }
 
   uint32_t to_boundary = (0x1000 - (start & 0xFFF)) / 4;
   uint8_t burst = BURST_INCR;
@@ -526,7 +539,7 @@ void CoreStandIn::step_execution(const CoreInputs& in) {
         bool ahead = pipelined() ? !requests_.empty() : early_load_pos_ == pos_;
         if (state_ == State::RUN && in.halt_req && halt_seen_low_ && !ahead) state_ = State::HALTING;
         if (state_ == State::HALTING && !ahead) {
-          if (stores_.empty() && write_ids_.empty() && load_outstanding_ == 0 && !out_.arvalid) {
+          if (stores_.empty() && write_ids_.empty() && load_outstanding_ == 0 && !out_.arvalid && retire_allowed()) {
             state_ = State::HALT_RECORD;
             out_.retire_valid = true;
             out_.retire_pc = entry.pc ^ pc_xor_;
@@ -641,10 +654,21 @@ void CoreStandIn::step_execution(const CoreInputs& in) {
           if (store_policy_ == CoreConfig::STORE_AFTER_ACCEPT && store_wait_-- > 0) return;
           if (store_policy_ == CoreConfig::STORE_AFTER_RESPONSE && !write_ids_.empty()) return;
         }
+        if (!retire_allowed()) return;
         make_record(entry);
         return;
     }
   }
+}
+
+bool CoreStandIn::retire_allowed() {
+  if (since_fetch_ >= ksl::RETIRE_AHEAD) {
+    retire_stalls_++;
+    return false;
+  }
+  since_fetch_++;
+  max_since_fetch_ = std::max(max_since_fetch_, since_fetch_);
+  return true;
 }
 
 bool CoreStandIn::can_present_load() const {
@@ -938,4 +962,62 @@ void CoreStandIn::resume(const CoreInputs&) {
     if (nearest.empty()) nearest = " (entry " + std::to_string(index) + ": " + difference + ")";
   }
   fail("restored state at pc " + hex(restored_pc_) + " matches no point of the Spike run" + nearest);
+}
+
+// ----------------------------------------------------------------------------
+// Contract check
+// ----------------------------------------------------------------------------
+bool record_has_request(const CoreOutputs& out) {
+  uint32_t insn = out.retire_insn;
+  bool load = false, store = false;
+  if ((insn & 3) == 3) {
+    load = (insn & 0x7F) == 0x03;
+    store = (insn & 0x7F) == 0x23;
+  } else {
+    uint32_t funct3 = (insn >> 13) & 7;
+    bool quadrant_memory = (insn & 3) == 0 || (insn & 3) == 2;
+    load = quadrant_memory && funct3 == 2;    // c.lw, c.lwsp
+    store = quadrant_memory && funct3 == 6;   // c.sw, c.swsp
+  }
+  if (!out.retire_trap) return load || store;
+  return load && out.retire_cause == ksl::CAUSE_LOAD_ACCESS;
+}
+
+void ContractMonitor::report(const std::string& text) {
+  if (errors_.size() < 8) errors_.push_back("core " + std::to_string(core_) + " " + text);
+}
+
+void ContractMonitor::clock(const CoreOutputs& out, const CoreInputs& in, bool core_reset, bool upset, uint64_t cycle) {
+  if (core_reset) {
+    records_ = unretired_ = 0;
+    write_addresses_ = write_data_ = 0;
+    return;
+  }
+
+  // retire after fetch
+  if (out.retire_valid) {
+    records_++;
+    max_records_ = std::max(max_records_, records_);
+    if (records_ > ksl::RETIRE_AHEAD)
+      report("presented record " + std::to_string(records_) + " after its last accepted instruction-read beat in cycle " +
+             std::to_string(cycle) + " (limit " + std::to_string(ksl::RETIRE_AHEAD) + ")");
+  }
+  if (in.irvalid && out.irready) records_ = 0;
+
+  // data requests accepted and not yet retired
+  if (upset) return;
+  if (out.retire_valid && record_has_request(out)) unretired_--;
+  if (unretired_ < 0) {
+    report("retired a load or store in cycle " + std::to_string(cycle) + " before its request was accepted");
+    unretired_ = 0;
+  }
+  if (out.arvalid && in.arready) unretired_++;
+  uint64_t stores = std::min(write_addresses_, write_data_);
+  write_addresses_ += out.awvalid && in.awready;
+  write_data_ += out.wvalid && in.wready;
+  unretired_ += static_cast<int>(std::min(write_addresses_, write_data_) - stores);
+  max_unretired_ = std::max(max_unretired_, unretired_);
+  if (unretired_ > ksl::DATA_AHEAD)
+    report("has " + std::to_string(unretired_) + " data requests accepted and not retired in cycle " +
+           std::to_string(cycle) + " (limit " + std::to_string(ksl::DATA_AHEAD) + ")");
 }

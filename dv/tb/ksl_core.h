@@ -12,6 +12,11 @@
 
 #include "ksl_trace.h"
 
+namespace ksl {
+constexpr int RETIRE_AHEAD = 8;   // records after the last accepted instruction-read beat
+constexpr int DATA_AHEAD   = 4;   // data requests accepted and not yet retired
+}  // namespace ksl
+
 // ----------------------------------------------------------------------------
 // Port values
 // ----------------------------------------------------------------------------
@@ -140,6 +145,36 @@ struct CoreError {
 };
 
 // ----------------------------------------------------------------------------
+// Contract check at the ports of one core
+// ----------------------------------------------------------------------------
+// Retire after fetch and data requests accepted and not yet retired, from the
+// handshakes and records alone. A record counts against the beat before its
+// own cycle, so a beat in the cycle of a record restarts the count after it.
+class ContractMonitor {
+ public:
+  explicit ContractMonitor(int core) : core_(core) {}
+
+  void clock(const CoreOutputs& out, const CoreInputs& in, bool core_reset, bool upset, uint64_t cycle);
+  const std::vector<std::string>& errors() const { return errors_; }
+  int max_records_after_fetch() const { return max_records_; }
+  int max_unretired() const { return max_unretired_; }
+
+ private:
+  void report(const std::string& text);
+
+  int core_;
+  int records_ = 0;
+  int unretired_ = 0;
+  uint64_t write_addresses_ = 0, write_data_ = 0;
+  int max_records_ = 0;
+  int max_unretired_ = 0;
+  std::vector<std::string> errors_;
+};
+
+// Whether a record retires a data request: a load or store, or a load's access fault
+bool record_has_request(const CoreOutputs& out);
+
+// ----------------------------------------------------------------------------
 // Stand-in
 // ----------------------------------------------------------------------------
 class CoreStandIn {
@@ -191,6 +226,9 @@ class CoreStandIn {
   int max_data_in_flight() const { return max_data_in_flight_; }
   int fetch_in_flight() const { return fetch_outstanding_; }
   int max_fetch_in_flight() const { return max_fetch_in_flight_; }
+  int max_records_after_fetch() const { return max_since_fetch_; }
+  uint64_t retire_stalls() const { return retire_stalls_; }
+  uint64_t refetches() const { return refetches_; }
   uint64_t irq_entries_taken() const { return irq_taken_; }
 
  private:
@@ -248,6 +286,7 @@ class CoreStandIn {
   void activate_upset();
   void apply_ready_upset();
   void apply_halt_upset();
+  bool retire_allowed();
   bool can_present_load() const;
   void present_load(const TraceEntry& entry, int pos);
   void try_early_load();
@@ -293,6 +332,10 @@ class CoreStandIn {
   std::deque<FetchBurst> fetch_queue_[4];
   int fetch_outstanding_ = 0;
   uint8_t next_fetch_id_ = 0;
+  int since_fetch_ = 0;          // records presented since the last accepted fetch beat
+  int max_since_fetch_ = 0;
+  uint64_t retire_stalls_ = 0;
+  uint64_t refetches_ = 0;
 
   // data
   std::deque<StoreRequest> stores_;      // presented or waiting to be presented

@@ -163,6 +163,8 @@ void KslHarness::monitor_protocol(const CoreInputs in[2], const SystemInputs& sy
   // Stand-ins: the contract the design relies on, checked while no upset has touched that copy
   for (int index = 0; index < 2; index++) {
     const CoreOutputs& out = cores_[index]->outputs();
+    contract_[index].clock(out, in[index], !rst_n_ || !in[index].rst_n || config_.park_cores,
+                           cores_[index]->upset_presented() != 0, cycle_);
     if (!in[index].rst_n) {
       for (auto& channel : held_[index]) channel = HeldChannel();
       outstanding_fetch_[index] = outstanding_data_[index] = 0;
@@ -520,6 +522,8 @@ void KslHarness::check_run(TestResult& result, bool expect_complete) {
   result.expect(!toggle_error_, "fail_safe_o stopped alternating 01/10 without a fail-safe");
   for (const auto& text : drain_errors_) result.failures.push_back(text);
   for (const auto& text : protocol_errors_) result.failures.push_back("protocol: " + text);
+  for (const auto& monitor : contract_)
+    for (const auto& text : monitor.errors()) result.failures.push_back("core contract: " + text);
   if (context_->gotError()) result.failures.push_back("design assertion or $stop/$error reported (see log)");
 }
 

@@ -131,6 +131,7 @@ class KslHarness {
   int max_hold_occupancy() const { return max_hold_; }   // OCC_STATUS[2:0], with poll_occupancy
   int max_log_occupancy() const { return max_log_; }     // OCC_STATUS[11:8]
   uint64_t occupancy_reads() const { return occupancy_reads_; }
+  const ContractMonitor& contract(int core_index) const { return contract_[core_index]; }
 
   // APB reads made in the first cycle after a scheduled rst_n pulse (ID register)
   struct CapturedRead {
@@ -235,6 +236,7 @@ class KslHarness {
   HeldChannel held_system_[4];      // design m_instr AR, m_data AW, W, AR
   int outstanding_fetch_[2] = {0, 0};
   int outstanding_data_[2] = {0, 0};
+  ContractMonitor contract_[2] = {ContractMonitor(0), ContractMonitor(1)};
   int max_hold_ = 0;
   int max_log_ = 0;
   uint64_t occupancy_reads_ = 0;

@@ -7,6 +7,7 @@
 
 #include "Vksl_dual_top.h"
 #include "ksl_harness.h"
+#include "ksl_probe.h"
 
 namespace {
 
@@ -473,6 +474,71 @@ void top_store_pileup(const std::string& dir, TestResult& result) {
     harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_RD_DATA, 9, symbol(harness, "pileup_loop"), 20));
   };
   run_scenario(dir, result, scenario);
+}
+
+// A tight loop that fits the fetch buffer: the stand-ins fetch its words again
+// to keep the retire-after-fetch bound, and the shadow state's record queue
+// never overflows (source 5).
+void top_retire_after_fetch(const std::string& dir, TestResult& result) {
+  const struct {
+    const char* label;
+    CoreConfig::FetchShape shape;
+    int read_latency;
+  } cases[] = {{"single", CoreConfig::FETCH_SINGLE, 1}, {"incr16", CoreConfig::FETCH_INCR16, 3},
+               {"slow_memory", CoreConfig::FETCH_RANDOM, 14}};
+  for (const auto& item : cases) {
+    Scenario scenario{item.label, base_config(dir, "device", 41)};
+    scenario.config.core.lookahead = 16;
+    scenario.config.core.buffer_words = 64;
+    scenario.config.core.max_delay = 0;
+    scenario.config.core.fetch_shape = item.shape;
+    scenario.config.system.latency_rules = {slow_range(RAM_RANGE.low, RAM_RANGE.high, item.read_latency, 2)};
+    scenario.rollbacks = 0;
+    struct Loop {
+      uint32_t low = 0, high = 0;
+      uint64_t records = 0, beats = 0, first = 0, last = 0;
+    };
+    auto loop = std::make_shared<Loop>();
+    scenario.prepare = [loop](KslHarness& harness) {
+      probe_events().clear();
+      loop->low = symbol(harness, "pileup_loop");
+      loop->high = symbol(harness, "store_pileup_end");
+      harness.on_inputs = [loop](KslHarness& h, const CoreInputs* in) {
+        const CoreOutputs& out = h.core(0).outputs();
+        bool inside = out.retire_valid && !out.retire_trap && out.retire_pc >= loop->low && out.retire_pc < loop->high;
+        if (inside) {
+          if (!loop->records) loop->first = h.cycle();
+          loop->last = h.cycle();
+          loop->records++;
+        }
+        if (loop->records && in[0].irvalid && out.irready && h.cycle() <= loop->last + 1) loop->beats++;
+      };
+    };
+    bool slow = item.read_latency > 4;
+    scenario.verify = [loop, slow](KslHarness& harness, TestResult& part) {
+      const CoreStandIn& core = harness.core(0);
+      std::printf("NOTE %s: %llu loop records, %llu fetch beats in the loop, %llu refetches, %llu stalled cycles, "
+                  "at most %d records after a beat\n",
+                  part.name.c_str(), static_cast<unsigned long long>(loop->records),
+                  static_cast<unsigned long long>(loop->beats), static_cast<unsigned long long>(core.refetches()),
+                  static_cast<unsigned long long>(core.retire_stalls()), harness.contract(0).max_records_after_fetch());
+      part.expect(loop->records >= 200, "the loop retired " + std::to_string(loop->records) + " records, expected 200");
+      part.expect(loop->beats * ksl::RETIRE_AHEAD + ksl::RETIRE_AHEAD >= loop->records,
+                  std::to_string(loop->beats) + " fetch beats for " + std::to_string(loop->records) + " loop records");
+      part.expect(core.refetches() > 0 && harness.core(1).refetches() > 0, "buffered loop words never fetched again");
+      if (slow) {
+        part.expect(core.retire_stalls() > 0, "no retire stalled at the bound although memory answers slowly");
+        part.expect(harness.contract(0).max_records_after_fetch() == ksl::RETIRE_AHEAD,
+                    "the bound was not reached, so the stall was not exercised");
+      }
+      for (const ProbeEvent& event : probe_events())
+        if (event.kind == ProbeKind::Source && event.value == 5)
+          part.failures.push_back("shadow write-queue overflow (source 5) in cycle " + std::to_string(event.cycle));
+      uint32_t sticky = read_register(harness, ksl_reg::SRC_INT, part);
+      part.expect(sticky == 0, "SRC_INT reads " + std::to_string(sticky));
+    };
+    run_scenario(dir, result, scenario);
+  }
 }
 
 void top_fetch_device(const std::string& dir, TestResult& result) {
@@ -1273,6 +1339,7 @@ const std::vector<TestCase>& top_tests() {
       {"top_ld_st_order", top_ld_st_order},
       {"top_store_pileup", top_store_pileup},
       {"top_fetch_device", top_fetch_device},
+      {"top_retire_after_fetch", top_retire_after_fetch},
       {"top_fetch_after_store", top_fetch_after_store},
       {"top_wfi_rollback", top_wfi_rollback},
       {"top_load_err_seq", top_load_err_seq},

@@ -43,7 +43,7 @@ void top_alarm_reactions(const std::string& dir, TestResult& result) {
     unsigned reaction;
     const char* name;
   };
-  const Case cases[] = {{0, "none"}, {1, "interrupt"}, {2, "NMI"}, {4, "reset request"}, {5, "fail-safe"}};
+  const Case cases[] = {{0, "disabled"}, {1, "interrupt"}, {2, "NMI"}, {4, "reset request"}, {5, "fail-safe"}};
   for (const Case& item : cases) {
     AlarmBench bench(dir, "arith", true);
     if (!bench.start(result)) return;
@@ -61,6 +61,9 @@ void top_alarm_reactions(const std::string& dir, TestResult& result) {
     if (item.reaction == 5) result.expect(bench.harness.fail_safe() == 0, label + "fail_safe_o not 00");
     uint32_t sticky = bench.read(ksl_alarm::SRC_EXT0 + 4 * (leaf / 32), result);
     result.expect(sticky == (1u << (leaf % 32)), label + "sticky bit of source " + std::to_string(32 + leaf));
+    uint32_t source = bench.read(ksl_reg::FF_SOURCE, result);
+    uint32_t captured = item.reaction == 0 ? 0 : 0x80000000u | (32 + leaf);
+    result.expect(source == captured, label + "FF_SOURCE reads " + hex(source) + ", expected " + hex(captured));
     bench.finish(result);
   }
 
@@ -81,45 +84,64 @@ void top_alarm_reactions(const std::string& dir, TestResult& result) {
   result.expect(!bench.harness.fail_safe_seen(), "rollback reaction: fail-safe taken");
 }
 
-// ALARM_EN clear: the packet is accepted and dropped, no sticky bit, no reaction.
+// Reaction code 0: the packet is accepted and sets the sticky bit, with no
+// reaction and no first-fault capture.
 void top_alarm_disabled(const std::string& dir, TestResult& result) {
   AlarmBench bench(dir, "arith", true);
   if (!bench.start(result)) return;
-  const uint32_t enables[4] = {0xFFFF0000u, 0x0000FFFFu, 0xAAAAAAAAu, 0x55555555u};
-  for (unsigned word = 0; word < 4; word++)
-    if (!bench.harness.apb_write(ksl_alarm::ALARM_EN0 + 4 * word, enables[word]))
-      result.failures.push_back("ALARM_EN write answered PSLVERR");
+  const uint32_t enabled[4] = {0xFFFF0000u, 0x0000FFFFu, 0xAAAAAAAAu, 0x55555555u};
+  auto is_enabled = [&](unsigned leaf) { return ((enabled[leaf / 32] >> (leaf % 32)) & 1u) != 0; };
+  for (unsigned word = 0; word < 16; word++) {
+    uint32_t codes = 0;
+    for (unsigned leaf = 8 * word; leaf < 8 * word + 8; leaf++)
+      if (is_enabled(leaf)) codes |= 1u << (4 * (leaf % 8));
+    if (!bench.harness.apb_write(ksl_alarm::REACT_EXT0 + 4 * word, codes))
+      result.failures.push_back("REACT_EXT write answered PSLVERR");
+  }
+  unsigned first_enabled = 128;
   for (unsigned leaf = 0; leaf < 128; leaf += 3) {
     uint64_t rise = bench.pulse(leaf, 3);
     bench.harness.step(20);
     bench.expect_alarm(result, leaf, rise, 0);
+    if (is_enabled(leaf) && first_enabled == 128) first_enabled = leaf;
   }
   for (unsigned word = 0; word < 4; word++) {
     uint32_t expected = 0;
     for (unsigned leaf = 32 * word; leaf < 32 * word + 32; leaf++)
-      if (leaf % 3 == 0 && ((enables[word] >> (leaf % 32)) & 1)) expected |= 1u << (leaf % 32);
+      if (leaf % 3 == 0) expected |= 1u << (leaf % 32);
     uint32_t sticky = bench.read(ksl_alarm::SRC_EXT0 + 4 * word, result);
     result.expect(sticky == expected, "SRC_EXT" + std::to_string(word) + " reads " + hex(sticky) + ", expected " +
                                           hex(expected));
   }
+  uint32_t source = bench.read(ksl_reg::FF_SOURCE, result);
+  result.expect(source == (0x80000000u | (32 + first_enabled)),
+                "FF_SOURCE reads " + hex(source) + ", expected the first enabled leaf " + std::to_string(first_enabled));
   bench.finish(result);
 
-  // every alarm disabled: no fault at all
+  // every alarm disabled: sticky bits only
   AlarmBench quiet(dir, "arith", true);
   if (!quiet.start(result)) return;
-  for (unsigned word = 0; word < 4; word++) quiet.harness.apb_write(ksl_alarm::ALARM_EN0 + 4 * word, 0);
+  for (unsigned word = 0; word < 16; word++) quiet.harness.apb_write(ksl_alarm::REACT_EXT0 + 4 * word, 0);
   uint32_t all[4] = {~0u, ~0u, ~0u, ~0u};
   quiet.harness.set_alarm_pins(all);
   quiet.harness.step(300);
   uint32_t status = quiet.read(ksl_reg::FF_SOURCE, result);
   result.expect(status == 0, "FF_SOURCE with every alarm disabled reads " + hex(status));
+  status = quiet.read(ksl_reg::FAULT_STATUS, result);
+  result.expect(status == 0, "FAULT_STATUS with every alarm disabled reads " + hex(status));
   result.expect(!quiet.harness.irq_fault(), "irq_fault_o with every alarm disabled");
+  quiet.expect_no_reaction_pulses(result);
+  for (unsigned word = 0; word < 4; word++) {
+    uint32_t sticky = quiet.read(ksl_alarm::SRC_EXT0 + 4 * word, result);
+    result.expect(sticky == 0xFFFFFFFFu, "SRC_EXT" + std::to_string(word) + " with every alarm disabled reads " +
+                                             hex(sticky));
+  }
   result.expect(quiet.count_alarms() == 128, "disabled alarms accepted " + std::to_string(quiet.count_alarms()) +
                                                  " of 128");
   quiet.finish(result);
 }
 
-// INJ_ALARM: a real alarm at the leaf, dropped while disabled, refused while locked.
+// INJ_ALARM: a real alarm at the leaf, no reaction while disabled, refused while locked.
 void top_alarm_inject(const std::string& dir, TestResult& result) {
   AlarmBench bench(dir, "arith", true);
   if (!bench.start(result)) return;
@@ -141,15 +163,19 @@ void top_alarm_inject(const std::string& dir, TestResult& result) {
   bench.harness.step(30);
   result.expect(bench.count_alarms(before) == 0, "INJ_ALARM without bit 31 sent an alarm");
 
-  // disabled leaf
-  bench.harness.apb_write(ksl_alarm::ALARM_EN0, 0xFFFFFFFEu);
-  bench.harness.apb_write(ksl_alarm::SRC_EXT0, 0xFFFFFFFFu);
+  // disabled leaf, with every sticky bit and the first fault cleared
+  bench.set_reaction(0, 0, result);
+  for (unsigned word = 0; word < 4; word++) bench.harness.apb_write(ksl_alarm::SRC_EXT0 + 4 * word, 0xFFFFFFFFu);
+  bench.harness.apb_write(ksl_reg::FAULT_CLEAR, 3);
   before = bench.harness_events();
   bench.harness.apb_write(ksl_alarm::INJ_ALARM, 0x80000000u);
   bench.harness.step(30);
   bench.expect_alarm_after(result, 0, before);
   sticky = bench.read(ksl_alarm::SRC_EXT0, result);
-  result.expect(sticky == 0, "disabled injected alarm set SRC_EXT0 to " + hex(sticky));
+  result.expect(sticky == 1u, "disabled injected alarm left SRC_EXT0 at " + hex(sticky) + ", expected 0x00000001");
+  uint32_t source = bench.read(ksl_reg::FF_SOURCE, result);
+  result.expect(source == 0, "disabled injected alarm captured FF_SOURCE " + hex(source));
+  result.expect(!bench.harness.irq_fault() && !bench.harness.reset_request(), "disabled injected alarm took a reaction");
 
   // locked: PSLVERR and no alarm
   bench.harness.apb_write(ksl_reg::KEY, 0);
@@ -492,6 +518,197 @@ void top_alarm_level_report_rotation(const std::string& dir, TestResult& result)
   result.expect(reports >= 8, std::to_string(reports) + " heartbeats of subtree 10 with the pins high");
   bench.set_pin(high[0], false);
   bench.set_pin(high[1], false);
+// Design review R20: level reports after a code change and after a sticky
+// clear, repeated external alarms, and internal sources that act every time.
+void top_alarm_level_report(const std::string& dir, TestResult& result) {
+  const int period = 256;
+  const unsigned held = 45;        // subtree 11, pin held high throughout
+  const unsigned repeated = 90;    // subtree 22, pulsed three times
+  const uint32_t held_source = 32 + held, repeated_source = 32 + repeated;
+  AlarmBench bench(dir, "arith", true);
+  if (!bench.start(result)) return;
+  bench.harness.apb_write(ksl_alarm::HB_PERIOD, period);
+  bench.set_reaction(held, 0, result);
+  auto ff_source = [&]() { return bench.read(ksl_reg::FF_SOURCE, result); };
+  auto multiple = [&]() { return bench.read(ksl_reg::FAULT_STATUS, result) & 1u; };
+  auto held_sticky = [&]() { return (bench.read(ksl_alarm::SRC_EXT0 + 4, result) >> (held - 32)) & 1u; };
+
+  // disabled source, pin raised and held
+  uint64_t rise = bench.harness.cycle();
+  bench.set_pin(held, true);
+  bench.harness.step(40);
+  bench.expect_alarm(result, held, rise, 0);
+  result.expect(held_sticky() == 1, "disabled source " + std::to_string(held_source) + " set no sticky bit");
+  result.expect(ff_source() == 0, "disabled source captured as first fault");
+  result.expect(!bench.harness.irq_fault(), "disabled source raised irq_fault_o");
+  bench.harness.step(4 * period);
+  unsigned reports = bench.count_alarm(held, bench.first_event_at_or_after(rise), ksl_alarm::KIND_LEVEL);
+  result.expect(reports >= 1, "no level report of leaf " + std::to_string(held) + " within four heartbeat periods");
+  result.expect(ff_source() == 0 && multiple() == 0, "level report of a disabled source took a first fault");
+
+  // code set to interrupt: the reaction within four heartbeat periods
+  bench.set_reaction(held, 1, result);
+  int raised = bench.wait_until([&]() { return bench.harness.irq_fault(); }, 4 * period);
+  std::printf("NOTE top_alarm_level_report: interrupt %d cycles after the code write\n", raised);
+  result.expect(raised >= 0, "irq_fault_o not raised within four heartbeat periods of enabling source " +
+                                 std::to_string(held_source) + " with its pin high");
+  std::printf("NOTE top_alarm_level_report: FF_SOURCE %s after the enable\n", hex(ff_source()).c_str());
+
+  // sticky bit cleared while the pin stays high: raised again and captured
+  bench.harness.apb_write(ksl_reg::FAULT_CLEAR, 3);
+  bench.harness.apb_write(ksl_alarm::SRC_EXT0 + 4, 1u << (held - 32));
+  bench.harness.step(2);
+  result.expect(!bench.harness.irq_fault(), "irq_fault_o still high after the sticky bit was cleared");
+  raised = bench.wait_until([&]() { return bench.harness.irq_fault(); }, 4 * period);
+  std::printf("NOTE top_alarm_level_report: sticky bit raised again %d cycles after the clear\n", raised);
+  result.expect(raised >= 0, "sticky bit cleared with the pin high not raised again within four heartbeat periods");
+  bench.harness.step(4);
+  result.expect(held_sticky() == 1, "SRC_EXT1 bit " + std::to_string(held - 32) + " not set again");
+  uint32_t source = ff_source();
+  result.expect(source == (0x80000000u | held_source), "FF_SOURCE after the raise reads " + hex(source) +
+                                                            ", expected " + hex(0x80000000u | held_source));
+  uint32_t info = bench.read(ksl_reg::FF_INFO, result);
+  result.expect(info == 0, "FF_INFO of an external source reads " + hex(info));
+  result.expect(multiple() == 0, "multiple-fault flag set by the raise");
+
+  // level reports of a source whose sticky bit is set change nothing
+  bench.harness.apb_write(ksl_reg::FAULT_CLEAR, 1);
+  size_t from = bench.harness_events();
+  bench.harness.step(4 * period);
+  result.expect(bench.count_alarm(held, from, ksl_alarm::KIND_LEVEL) >= 1,
+                "no level report of leaf " + std::to_string(held) + " while its sticky bit was set");
+  result.expect(ff_source() == 0 && multiple() == 0, "level report with the sticky bit set took a first fault");
+
+  // repeated alarm with its sticky bit set: no capture, no flag, no reaction
+  bench.set_reaction(repeated, 4, result);
+  from = bench.harness_events();
+  bench.pulse(repeated, 3);
+  bench.harness.step(40);
+  result.expect(bench.harness.reset_request(), "first alarm of leaf " + std::to_string(repeated) + " took no reset request");
+  result.expect(ff_source() == (0x80000000u | repeated_source), "first alarm of leaf " + std::to_string(repeated) +
+                                                                     " not captured");
+  bench.harness.apb_write(ksl_reg::FAULT_CLEAR, 2);
+  for (int again = 0; again < 2; again++) {
+    bench.pulse(repeated, 3);
+    bench.harness.step(40);
+    std::string label = "repeat " + std::to_string(again + 1) + " with the sticky bit set: ";
+    result.expect(!bench.harness.reset_request(), label + "reset request raised");
+    result.expect(multiple() == 0, label + "multiple-fault flag set");
+    uint32_t expected = again == 0 ? 0x80000000u | repeated_source : 0;
+    result.expect(ff_source() == expected, label + "FF_SOURCE reads " + hex(ff_source()) + ", expected " + hex(expected));
+    bench.harness.apb_write(ksl_reg::FAULT_CLEAR, 1);
+  }
+  result.expect(bench.count_alarm(repeated, from) == 3, std::to_string(bench.count_alarm(repeated, from)) +
+                                                           " alarm packets of leaf " + std::to_string(repeated) +
+                                                           ", expected 3");
+
+  // internal source: acts every time, disabled leaves only its sticky bit
+  bench.set_reaction(15, 4, result, true);
+  bench.harness.apb_write(ksl_reg::FAULT_CLEAR, 3);
+  for (int fire = 0; fire < 2; fire++) {
+    bench.harness.apb_write(ksl_alarm::SW_CMD, 4);
+    bench.harness.step(4);
+    std::string label = "software alarm " + std::to_string(fire + 1) + ": ";
+    result.expect(bench.harness.reset_request(), label + "no reset request");
+    result.expect(ff_source() == 0x8000000Fu, label + "FF_SOURCE reads " + hex(ff_source()));
+    result.expect(multiple() == static_cast<uint32_t>(fire), label + "multiple-fault flag " + std::to_string(multiple()));
+    bench.harness.apb_write(ksl_reg::FAULT_CLEAR, 2);
+  }
+  bench.set_reaction(15, 0, result, true);
+  bench.harness.apb_write(ksl_reg::FAULT_CLEAR, 3);
+  bench.harness.apb_write(ksl_reg::SRC_INT, 1u << 15);
+  bench.harness.apb_write(ksl_alarm::SW_CMD, 4);
+  bench.harness.step(4);
+  uint32_t internal = bench.read(ksl_reg::SRC_INT, result);
+  result.expect(internal == (1u << 15), "disabled software alarm: SRC_INT reads " + hex(internal));
+  result.expect(ff_source() == 0 && multiple() == 0 && !bench.harness.reset_request(),
+                "disabled software alarm took a first fault or a reaction");
+  unsigned fired = 0;
+  for (const ProbeEvent& event : probe_events()) fired += event.kind == ProbeKind::Source && event.value == 15;
+  result.expect(fired == 3, "source 15 fired " + std::to_string(fired) + " times, expected 3");
+  bench.set_pin(held, false);
+  bench.finish(result);
+}
+
+// Register map after the removal of the alarm enables: unmapped offsets,
+// reserved reaction nibbles and the P2 indices of INJ_CFG.
+void top_regmap_alarm(const std::string& dir, TestResult& result) {
+  AlarmBench bench(dir, "arith", true);
+  if (!bench.start(result)) return;
+  KslHarness& harness = bench.harness;
+
+  // former ALARM_EN0 to ALARM_EN3
+  uint32_t before = bench.read(ksl_alarm::REACT_EXT0, result);
+  for (unsigned word = 0; word < 4; word++) {
+    uint16_t address = ksl_alarm::REMOVED_ENABLE0 + 4 * word;
+    std::string name = hex(address);
+    result.expect(!harness.apb_write(address, 0xFFFFFFFFu), "write of " + name + " not answered with PSLVERR");
+    uint32_t value = 0xDEADBEEFu;
+    result.expect(!harness.apb_read(address, value), "read of " + name + " not answered with PSLVERR");
+    result.expect(value == 0, "read of " + name + " returned " + hex(value));
+  }
+  result.expect(bench.read(ksl_alarm::REACT_EXT0, result) == before, "REACT_EXT0 changed by writes to unmapped offsets");
+
+  // reserved nibbles and bit 3 of every nibble
+  const struct {
+    uint16_t address;
+    uint32_t stored;
+  } reactions[] = {{ksl_reg::REACT_INT0 + 12, 0}, {ksl_reg::REACT_INT0 + 8, 0x00077777u},
+                   {ksl_alarm::REACT_EXT0 + 60, 0x77777777u}};
+  for (const auto& item : reactions) {
+    uint32_t reset_value = bench.read(item.address, result);
+    result.expect(harness.apb_write(item.address, 0xFFFFFFFFu), "write of ones to " + hex(item.address) + " refused");
+    uint32_t value = bench.read(item.address, result);
+    result.expect(value == item.stored, hex(item.address) + " reads " + hex(value) + " after a write of ones, expected " +
+                                            hex(item.stored));
+    harness.apb_write(item.address, reset_value);
+  }
+  uint32_t sticky = bench.read(ksl_reg::SRC_INT, result);
+  result.expect(sticky == 0, "reaction writes raised sources (SRC_INT " + hex(sticky) + ")");
+
+  // INJ_CFG by P2 index: integrity source with the index, nothing from 38 on
+  bench.set_reaction(9, 1, result, true);
+  const struct {
+    unsigned index;
+    uint16_t address;
+    uint32_t value;
+  } targets[] = {{36, ksl_alarm::RESTORE_TMO, 0x100}, {37, ksl_alarm::HB_PERIOD, 0x400}};
+  for (const auto& target : targets) {
+    size_t from = bench.harness_events();
+    harness.apb_write(ksl_alarm::INJ_CFG, 0x80000000u | (2u << 8) | target.index);
+    harness.step(10);
+    std::string label = "INJ_CFG index " + std::to_string(target.index) + ": ";
+    const ProbeEvent* first = nullptr;
+    for (size_t index = from; index < probe_events().size() && !first; index++)
+      if (probe_events()[index].kind == ProbeKind::Source && probe_events()[index].value == 9) first = &probe_events()[index];
+    result.expect(first && first->info == target.index,
+                  label + (first ? "source 9 with information " + hex(first->info) : std::string("no source 9")));
+    uint32_t source = bench.read(ksl_reg::FF_SOURCE, result);
+    uint32_t info = bench.read(ksl_reg::FF_INFO, result);
+    result.expect(source == 0x80000009u && info == target.index,
+                  label + "FF_SOURCE " + hex(source) + " FF_INFO " + hex(info));
+
+    // the write restores both copies
+    harness.apb_write(target.address, target.value);
+    harness.step(4);
+    harness.apb_write(ksl_reg::FAULT_CLEAR, 3);
+    harness.apb_write(ksl_reg::SRC_INT, 0xFFFFFFFFu);
+    harness.step(10);
+    result.expect(bench.read(ksl_reg::SRC_INT, result) == 0, label + "source 9 still firing after the register write");
+  }
+  for (unsigned index : {38u, 40u, 41u, 63u}) {
+    size_t from = bench.harness_events();
+    harness.apb_write(ksl_alarm::INJ_CFG, 0x80000000u | (2u << 8) | index);
+    harness.step(20);
+    unsigned fired = 0;
+    for (size_t event = from; event < probe_events().size(); event++)
+      fired += probe_events()[event].kind == ProbeKind::Source && probe_events()[event].value == 9;
+    result.expect(fired == 0, "INJ_CFG index " + std::to_string(index) + " raised source 9");
+  }
+  result.expect(bench.read(ksl_reg::SRC_INT, result) == 0 && bench.read(ksl_reg::FF_SOURCE, result) == 0,
+                "INJ_CFG at an index of 38 or more left a fault");
+  result.expect(bench.read(ksl_alarm::RESTORE_TMO, result) == 0x100 && bench.read(ksl_alarm::HB_PERIOD, result) == 0x400,
+                "RESTORE_TMO or HB_PERIOD changed");
   bench.finish(result);
 }
 
@@ -512,6 +729,8 @@ const std::vector<TestCase>& alarm_tests() {
       {"top_alarm_lb_rise_each_cycle", top_alarm_lb_rise_each_cycle},
       {"top_alarm_level_report_drop", top_alarm_level_report_drop},
       {"top_alarm_level_report_rotation", top_alarm_level_report_rotation},
+      {"top_alarm_level_report", top_alarm_level_report},
+      {"top_regmap_alarm", top_regmap_alarm},
   };
   return tests;
 }
