@@ -188,6 +188,7 @@ AlarmPlan plan_alarms(std::mt19937& random, uint64_t start, uint64_t length, boo
         unsigned pick = random() % 10;
         stimulus.inject = pick < 3;
         stimulus.clear = pick >= 8 && !plan.stimuli.empty();
+        if (stimulus.clear) stimulus.leaf = plan.stimuli[random() % plan.stimuli.size()].leaf;
         stimulus.high = 2 + random() % 5;
         bool fits = true;
         for (const AlarmStimulus& other : plan.stimuli) {
