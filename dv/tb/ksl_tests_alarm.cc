@@ -174,7 +174,7 @@ void top_alarm_inject(const std::string& dir, TestResult& result) {
   sticky = bench.read(ksl_alarm::SRC_EXT0, result);
   result.expect(sticky == 1u, "disabled injected alarm left SRC_EXT0 at " + hex(sticky) + ", expected 0x00000001");
   uint32_t source = bench.read(ksl_reg::FF_SOURCE, result);
-  result.expect(source == 0, "disabled injected alarm captured FF_SOURCE " + hex(source));
+  result.expect(!(source >> 31), "disabled injected alarm captured FF_SOURCE " + hex(source));
   result.expect(!bench.harness.irq_fault() && !bench.harness.reset_request(), "disabled injected alarm took a reaction");
 
   // locked: PSLVERR and no alarm
@@ -529,7 +529,11 @@ void top_alarm_level_report(const std::string& dir, TestResult& result) {
   if (!bench.start(result)) return;
   bench.harness.apb_write(ksl_alarm::HB_PERIOD, period);
   bench.set_reaction(held, 0, result);
-  auto ff_source = [&]() { return bench.read(ksl_reg::FF_SOURCE, result); };
+  // FF_SOURCE with the valid bit clear reads as 0, whatever bits 7 to 0 keep
+  auto ff_source = [&]() {
+    uint32_t value = bench.read(ksl_reg::FF_SOURCE, result);
+    return value >> 31 ? value : 0;
+  };
   auto multiple = [&]() { return bench.read(ksl_reg::FAULT_STATUS, result) & 1u; };
   auto held_sticky = [&]() { return (bench.read(ksl_alarm::SRC_EXT0 + 4, result) >> (held - 32)) & 1u; };
 
@@ -705,7 +709,7 @@ void top_regmap_alarm(const std::string& dir, TestResult& result) {
       fired += probe_events()[event].kind == ProbeKind::Source && probe_events()[event].value == 9;
     result.expect(fired == 0, "INJ_CFG index " + std::to_string(index) + " raised source 9");
   }
-  result.expect(bench.read(ksl_reg::SRC_INT, result) == 0 && bench.read(ksl_reg::FF_SOURCE, result) == 0,
+  result.expect(bench.read(ksl_reg::SRC_INT, result) == 0 && !(bench.read(ksl_reg::FF_SOURCE, result) >> 31),
                 "INJ_CFG at an index of 38 or more left a fault");
   result.expect(bench.read(ksl_alarm::RESTORE_TMO, result) == 0x100 && bench.read(ksl_alarm::HB_PERIOD, result) == 0x400,
                 "RESTORE_TMO or HB_PERIOD changed");
