@@ -16,8 +16,13 @@ constexpr uint8_t CACHE_DATA = 0x2;
 constexpr int MAX_OUTSTANDING = 4;
 
 // Buffered words are fetched again from this many records after a beat, so that
-// a loop running from the buffer seldom meets the retire-after-fetch bound.
-constexpr int REFETCH_AT = ksl::RETIRE_AHEAD / 2;
+// a loop running from the buffer seldom meets the retire-after-fetch bound. The
+// value must not exceed the bound, or a core with every word buffered stalls for
+// good. Some directed tests depend on the stand-in timing to the cycle:
+// triple_late_device_read misses its case with 4 or 6 and
+// top_model_store_after_load with 5.
+constexpr int REFETCH_AT = 3;
+static_assert(REFETCH_AT <= ksl::RETIRE_AHEAD, "a refetch must come before the bound");
 
 std::string hex(uint32_t value) {
   char text[16];

@@ -496,7 +496,13 @@ void top_retire_after_fetch(const std::string& dir, TestResult& result) {
     scenario.rollbacks = 0;
     struct Loop {
       uint32_t low = 0, high = 0;
-      uint64_t records = 0, beats = 0, first = 0, last = 0;
+      uint64_t records = 0, first = 0, last = 0;
+      std::vector<uint64_t> beats;   // cycles of core 0's accepted fetch beats
+      uint64_t beats_inside() const {
+        uint64_t count = 0;
+        for (uint64_t cycle : beats) count += cycle >= first && cycle <= last;
+        return count;
+      }
     };
     auto loop = std::make_shared<Loop>();
     scenario.prepare = [loop](KslHarness& harness) {
@@ -511,7 +517,7 @@ void top_retire_after_fetch(const std::string& dir, TestResult& result) {
           loop->last = h.cycle();
           loop->records++;
         }
-        if (loop->records && in[0].irvalid && out.irready && h.cycle() <= loop->last + 1) loop->beats++;
+        if (in[0].irvalid && out.irready) loop->beats.push_back(h.cycle());
       };
     };
     bool slow = item.read_latency > 4;
@@ -520,11 +526,12 @@ void top_retire_after_fetch(const std::string& dir, TestResult& result) {
       std::printf("NOTE %s: %llu loop records, %llu fetch beats in the loop, %llu refetches, %llu stalled cycles, "
                   "at most %d records after a beat\n",
                   part.name.c_str(), static_cast<unsigned long long>(loop->records),
-                  static_cast<unsigned long long>(loop->beats), static_cast<unsigned long long>(core.refetches()),
+                  static_cast<unsigned long long>(loop->beats_inside()), static_cast<unsigned long long>(core.refetches()),
                   static_cast<unsigned long long>(core.retire_stalls()), harness.contract(0).max_records_after_fetch());
       part.expect(loop->records >= 200, "the loop retired " + std::to_string(loop->records) + " records, expected 200");
-      part.expect(loop->beats * ksl::RETIRE_AHEAD + ksl::RETIRE_AHEAD >= loop->records,
-                  std::to_string(loop->beats) + " fetch beats for " + std::to_string(loop->records) + " loop records");
+      uint64_t beats = loop->beats_inside();
+      part.expect((beats + 1) * ksl::RETIRE_AHEAD >= loop->records,
+                  std::to_string(beats) + " fetch beats for " + std::to_string(loop->records) + " loop records");
       part.expect(core.refetches() > 0 && harness.core(1).refetches() > 0, "buffered loop words never fetched again");
       if (slow) {
         part.expect(core.retire_stalls() > 0, "no retire stalled at the bound although memory answers slowly");
