@@ -7,6 +7,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <set>
 
 namespace ksl_model {
 
@@ -243,14 +244,18 @@ AlarmExpect predict_alarms(const AlarmPlan& plan, Prediction& prediction) {
     for (unsigned word = 0; word < 16; word++) reactions.react_ext[word] = plan.react_ext[word];
     CollectorModel collector(reactions);
     bool first = true;
+    std::set<unsigned> cleared;
     for (const AlarmStimulus& stimulus : plan.stimuli) {
         if (!stimulus.applied) continue;
         int source = kSrcInternal + static_cast<int>(stimulus.leaf);
         if (stimulus.clear) {
+            if (collector.sticky(source)) cleared.insert(stimulus.leaf);
             collector.write_one_to_clear(1 + static_cast<int>(stimulus.leaf / 32), 1u << (stimulus.leaf % 32));
             continue;
         }
         alarms.deliveries[stimulus.leaf]++;
+        alarms.repeats += collector.sticky(source);
+        alarms.after_clear += cleared.erase(stimulus.leaf) != 0;
         std::vector<int> acted = collector.fire({{source, 0}});
         if (acted.empty()) continue;
         alarms.acted++;
@@ -389,7 +394,8 @@ void alarm_run(HarnessConfig config, const ProgramModel& program, uint64_t lengt
     unsigned applied = 0;
     for (const AlarmStimulus& stimulus : plan.stimuli) applied += stimulus.applied;
     notes.push_back(std::to_string(applied) + " of " + std::to_string(plan.stimuli.size()) + " alarm stimuli applied, " +
-                    std::to_string(alarms.acted) + " acted");
+                    std::to_string(alarms.acted) + " acted, " + std::to_string(alarms.repeats) +
+                    " met a set sticky bit, " + std::to_string(alarms.after_clear) + " followed a clear");
 }
 
 } // namespace ksl_model

@@ -80,6 +80,8 @@ AlarmPlan plan_alarms(std::mt19937& random, uint64_t start, uint64_t length, boo
 struct AlarmExpect {
     uint32_t sticky[4] = {};
     unsigned acted = 0;
+    unsigned repeats = 0;       // alarms that met their sticky bit set
+    unsigned after_clear = 0;   // alarms of a leaf whose sticky bit software cleared
     std::map<unsigned, unsigned> deliveries;   // leaf -> alarm packets accepted
 };
 AlarmExpect predict_alarms(const AlarmPlan& plan, Prediction& prediction);
