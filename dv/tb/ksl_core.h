@@ -150,6 +150,8 @@ struct CoreError {
 // Retire after fetch and data requests accepted and not yet retired, from the
 // handshakes and records alone. A record counts against the beat before its
 // own cycle, so a beat in the cycle of a record restarts the count after it.
+// Both counts restart at a core reset, because the halt record that follows
+// it comes before any fetch.
 class ContractMonitor {
  public:
   explicit ContractMonitor(int core) : core_(core) {}
