@@ -16,7 +16,7 @@ constexpr uint8_t CACHE_DATA = 0x2;
 constexpr int MAX_OUTSTANDING = 4;
 
 // Buffered words are fetched again from this many records after a beat, so that
-// a loop running from the buffer seldom meets the retire-after-fetch bound. The
+// a loop running from the buffer seldom meets the fetch-ahead bound. The
 // value must not exceed the bound, or a core with every word buffered stalls for
 // good. Some directed tests depend on the stand-in timing to the cycle:
 // triple_late_device_read misses its case with 4 or 6 and
@@ -442,7 +442,7 @@ bool CoreStandIn::words_ready(const TraceEntry& entry, uint32_t& bits) const {
   return true;
 }
 
-// A halting core at the retire-after-fetch bound fetches its next word again, so that its halt record can follow
+// A halting core at the fetch-ahead bound fetches its next word again, so that its halt record can follow
 void CoreStandIn::plan_fetch() {
   bool halting = state_ == State::HALTING && since_fetch_ >= ksl::RETIRE_AHEAD;
   if ((state_ != State::RUN && !halting) || out_.iarvalid || fetch_outstanding_ >= MAX_OUTSTANDING) return;
@@ -999,7 +999,7 @@ void ContractMonitor::clock(const CoreOutputs& out, const CoreInputs& in, bool c
     return;
   }
 
-  // retire after fetch
+  // fetch ahead
   if (out.retire_valid) {
     records_++;
     max_records_ = std::max(max_records_, records_);

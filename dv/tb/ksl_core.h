@@ -147,7 +147,7 @@ struct CoreError {
 // ----------------------------------------------------------------------------
 // Contract check at the ports of one core
 // ----------------------------------------------------------------------------
-// Retire after fetch and data requests accepted and not yet retired, from the
+// The fetch-ahead rule and data requests accepted and not yet retired, from the
 // handshakes and records alone. A record counts against the beat before its
 // own cycle, so a beat in the cycle of a record restarts the count after it.
 // Both counts restart at a core reset, because the halt record that follows

@@ -477,9 +477,9 @@ void top_store_pileup(const std::string& dir, TestResult& result) {
 }
 
 // A tight loop that fits the fetch buffer: the stand-ins fetch its words again
-// to keep the retire-after-fetch bound, and the shadow state's record queue
+// to keep the fetch-ahead bound, and the shadow state's record queue
 // never overflows (source 5).
-void top_retire_after_fetch(const std::string& dir, TestResult& result) {
+void top_fetch_ahead(const std::string& dir, TestResult& result) {
   const struct {
     const char* label;
     CoreConfig::FetchShape shape;
@@ -1346,7 +1346,7 @@ const std::vector<TestCase>& top_tests() {
       {"top_ld_st_order", top_ld_st_order},
       {"top_store_pileup", top_store_pileup},
       {"top_fetch_device", top_fetch_device},
-      {"top_retire_after_fetch", top_retire_after_fetch},
+      {"top_fetch_ahead", top_fetch_ahead},
       {"top_fetch_after_store", top_fetch_after_store},
       {"top_wfi_rollback", top_wfi_rollback},
       {"top_load_err_seq", top_load_err_seq},
