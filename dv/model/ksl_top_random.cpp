@@ -132,9 +132,11 @@ void add_measurements(Verdict& verdict, KslHarness& harness, const EpisodeTracke
 }
 
 void add_occupancy(Verdict& verdict, const KslHarness& harness) {
-    std::printf("OCCUPANCY %s hold buffer %d of 4, I/O log %d of 8, core 0 data requests %d of 4, fetch bursts %d of 4\n",
+    std::printf("OCCUPANCY %s hold buffer %d of 4, I/O log %d of 8, core 0 data requests %d of 4, fetch bursts %d of 4, "
+                "unretired data requests %d of 4, records after a fetch beat %d of 8\n",
                 verdict.name.c_str(), harness.max_hold_occupancy(), harness.max_log_occupancy(),
-                harness.core(0).max_data_in_flight(), harness.core(0).max_fetch_in_flight());
+                harness.core(0).max_data_in_flight(), harness.core(0).max_fetch_in_flight(),
+                harness.contract(0).max_unretired(), harness.contract(0).max_records_after_fetch());
 }
 
 // Fault-free run with random timing and error responses
