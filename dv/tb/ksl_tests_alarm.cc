@@ -518,6 +518,9 @@ void top_alarm_level_report_rotation(const std::string& dir, TestResult& result)
   result.expect(reports >= 8, std::to_string(reports) + " heartbeats of subtree 10 with the pins high");
   bench.set_pin(high[0], false);
   bench.set_pin(high[1], false);
+  bench.finish(result);
+}
+
 // Design review R20: level reports after a code change and after a sticky
 // clear, repeated external alarms, and internal sources that act every time.
 void top_alarm_level_report(const std::string& dir, TestResult& result) {
