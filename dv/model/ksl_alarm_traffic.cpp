@@ -375,21 +375,22 @@ void alarm_run(HarnessConfig config, const ProgramModel& program, uint64_t lengt
                                std::to_string(kLeafLatency + kDeliverySlack) + " cycles of cycle " +
                                cycle_text(stimulus.cycle));
     }
-    // A level report names a leaf whose pin was high shortly before
+    // A level report names a leaf whose synchronized pin was high shortly
+    // before, from a pin pulse or from the two samples that INJ_ALARM replaces
     unsigned reports = 0;
     for (const ProbeEvent& event : probe_events()) {
         if (event.kind != ProbeKind::Alarm || (event.value >> 7) != kKindLevel) continue;
         reports++;
         bool high = false;
         for (const AlarmStimulus& stimulus : plan.stimuli)
-            if (stimulus.applied && !stimulus.clear && !stimulus.inject && stimulus.leaf == (event.value & 0x7Fu) &&
+            if (stimulus.applied && !stimulus.clear && stimulus.leaf == (event.value & 0x7Fu) &&
                 event.cycle >= stimulus.cycle && event.cycle <= stimulus.cycle + stimulus.high + kLeafLatency + kDeliverySlack)
                 high = true;
         if (!high)
             failures.push_back("level report of leaf " + std::to_string(event.value & 0x7Fu) + " in cycle " +
-                               cycle_text(event.cycle) + " without its pin high");
+                               cycle_text(event.cycle) + " without a pin pulse or injection before it");
     }
-    if (reports) notes.push_back(std::to_string(reports) + " level reports during pin pulses");
+    if (reports) notes.push_back(std::to_string(reports) + " level reports after pin pulses or injections");
     if (selftest_enabled(config)) check_selftest_ran(harness, failures, notes);
     unsigned applied = 0;
     for (const AlarmStimulus& stimulus : plan.stimuli) applied += stimulus.applied;
