@@ -883,8 +883,13 @@ fires decides.
 
 An internal source acts every time it fires. An external source acts only
 when its sticky bit rises, so an alarm or a level report of a source whose
-sticky bit is still set changes nothing more. After a disabled source is
-enabled again, the level report raises it once more while its pin is high.
+sticky bit is still set changes nothing more. An alarm that arrived while
+its source was disabled leaves the sticky bit set, so software that enables
+the source must also clear its sticky bit (SRC_EXTk) for a pin that is still
+high to be acted on. The level report then raises it again within four
+heartbeat periods. ``irq_fault_o`` is the exception to the rule on codes,
+because it follows the sticky bits and the codes in force in each cycle: a
+sticky bit that is set takes the interrupt as soon as its code becomes 1.
 
 The first-fault register captures the source number and information
 word of the first fault after a clear. When several sources fire in one
