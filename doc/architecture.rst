@@ -47,14 +47,16 @@ Fault collector            ``ksl_fault_collector``          Reactions, capture, 
                                                             pair
 Configuration              ``ksl_config``,                  APB4 registers, key, safety settings held
                            ``ksl_config_regs``              twice, injection
+Latent-fault self-test     ``ksl_selftest``                 Idle-cycle checks of the compare, the
+                                                            shadow ECC and every alarm leaf
 Wrappers                   ``ksl_ram_sp``,                  SRAM macro, clock gate, synchronizer
                            ``ksl_clock_gate``,
                            ``ksl_sync``
 =========================  ===============================  =========================================
 
-The latent-fault self-test is not part of the delivered RTL. The triple
-build is described in its own section. The compare's self-test injection
-port is present and held idle at the top.
+The self-test drives the compare's injection port, the shadow state's
+self-test ECC port and the alarm network's loopback line in both builds. The
+triple build is described in its own section.
 
 Data Path Timing
 ================
