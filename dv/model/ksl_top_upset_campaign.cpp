@@ -4,6 +4,7 @@
 #include "ksl_alarm_traffic.h"
 #include "ksl_bench.h"
 
+#include "ksl_campaign_cause.h"
 #include "ksl_campaign_targets.h"
 #include "ksl_workers.h"
 #include "verilated.h"
@@ -88,6 +89,7 @@ struct Outcome {
     bool        assertion = false;
     std::string upset;
     std::string cause;
+    std::string root;
     std::string collector;
     int         latency = -1;    // worst detection latency of the run
     int         rollback = -1;   // worst rollback time of the run
@@ -140,9 +142,11 @@ Outcome run_upset(const Options& options, const std::vector<ProgramSetup>& progr
     EpisodeTracker tracker;
     LowBitWatch watch;
     watch.start();
+    CauseWatch before_fail_safe;
     harness.on_cycle = [&](KslHarness& running) {
         tracker.sample(running);
         watch.sample(running);
+        before_fail_safe.sample(running, 2);
     };
     harness.reset();
     uint64_t start = harness.cycle();
@@ -239,6 +243,7 @@ Outcome run_upset(const Options& options, const std::vector<ProgramSetup>& progr
         outcome.silent = !cause.empty();
         outcome.cause = cause;
     }
+    if (!outcome.recovered) outcome.root = campaign_root_cause(cause, probe_events(), before_fail_safe, false);
 
     // Collector registers against the model, reported on their own
     if (cause.empty()) {
@@ -259,7 +264,7 @@ std::string encode(const Outcome& outcome) {
     line << outcome.index << '\t' << outcome.changed << '\t' << outcome.recovered << '\t' << outcome.collector_ok << '\t'
          << outcome.silent << '\t' << outcome.assertion << '\t' << clean(outcome.upset) << '\t' << clean(outcome.cause) << '\t'
          << clean(outcome.collector) << '\t' << outcome.latency << '\t' << outcome.rollback << '\t' << outcome.hold
-         << '\t' << outcome.log << '\n';
+         << '\t' << outcome.log << '\t' << clean(outcome.root) << '\n';
     return line.str();
 }
 
@@ -282,6 +287,7 @@ bool decode(const std::string& line, Outcome& outcome) {
     outcome.rollback = std::atoi(fields[10].c_str());
     outcome.hold = std::atoi(fields[11].c_str());
     outcome.log = std::atoi(fields[12].c_str());
+    outcome.root = fields.size() > 13 ? fields[13] : "";
     return true;
 }
 
@@ -366,8 +372,8 @@ int main(int argc, char** argv) {
     if (options.only >= 0) {
         options.verbose = true;
         Outcome outcome = run_upset(options, programs, options.only);
-        std::printf("%s: changed %d recovered %d assertion %d cause %s collector %s\n", outcome.upset.c_str(),
-                    outcome.changed, outcome.recovered, outcome.assertion, outcome.cause.c_str(),
+        std::printf("%s: changed %d recovered %d assertion %d cause %s root cause %s collector %s\n", outcome.upset.c_str(),
+                    outcome.changed, outcome.recovered, outcome.assertion, outcome.cause.c_str(), outcome.root.c_str(),
                     outcome.collector.c_str());
         return outcome.changed && !outcome.recovered;
     }
@@ -406,13 +412,15 @@ int main(int argc, char** argv) {
             if (outcome.recovered) {
                 recovered++;
             } else {
-                std::printf("NOT RECOVERED %s: %s\n", outcome.upset.c_str(), outcome.cause.c_str());
-                std::string kind = outcome.cause.substr(0, outcome.cause.find_first_of(":("));
+                std::printf("NOT RECOVERED %s: %s; root cause: %s\n", outcome.upset.c_str(), outcome.cause.c_str(),
+                            outcome.root.c_str());
+                std::string kind = outcome.root.substr(0, outcome.root.find_first_of(":("));
                 causes[kind]++;
             }
         } else if (outcome.silent) {
             silent++;
-            std::printf("SILENT %s: %s\n", outcome.upset.c_str(), outcome.cause.c_str());
+            std::printf("SILENT %s: %s; root cause: %s\n", outcome.upset.c_str(), outcome.cause.c_str(),
+                        outcome.root.c_str());
         }
         if (outcome.assertion) {
             if (assertions < 20) std::printf("ASSERTION %s\n", outcome.upset.c_str());

@@ -3,6 +3,7 @@
 // =============================================================================
 #include "ksl_triple_bench.h"
 
+#include "ksl_campaign_cause.h"
 #include "ksl_campaign_targets.h"
 #include "ksl_workers.h"
 #include "verilated.h"
@@ -75,6 +76,7 @@ struct Outcome {
     int         report_latency = -1;
     std::string upset;
     std::string cause;
+    std::string root;
     std::string collector;
 };
 
@@ -122,6 +124,8 @@ Outcome run_upset(const Options& options, const std::vector<ProgramSetup>& progr
     uint64_t start = harness.cycle();
     upset.cycle = start + 20 + random() % (setup.length > 120 ? setup.length - 100 : 20);
     harness.arm_upset(upset);
+    CauseWatch watch;
+    harness.on_cycle = [&watch](KslTripleHarness& running) { watch.sample(running, ksl_triple::COPIES); };
     name << " at cycle " << upset.cycle << ")";
     outcome.upset = name.str();
 
@@ -140,6 +144,7 @@ Outcome run_upset(const Options& options, const std::vector<ProgramSetup>& progr
             std::printf("DETAIL restore halt request %llu, %d core resets, resume %llu\n",
                         static_cast<unsigned long long>(restore.halt_request), restore.core_resets,
                         static_cast<unsigned long long>(restore.resume));
+        std::printf("DETAIL stand-ins before the fail-safe: %s\n", watch.copies_text().c_str());
         std::printf("DETAIL program end %llu, run ended %llu\n",
                     static_cast<unsigned long long>(harness.system().tohost_cycle),
                     static_cast<unsigned long long>(harness.cycle()));
@@ -189,6 +194,7 @@ Outcome run_upset(const Options& options, const std::vector<ProgramSetup>& progr
         outcome.silent = !cause.empty();
         outcome.cause = cause;
     }
+    if (!outcome.recovered) outcome.root = campaign_root_cause(cause, harness.probe(), watch, true);
 
     // Collector registers against the model's prediction, reported on their own
     if (cause.empty()) {
@@ -210,7 +216,7 @@ std::string encode(const Outcome& outcome) {
     line << outcome.index << '\t' << outcome.changed << '\t' << outcome.recovered << '\t' << outcome.collector_ok << '\t'
          << outcome.silent << '\t' << outcome.assertion << '\t' << outcome.restore_time << '\t'
          << outcome.report_latency << '\t' << clean(outcome.upset) << '\t' << clean(outcome.cause) << '\t'
-         << clean(outcome.collector) << '\n';
+         << clean(outcome.collector) << '\t' << clean(outcome.root) << '\n';
     return line.str();
 }
 
@@ -230,6 +236,7 @@ bool decode(const std::string& line, Outcome& outcome) {
     outcome.upset = fields[8];
     outcome.cause = fields[9];
     outcome.collector = fields.size() > 10 ? fields[10] : "";
+    outcome.root = fields.size() > 11 ? fields[11] : "";
     return true;
 }
 
@@ -303,9 +310,9 @@ int main(int argc, char** argv) {
 
     if (options.only >= 0) {
         Outcome outcome = run_upset(options, programs, options.only, true);
-        std::printf("%s: changed %d recovered %d assertion %d restore %d report %d cause %s collector %s\n",
+        std::printf("%s: changed %d recovered %d assertion %d restore %d report %d cause %s root cause %s collector %s\n",
                     outcome.upset.c_str(), outcome.changed, outcome.recovered, outcome.assertion, outcome.restore_time,
-                    outcome.report_latency, outcome.cause.c_str(), outcome.collector.c_str());
+                    outcome.report_latency, outcome.cause.c_str(), outcome.root.c_str(), outcome.collector.c_str());
         return outcome.changed && !outcome.recovered;
     }
 
@@ -331,12 +338,14 @@ int main(int argc, char** argv) {
             if (outcome.recovered) {
                 recovered++;
             } else {
-                std::printf("NOT RECOVERED %s: %s\n", outcome.upset.c_str(), outcome.cause.c_str());
-                causes[outcome.cause.substr(0, outcome.cause.find_first_of(":("))]++;
+                std::printf("NOT RECOVERED %s: %s; root cause: %s\n", outcome.upset.c_str(), outcome.cause.c_str(),
+                            outcome.root.c_str());
+                causes[outcome.root.substr(0, outcome.root.find_first_of(":("))]++;
             }
         } else if (outcome.silent) {
             silent++;
-            std::printf("SILENT %s: %s\n", outcome.upset.c_str(), outcome.cause.c_str());
+            std::printf("SILENT %s: %s; root cause: %s\n", outcome.upset.c_str(), outcome.cause.c_str(),
+                        outcome.root.c_str());
         }
         if (outcome.assertion) {
             if (assertions < 20) std::printf("ASSERTION %s\n", outcome.upset.c_str());

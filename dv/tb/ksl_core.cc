@@ -126,9 +126,17 @@ void CoreStandIn::reset_state() {
   restored_pc_valid_ = false;
   for (auto& value : register_xor_) value = 0;
   pc_xor_ = 0;
+  diverged_ = false;
   if (upset_state_ == UpsetState::ACTIVE && upset_.target != UpsetTarget::HALT_PC) upset_state_ = UpsetState::APPLIED;
   ready_countdown_ = -1;
   rready_low_ = 0;
+}
+
+// The log ends in the jump to itself that follows the HTIF write, repeated until Spike stopped
+bool CoreStandIn::ends_in_loop() const {
+  const auto& entries = trace_->entries;
+  return entries.size() >= 2 && entries.back().kind == TraceEntry::INSN &&
+         entries.back().pc == entries[entries.size() - 2].pc;
 }
 
 void CoreStandIn::error(const std::string& text) {
@@ -199,10 +207,18 @@ void CoreStandIn::clock(const CoreInputs& in, uint64_t cycle) {
     if (in.resume && state_ == State::HALTED) resume(in);
   }
 
+  // Past the end of its log the program spins in its final loop, where a real core still takes a halt
+  bool spinning = state_ == State::DONE && fatal_.empty() && ends_in_loop();
+  if (spinning && in.halt_req && halt_seen_low_ && stores_.empty() && write_ids_.empty() && load_outstanding_ == 0 &&
+      !out_.arvalid)
+    state_ = State::HALT_RECORD;
+
   if (state_ == State::HALT_RECORD && !record_pending_ && retire_allowed()) {
+    int entries = static_cast<int>(trace_->entries.size());
     out_.retire_valid = true;
-    out_.retire_pc = pos_ < static_cast<int>(trace_->entries.size()) && pos_ > 0
-                         ? trace_->entries[pos_].pc : ksl::RESET_PC;
+    out_.retire_pc = pos_ >= entries && ends_in_loop() ? trace_->entries.back().pc
+                     : pos_ < entries && pos_ > 0      ? trace_->entries[pos_].pc
+                                                       : ksl::RESET_PC;
     out_.retire_insn = 0;
     out_.retire_rd_addr = 0;
     out_.retire_rd_data = 0;
@@ -292,7 +308,8 @@ void CoreStandIn::handle_responses(const CoreInputs& in) {
     }
   }
 
-  // write response
+  // write response. A copy that has diverged since its upset drops a response to an access it never made, as a
+  // real core may, and the restore replaces its state.
   if (in.bvalid && out_.bready) {
     bool found = false;
     for (auto it = write_ids_.begin(); it != write_ids_.end(); ++it) {
@@ -302,7 +319,7 @@ void CoreStandIn::handle_responses(const CoreInputs& in) {
         break;
       }
     }
-    if (!found) error("write response with ID " + std::to_string(in.bid) + " and no write outstanding");
+    if (!found && !diverged_) error("write response with ID " + std::to_string(in.bid) + " and no write outstanding");
     if (in.bresp != 0) error("write response " + std::to_string(in.bresp) + ", the posted response must be OKAY");
   }
 
@@ -325,7 +342,7 @@ void CoreStandIn::handle_responses(const CoreInputs& in) {
         break;
       }
     if (!hit) {
-      error("read data ID " + std::to_string(in.rid) + " with no load of that ID outstanding");
+      if (!diverged_) error("read data ID " + std::to_string(in.rid) + " with no load of that ID outstanding");
     } else {
       if (!in.rlast) error("single-beat load answered without RLAST");
       load_outstanding_--;
@@ -339,7 +356,7 @@ void CoreStandIn::handle_responses(const CoreInputs& in) {
     }
   } else if (in.rvalid && out_.rready) {
     if (load_outstanding_ == 0) {
-      error("read data with no load outstanding");
+      if (!diverged_) error("read data with no load outstanding");
     } else {
       if (in.rid != out_.arid) error("read data ID " + std::to_string(in.rid) + ", load used " + std::to_string(out_.arid));
       if (!in.rlast) error("single-beat load answered without RLAST");
@@ -362,6 +379,7 @@ void CoreStandIn::check_upset_arm(uint64_t cycle) {
 
 void CoreStandIn::activate_upset() {
   upset_state_ = UpsetState::ACTIVE;
+  diverged_ = true;
   if (upset_.target == UpsetTarget::REGISTER) register_xor_[upset_.index & 31] ^= 1u << upset_.bit;
   if (upset_.target == UpsetTarget::PC) pc_xor_ ^= 1u << upset_.bit;
   if (upset_.target == UpsetTarget::FETCH_RREADY || upset_.target == UpsetTarget::DATA_RREADY ||

@@ -269,6 +269,7 @@ class CoreStandIn {
   uint32_t random();
   int random_below(int limit) { return static_cast<int>(random() % static_cast<uint32_t>(limit)); }
   void reset_state();
+  bool ends_in_loop() const;
   void error(const std::string& text);
   void fail(const std::string& text);
 
@@ -367,6 +368,7 @@ class CoreStandIn {
   Upset upset_;
   UpsetState upset_state_ = UpsetState::NONE;
   uint64_t upset_presented_ = 0;
+  bool diverged_ = false;
   uint32_t register_xor_[32] = {};
   uint32_t pc_xor_ = 0;
   int ready_countdown_ = -1;

@@ -288,6 +288,61 @@ void triple_upset_copy1(const std::string& dir, TestResult& result) { upset_in_c
 void triple_upset_copy2(const std::string& dir, TestResult& result) { upset_in_copy(dir, result, 2); }
 
 // ----------------------------------------------------------------------------
+// Upsets in the last instructions of a program
+// ----------------------------------------------------------------------------
+// The restore starts after every copy has passed the HTIF write and spins in the final jump to itself, so the
+// cores take the halt in that loop.
+void triple_upset_at_program_end(const std::string& dir, TestResult& result) {
+  const struct {
+    const char* label;
+    const char* program;
+    int loops;
+    UpsetTarget target;
+    int bit;
+  } cases[] = {
+      {"rd_data_arith", "arith", 4, UpsetTarget::RETIRE_RD_DATA, 9},
+      {"trap_arith", "arith", 5, UpsetTarget::RETIRE_TRAP, 0},
+      {"pc_ldst", "ldst", 4, UpsetTarget::PC, 3},
+      {"pc_device", "device", 5, UpsetTarget::PC, 15},
+  };
+  for (const auto& item : cases) {
+    Scenario scenario{item.label, base_config(dir, item.program, 50)};
+    scenario.restores = 1;
+    scenario.disagreements = 1;
+    scenario.first_copy = 0;
+    int loops = item.loops;
+    UpsetTarget target = item.target;
+    int bit = item.bit;
+    scenario.prepare = [=](KslTripleHarness& harness) {
+      harness.arm_upset(upset_at(0, target, bit, pc_after(harness, "test_end", 4), loops));
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+// A pc upset stalls copy 0, which then misses stores and loads that the other two make. It is handed their
+// posted write responses and read data, which it drops, and the restore replaces its state.
+void triple_upset_stray_response(const std::string& dir, TestResult& result) {
+  const struct {
+    const char* label;
+    int records;
+    int bit;
+  } cases[] = {{"write", 22, 3}, {"two_writes", 27, 2}, {"write_and_read", 9, 4}};
+  for (const auto& item : cases) {
+    Scenario scenario{item.label, base_config(dir, "ldst", 60)};
+    scenario.restores = 1;
+    scenario.disagreements = 1;
+    scenario.first_copy = 0;
+    int records = item.records;
+    int bit = item.bit;
+    scenario.prepare = [=](KslTripleHarness& harness) {
+      harness.arm_upset(upset_at(0, UpsetTarget::PC, bit, pc_after(harness, "test_main", records)));
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+// ----------------------------------------------------------------------------
 // Corner cases of the requirements
 // ----------------------------------------------------------------------------
 void triple_upset_at_irq_entry(const std::string& dir, TestResult& result) {
@@ -766,6 +821,8 @@ const std::vector<TripleTestCase>& triple_tests() {
       {"triple_upset_copy1", triple_upset_copy1},
       {"triple_upset_copy2", triple_upset_copy2},
       {"triple_upset_at_irq_entry", triple_upset_at_irq_entry},
+      {"triple_upset_at_program_end", triple_upset_at_program_end},
+      {"triple_upset_stray_response", triple_upset_stray_response},
       {"triple_late_device_read", triple_late_device_read},
       {"triple_disagree_during_restore", triple_disagree_during_restore},
       {"triple_no_majority", triple_no_majority},
