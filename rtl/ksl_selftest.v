@@ -68,7 +68,9 @@ module ksl_selftest #(
   localparam [`KSL_FIELD_IDX_W-1:0] FIELD_AR = `KSL_FLD_AR_FIRST;
   localparam [`KSL_FIELD_IDX_W-1:0] FIELD_R = `KSL_FLD_R_FIRST;
   localparam [`KSL_FIELD_IDX_W-1:0] FIELD_HALT = `KSL_FLD_HALT_ACK;
-  localparam integer FAIL_INFO_W = 14;
+  localparam integer FAIL_INFO_W = 15;
+  localparam integer TIMER_W = 10;
+  localparam [TIMER_W-1:0] WAIT_LAST = {TIMER_W{1'b1}};
 
   // ===========================================================================
   // State
@@ -80,7 +82,7 @@ module ksl_selftest #(
   reg abort_reg;
   reg [`KSL_ALM_SRC_W-1:0] index_reg;
   reg [1:0] copy_reg;
-  reg [8:0] timer_reg;
+  reg [TIMER_W-1:0] timer_reg;
   reg ecc_req_reg;
   reg [5:0] bit_pos_reg;
   reg [15:0] rounds_reg;
@@ -122,12 +124,14 @@ module ksl_selftest #(
 
   wire issue_cmp = in_cmp & ~waiting_reg & go & channel_idle;
   wire judge_cmp = in_cmp & waiting_reg;
+  wire stall_cmp = in_cmp & ~waiting_reg & go & ~channel_idle;
 
   // ===========================================================================
   // ECC checks
   // ===========================================================================
   wire issue_ecc = in_ecc & ~waiting_reg & go;
   wire judge_ecc = in_ecc & waiting_reg & st_ecc_done_i;
+  wire stall_ecc = ecc_req_reg & ~st_ecc_ready_i;
   wire ecc_double = (check_reg == `KSL_ST_CHECK_ECC_UE);
   wire ecc_pass = ecc_double ? (st_ecc_ue_i & ~st_ecc_ce_i) :
                                (st_ecc_ce_i & ~st_ecc_ue_i & (st_ecc_data_i == `KSL_ST_ECC_PATTERN));
@@ -143,8 +147,17 @@ module ksl_selftest #(
   // ===========================================================================
   wire issue_lb = in_lb & ~waiting_reg & go;
   wire lb_match = loopback_valid_i & (loopback_src_i == index_reg);
-  wire lb_expired = (timer_reg == `KSL_ST_LB_TMO);
+  wire lb_expired = (timer_reg == {1'b0, `KSL_ST_LB_TMO});
   wire judge_lb = in_lb & waiting_reg & (lb_match | lb_expired);
+
+  // ===========================================================================
+  // Wait bound
+  // ===========================================================================
+  // A check that waits 1024 cycles for an idle channel or for the shadow
+  // state to take its ECC request is skipped and reported as not run. The
+  // ECC request is withdrawn, so it is never taken after the round moved on.
+  wire stall = stall_cmp | stall_ecc;
+  wire not_run = stall & (timer_reg == WAIT_LAST);
 
   // ===========================================================================
   // Judgement and round position
@@ -152,8 +165,10 @@ module ksl_selftest #(
   wire judge = judge_cmp | judge_ecc | judge_lb;
   wire discard = abort_reg | ~go;
   wire pass = (in_cmp & st_hit_i) | (in_ecc & ecc_pass) | (in_lb & lb_match);
-  wire advance = judge & ~discard;
-  wire fail = advance & ~pass;
+  wire judged = judge & ~discard;
+  wire advance = judged | not_run;
+  wire fail = judged & ~pass;
+  wire report = fail | not_run;
 
   wire last_copy = (copy_reg == LAST_COPY);
   wire last_field = (field == LAST_FIELD);
@@ -174,7 +189,7 @@ module ksl_selftest #(
       abort_reg     <= 1'b0;
       index_reg     <= {`KSL_ALM_SRC_W{1'b0}};
       copy_reg      <= 2'd0;
-      timer_reg     <= 9'd0;
+      timer_reg     <= {TIMER_W{1'b0}};
       ecc_req_reg   <= 1'b0;
       bit_pos_reg   <= 6'd0;
       rounds_reg    <= 16'd0;
@@ -197,22 +212,25 @@ module ksl_selftest #(
       // Issue and judgement
       if (issue_cmp | issue_ecc | issue_lb) begin
         waiting_reg <= 1'b1;
-      end else if (judge) begin
+      end else if (judge | not_run) begin
         waiting_reg <= 1'b0;
       end
 
-      abort_reg <= waiting_reg & ~judge & (abort_reg | ~go);
+      abort_reg <= waiting_reg & ~judge & ~not_run & (abort_reg | ~go);
 
       if (issue_ecc) begin
         ecc_req_reg <= 1'b1;
-      end else if (st_ecc_ready_i) begin
+      end else if (st_ecc_ready_i | not_run) begin
         ecc_req_reg <= 1'b0;
       end
 
+      // Loopback time-out and wait bound share one timer
       if (issue_lb) begin
-        timer_reg <= 9'd1;
-      end else if (in_lb & waiting_reg) begin
-        timer_reg <= timer_reg + 9'd1;
+        timer_reg <= {{(TIMER_W - 1) {1'b0}}, 1'b1};
+      end else if (judge | not_run | round_start) begin
+        timer_reg <= {TIMER_W{1'b0}};
+      end else if (stall | (in_lb & waiting_reg)) begin
+        timer_reg <= timer_reg + {{(TIMER_W - 1) {1'b0}}, 1'b1};
       end
 
       // Round position
@@ -247,10 +265,10 @@ module ksl_selftest #(
         bit_pos_reg <= (bit_pos_reg == LAST_BIT) ? 6'd0 : bit_pos_reg + 6'd1;
       end
 
-      // Failure report
-      fail_reg <= fail;
-      if (fail) begin
-        fail_info_reg <= {copy_reg, check_reg, fail_index};
+      // Failure and not-run report
+      fail_reg <= report;
+      if (report) begin
+        fail_info_reg <= {not_run, copy_reg, check_reg, fail_index};
       end
     end
   end
@@ -267,6 +285,6 @@ module ksl_selftest #(
   assign lb_leaf_o       = index_reg;
   assign src_fail_o      = fail_reg;
   assign src_fail_info_o = {{(`KSL_INFO_W - FAIL_INFO_W) {1'b0}}, fail_info_reg};
-  assign status_o        = {running_reg, 3'b000, fail_info_reg[11:0], rounds_reg};
+  assign status_o        = {running_reg, 2'b00, fail_info_reg[14], fail_info_reg[11:0], rounds_reg};
 
 endmodule

@@ -50,8 +50,8 @@ TESTS_router_through := router_through_saturate router_through_random router_thr
 TESTS_router_buffered := router_buffered_saturate router_buffered_random router_buffered_reset
 TESTS_router_root := router_root_saturate router_root_random router_root_reset
 TESTS_selftest   := selftest_round selftest_period selftest_faults selftest_abort selftest_idle \
-                    selftest_reset
-TESTS_selftest3  := selftest3_round selftest3_faults
+                    selftest_reset selftest_wait_bound
+TESTS_selftest3  := selftest3_round selftest3_faults selftest3_wait_bound
 TESTS_voter      := voter_vote voter_nomajority voter_record voter_selftest voter_once \
                     voter_restore voter_reset
 

@@ -60,6 +60,8 @@ module ksl_selftest_sva #(
   reg lb_abort_reg;
   reg [9:0] lb_timer_reg;
   reg [`KSL_ALM_SRC_W-1:0] lb_leaf_reg;
+  reg [10:0] ecc_wait_reg;
+  reg [10:0] quiet_reg;
 
   wire ecc_open = ecc_out_reg || st_ecc_valid_o;
   wire [`KSL_ECC_CODE_W-1:0] ecc_flip = ecc_out_reg ? ecc_flip_reg : st_ecc_flip_o;
@@ -78,6 +80,10 @@ module ksl_selftest_sva #(
   wire lb_missed = lb_judged && go && !lb_abort_reg && !lb_match;
   wire missed = cmp_missed || ecc_missed || lb_missed;
 
+  // An ECC request not taken in 1024 cycles is withdrawn as not run
+  wire ecc_stalled = st_ecc_valid_o && !st_ecc_ready_i;
+  wire ecc_bound = ecc_stalled && (ecc_wait_reg == 11'd1023);
+
   reg [13:0] expected_info;
   always @(*) begin
     if (cmp_missed) begin
@@ -91,6 +97,10 @@ module ksl_selftest_sva #(
     end
   end
 
+  wire [14:0] ecc_not_run_info = {
+    3'b100, ecc_double ? `KSL_ST_CHECK_ECC_UE : `KSL_ST_CHECK_ECC_CE, 2'b00, `KSL_SRAM_TEST_WORD0
+  };
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cmp_out_reg   <= 1'b0;
@@ -103,13 +113,26 @@ module ksl_selftest_sva #(
       lb_abort_reg  <= 1'b0;
       lb_timer_reg  <= 10'd0;
       lb_leaf_reg   <= '0;
+      ecc_wait_reg  <= 11'd0;
+      quiet_reg     <= 11'd0;
     end else begin
       cmp_out_reg   <= st_inj_valid_o;
       cmp_field_reg <= st_inj_field_o;
       cmp_copy_reg  <= st_inj_copy_o;
 
-      ecc_out_reg   <= ecc_open && !st_ecc_done_i;
-      ecc_abort_reg <= ecc_open && !st_ecc_done_i && (ecc_abort_reg || !go);
+      ecc_out_reg   <= (ecc_out_reg || st_ecc_valid_o && st_ecc_ready_i) && !st_ecc_done_i;
+      ecc_abort_reg <= ecc_open && !st_ecc_done_i && !ecc_bound && (ecc_abort_reg || !go);
+      ecc_wait_reg  <= ecc_stalled ? ecc_wait_reg + 11'd1 : 11'd0;
+
+      // Cycles of a running round with no check issued or outstanding. The
+      // cycle of a report counts, because the next check starts in it.
+      if (!status_o[31] || outstanding || st_inj_valid_o || lb_valid_o) begin
+        quiet_reg <= 11'd0;
+      end else if (src_fail_o) begin
+        quiet_reg <= 11'd1;
+      end else if (quiet_reg != 11'h7FF) begin
+        quiet_reg <= quiet_reg + 11'd1;
+      end
       if (!ecc_out_reg) begin
         ecc_flip_reg <= st_ecc_flip_o;
       end
@@ -179,10 +202,17 @@ module ksl_selftest_sva #(
   // ---------------------------------------------------------------------------
   a_ecc_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    st_ecc_valid_o && !st_ecc_ready_i |=> st_ecc_valid_o && $stable(
+    ecc_stalled && !ecc_bound |=> st_ecc_valid_o && $stable(
       st_ecc_flip_o
   ))
-  else $error("ECC request dropped or changed before it was accepted");
+  else $error("ECC request dropped or changed before it was accepted or reached the wait bound");
+
+  a_ecc_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ecc_bound |=> !st_ecc_valid_o && src_fail_o && (src_fail_info_o == {17'd0, $past(
+      ecc_not_run_info
+  )}))
+  else $error("ECC request not withdrawn and reported as not run at the wait bound");
 
   a_ecc_weight :
   assert property (@(posedge clk) disable iff (!rst_n) st_ecc_valid_o |-> ($countones(
@@ -200,8 +230,26 @@ module ksl_selftest_sva #(
   // Source 14 exactly after a missed check
   // ---------------------------------------------------------------------------
   a_fail_after_miss :
-  assert property (@(posedge clk) disable iff (!rst_n) src_fail_o |-> $past(missed))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    src_fail_o && !src_fail_info_o[14] |-> $past(missed))
   else $error("source 14 without a missed check");
+
+  // A comparator check is skipped only after 1024 quiet cycles, from a busy channel
+  a_not_run_cmp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    src_fail_o && src_fail_info_o[14] && (src_fail_info_o[11:8] == `KSL_ST_CHECK_CMP)
+    |-> $past(quiet_reg >= 11'd1023 && go && !st_idle_i[channel_of(
+      src_fail_info_o[`KSL_FIELD_IDX_W-1:0]
+  )]))
+  else $error("comparator check reported as not run before the wait bound or from an idle channel");
+
+  a_not_run_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    src_fail_o && src_fail_info_o[14] |-> (src_fail_info_o[11:8] != `KSL_ST_CHECK_LOOPBACK) &&
+                                          (src_fail_info_o[11:8] == `KSL_ST_CHECK_CMP || $past(
+      ecc_bound
+  )))
+  else $error("not-run report for a check that has no wait bound");
 
   a_miss_reported :
   assert property (@(posedge clk) disable iff (!rst_n) missed |=> src_fail_o)
@@ -209,14 +257,14 @@ module ksl_selftest_sva #(
 
   a_fail_info :
   assert property (@(posedge clk) disable iff (!rst_n)
-    src_fail_o |-> src_fail_info_o == {18'd0, $past(
+    src_fail_o && !src_fail_info_o[14] |-> src_fail_info_o == {18'd0, $past(
       expected_info
   )})
   else $error("source 14 information word differs from the missed check");
 
   a_fail_status :
   assert property (@(posedge clk) disable iff (!rst_n)
-    src_fail_o |-> status_o[27:16] == src_fail_info_o[11:0])
+    src_fail_o |-> (status_o[27:16] == src_fail_info_o[11:0]) && (status_o[28] == src_fail_info_o[14]))
   else $error("ST_STATUS does not hold the last failure");
 
   a_fail_pulse :

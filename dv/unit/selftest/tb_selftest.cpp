@@ -24,6 +24,8 @@ static const unsigned kEccWord     = 62;
 static const unsigned kLoopbackTmo = 320;
 static const uint32_t kPattern     = 0xA5C30F96u;
 static const unsigned kFirstIssue  = 1;
+static const unsigned kWaitBound   = 1024;
+static const uint32_t kNotRun      = 1u << 14;
 
 enum Check : unsigned { kCmp = 1, kEccCe = 2, kEccUe = 3, kLoopback = 4 };
 
@@ -95,6 +97,7 @@ public:
         count_ = 0;
         position_ = 0;
         last12_ = 0;
+        last_not_run_ = false;
         fail_next_ = false;
         start_round_state();
     }
@@ -108,7 +111,7 @@ public:
         Expect e;
         e.fail   = fail_next_;
         e.info   = fail_info_;
-        e.status = count_ | (last12_ << 16) | (running_ ? 0x80000000u : 0);
+        e.status = count_ | (last12_ << 16) | (last_not_run_ ? 1u << 28 : 0) | (running_ ? 0x80000000u : 0);
         bool idle = in.enable && !in.busy;
         if (!running_) return e;
         if (state_ == State::Issue && x >= eligible_ && idle) {
@@ -144,10 +147,13 @@ public:
         bool judged = false;
         bool passed = true;
         bool repeat = false;
+        bool not_run = false;
 
         if (running_) {
             switch (state_) {
             case State::Issue:
+                // a comparator check waits for its channel only while the block is idle
+                if (check_ == kCmp && x >= eligible_ && idle && !e.inj) not_run = ++stall_ == kWaitBound;
                 if (e.inj) {
                     state_ = State::WaitCmp;
                     issued.push_back({x, kCmp, index_, copy_});
@@ -170,6 +176,7 @@ public:
             case State::WaitAccept:
                 if (!idle) abort_ = true;
                 if (in.ecc_ready) state_ = State::WaitAnswer;
+                else not_run = ++stall_ == kWaitBound;
                 break;
             case State::WaitAnswer:
                 if (!idle) abort_ = true;
@@ -192,14 +199,17 @@ public:
         }
 
         bool round_end = false;
-        if (judged) {
+        if (judged || not_run) {
             eligible_ = x + 1;
             state_    = State::Issue;
+            stall_    = 0;
             if (!repeat) {
-                if (!passed) {
-                    fail_next_ = true;
-                    fail_info_ = info_word(check_, check_ == kCmp || check_ == kLoopback ? index_ : kEccWord, copy_);
-                    last12_    = fail_info_ & 0xFFF;
+                if (!passed || not_run) {
+                    fail_next_    = true;
+                    fail_info_    = info_word(check_, check_ == kCmp || check_ == kLoopback ? index_ : kEccWord, copy_) |
+                                    (not_run ? kNotRun : 0);
+                    last12_       = fail_info_ & 0xFFF;
+                    last_not_run_ = not_run;
                     failures.push_back(fail_info_);
                 }
                 round_end = next_check();
@@ -234,6 +244,7 @@ private:
         index_ = 0;
         copy_  = 0;
         abort_ = false;
+        stall_ = 0;
     }
 
     // Step to the next check; true at the end of the round.
@@ -264,6 +275,7 @@ private:
     unsigned count_    = 0;
     unsigned position_ = 0;
     uint32_t last12_   = 0;
+    bool     last_not_run_ = false;
     bool     fail_next_ = false;
     uint32_t fail_info_ = 0;
     State    state_    = State::Issue;
@@ -271,6 +283,7 @@ private:
     unsigned index_    = 0;
     unsigned copy_     = 0;
     bool     abort_    = false;
+    unsigned stall_    = 0;
     uint64_t eligible_ = 0;
     uint64_t issued_at_ = 0;
 };
@@ -308,6 +321,7 @@ public:
     unsigned idle_percent     = 100;
     unsigned stray_percent    = 0;       // loopback packets of other leaves
     unsigned hit_noise_percent = 0;
+    bool     ecc_port_busy    = false;   // the shadow state never takes the request
     Faults   faults;
     std::function<void(uint64_t, Inputs&)> shape;  // per-cycle override
 
@@ -355,7 +369,7 @@ public:
         }
 
         // shadow: answer a fixed time after acceptance
-        in.ecc_ready = ready_wait_ == 0;
+        in.ecc_ready = ready_wait_ == 0 && !ecc_port_busy;
         if (ecc_answer_at_ == cycle_) {
             in.ecc_done = true;
             bool wrong  = faults.wrong_ecc.count({model_.rounds(), ecc_check_});
@@ -735,6 +749,58 @@ KSL_TEST(selftest_idle, 60000) {
     check_order(check, bench.issued, 3);
     check.eq("source 14 pulses", bench.failures_seen.size(), 0);
 }
+
+// A comparator check whose channel is never idle and an ECC check whose
+// request the shadow state never takes are each skipped after 1024 cycles of
+// waiting and reported as not run. Waits just under the bound run the check.
+static void wait_bound_test(Checker& check, uint64_t seed, VerilatedContext* context) {
+    SelftestBench bench(context, check, seed);
+    bench.base.period = 600;
+    uint64_t instr_busy_until = 0;
+    uint64_t ecc_busy_from = ~0ull;
+    size_t ecc_seen = 0;
+    bench.shape = [&](uint64_t cycle, Inputs& in) {
+        if (cycle < instr_busy_until) in.idle &= ~1u;
+        while (ecc_seen < bench.issued.size()) {
+            const Issue& issue = bench.issued[ecc_seen++];
+            if (issue.check == kEccCe && ecc_busy_from == ~0ull) ecc_busy_from = issue.cycle + 1;
+        }
+        // first ECC request held for the bound and one cycle more, the second for less than the bound
+        bench.ecc_port_busy = cycle >= ecc_busy_from && cycle < ecc_busy_from + kWaitBound + 900;
+    };
+    bench.reset(3);
+    uint64_t first_high = bench.cycle();
+    instr_busy_until = first_high + bench.base.period + 1 + kWaitBound + 600;
+    bench.run_rounds(1, 20000);
+    bench.run(10);
+
+    // Expected from the schedule alone: field 0 of copy 0 waits past the bound, field 0 of the next copy (or
+    // field 1) waits 600 cycles and runs, the ECC CE request is never taken and the UE request waits 900 cycles.
+    std::vector<uint32_t> expected = {info_word(kCmp, 0, 0) | kNotRun, info_word(kEccCe, kEccWord, 0) | kNotRun};
+    check.eq("source 14 pulses", bench.failures_seen.size(), expected.size());
+    for (size_t i = 0; i < expected.size() && i < bench.failures_seen.size(); i++)
+        check.eq("source 14 information word", bench.failures_seen[i], expected[i]);
+    check.eq("rounds completed", bench.model().rounds(), 1);
+
+    // the skipped checks are never issued, every other check is
+    unsigned cmp = 0, ecc = 0, loopback = 0;
+    bool skipped_issued = false;
+    uint64_t end = bench.round_ends.empty() ? 0 : bench.round_ends.front();
+    for (const Issue& issue : bench.issued) {
+        if (issue.cycle >= end) break;
+        if (issue.check == kCmp) cmp++;
+        if (issue.check == kEccCe || issue.check == kEccUe) ecc++;
+        if (issue.check == kLoopback) loopback++;
+        if (issue.check == kCmp && issue.index == 0 && issue.copy == 0) skipped_issued = true;
+    }
+    check.eq("comparator checks issued", cmp, kFieldCount * kCmpCopies - 1);
+    check.eq("ECC checks issued", ecc, 2);
+    check.eq("loopback checks issued", loopback, kLeafCount);
+    check.expect(!skipped_issued, "the skipped comparator check was issued");
+}
+
+KSL_TEST(selftest_wait_bound, 40000) { wait_bound_test(check, seed, context); }
+KSL_TEST(selftest3_wait_bound, 40000) { wait_bound_test(check, seed, context); }
 
 // Reset alone, in the middle of a round, and a round that starts right
 // after it ends.
