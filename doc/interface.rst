@@ -818,7 +818,7 @@ Source  Name                         Raised by               Information word
 11      Halt time-out                Sequencer, voter        0
 12      Watchdog                     Collector               0
 13      Dead link                    Alarm network           Subtree number
-14      Self-test failure            Self-test               Index, check and copy
+14      Self-test failure            Self-test               Index, check, copy, not run
 15      Software alarm               Configuration           0
 16      Voter disagreement           Voter                   Field and copy
 17      Voter uncorrectable          Voter                   Field
@@ -973,10 +973,10 @@ Loopback         In the first idle cycle *r*. A loopback         The collector r
 
 The channels are the instruction port, data AW, data W and B, data AR and R,
 the retire port and the halt acknowledge, and a channel is idle as defined in
-the compare section of Kaslo-DCLS Microarchitecture. A comparator check waits
-without limit for its channel to be idle, and an ECC check waits without
-limit for a free SRAM cycle, because the write queue, the restore read-out
-and scrub keep priority. The bit position *p* is 0 after reset and steps by
+the compare section of Kaslo-DCLS Microarchitecture. An ECC check waits for a
+free SRAM cycle, because the write queue, the restore read-out and scrub keep
+priority. Both waits are bounded, as given under Checks not run. The bit
+position *p* is 0 after reset and steps by
 one, from 38 back to 0, at the end of every round. A loopback packet with
 another leaf's number does not end a loopback check, and one that arrives
 after its check was judged is ignored.
@@ -986,6 +986,26 @@ a comparator check, cancels the injection, so that check fails and raises
 source 14. A real difference in any other bit of the field, or in any other
 field, raises an ordinary mismatch event in the same cycle. An INJ_CMP of
 the same field in the injection cycle therefore also makes the check fail.
+
+The comparator check flips only bit 0 of each field, so a compare bit of a
+wider field that is stuck at equal above bit 0 is not found by the
+self-test. A check that walks the flipped bit through every bit of every
+field needs a bit position and a wide flip mask per field in the compare
+(the voter) and in the self-test, about 1,000 cells, which the area target
+of the block does not allow.
+
+Checks not run
+--------------
+
+The wait of a check is bounded at 1,024 cycles, fixed and not configurable.
+A comparator check counts the idle cycles of the block in which its channel
+is not idle, and an ECC check counts the cycles in which its request waits
+for the shadow state to take it. In the cycle in which a check reaches 1,024
+cycles of waiting it is given up, an ECC request is withdrawn, and the round
+goes on with the next check in the next cycle. The check raises source 14 in
+the cycle after, with bit [14] of the information word set and the check's
+code, index and copy in the other bits. A loopback check ends at its own
+time-out and is never reported as not run.
 
 Aborted checks
 --------------
@@ -1003,9 +1023,11 @@ Failures
 --------
 
 A failed check raises source 14 in the cycle after its judgement, with the
-information word below, and the same word's bits [11:0] appear in
-ST_STATUS[27:16] from that cycle on. Source 14 takes the interrupt reaction
-after reset. A failed check does not stop the round.
+information word below. From that cycle on, the word's bits [11:0] appear in
+ST_STATUS[27:16] and its bit [14] in ST_STATUS[28]. A check not run is
+reported in the same way, so software tells a fault found (bit 28 clear)
+from a check that could not run (bit 28 set). Source 14 takes the interrupt
+reaction after reset. Neither report stops the round.
 
 =======  =================================================================
 Bits     Source 14 information word
@@ -1014,7 +1036,8 @@ Bits     Source 14 information word
 [11:8]   Check code (1 comparator, 2 ECC correction, 3 ECC detection,
          4 loopback)
 [13:12]  Copy of a comparator check in the triple build, otherwise 0
-[31:14]  0
+[14]     1 when the check was not run, 0 when it ran and failed
+[31:15]  0
 =======  =================================================================
 
 ST_STATUS[15:0] counts completed rounds, saturating at 65535, and increments
@@ -1093,8 +1116,9 @@ Offset          Name               Access  P2  Reset              Fields
 ``0x090``       SRC_INT            W1C         ``0``              Sticky status of sources 0 to 31
 ``0x0A0+4k``    SRC_EXTk           W1C         ``0``              k = 0 to 3, sticky status of sources 32+32k upward
 ``0x0B0``       ST_STATUS          RO          ``0``              [15:0] completed self-test rounds, [27:16] bits
-                                                                  [11:0] of the last self-test failure's
-                                                                  information word, [31] round running
+                                                                  [11:0] of the last self-test report's
+                                                                  information word, [28] its bit [14] (check not
+                                                                  run), [31] round running
 ``0x0B4``       VOTE_STATUS        RO          ``0``              [5:0] field of the last disagreement, [9:8] its
                                                                   copy, [31:16] disagreement count. Reads 0 in the
                                                                   dual build

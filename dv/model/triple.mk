@@ -8,7 +8,7 @@ TRIPLE_DIR      := $(abspath $(BUILD))/triple
 TRIPLE_BIN      := $(TRIPLE_DIR)/Vksl_triple_top
 TRIPLE_TB       := $(addprefix $(abspath $(TB_DIR))/,ksl_triple_tests.cc ksl_triple_harness.cc ksl_triple_probe.cc \
                    ksl_core.cc ksl_trace.cc ksl_system.cc)
-TRIPLE_SV       := $(abspath $(TB_DIR))/ksl_collector_probe.sv
+TRIPLE_SV       := $(abspath $(TB_DIR))/ksl_collector_probe.sv $(sort $(wildcard $(abspath faults/triple)/*.sv))
 TRIPLE_LIST     ?= $(TB_DIR)/triple_tests.list
 TRIPLE_FLAGS     = $(subst --top-module ksl_dual_top,--top-module ksl_triple_top,$(VERILATOR_FLAGS))
 

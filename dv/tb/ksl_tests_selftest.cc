@@ -216,6 +216,55 @@ void top_selftest_lb_cut(const std::string& dir, TestResult& result) {
   bench.finish(result);
 }
 
+// A channel that is never idle and an ECC port that never takes the request, each forced from dv/faults: every
+// waiting check is skipped after 1,024 cycles, reported as not run (bit 14), and the round still completes.
+constexpr uint32_t NOT_RUN = 1u << 14;
+constexpr unsigned WAIT_BOUND = 1024;
+
+void expect_not_run(const std::string& dir, TestResult& result, const std::string& plusarg,
+                    const std::vector<uint32_t>& words, const std::string& label) {
+  AlarmBench bench(dir, "arith", true, {plusarg});
+  if (!bench.start(result, CTRL_SELFTEST)) return;
+  bench.harness.apb_write(ksl_alarm::SELFTEST_CFG, ROUND_PERIOD);
+  unsigned done = 0;
+  uint64_t limit = bench.harness.cycle() + ROUND_PERIOD + ROUND_CYCLES + words.size() * (WAIT_BOUND + 10);
+  while (done == 0 && bench.harness.cycle() < limit) {
+    bench.harness.step(20);
+    done = rounds(bench, result);
+  }
+  result.expect(done == 1, label + ": the round did not complete");
+
+  std::vector<ProbeEvent> reports = source14().events;
+  result.expect(reports.size() == words.size(), label + ": source 14 raised " + std::to_string(reports.size()) +
+                                                    " times, expected " + std::to_string(words.size()));
+  for (size_t index = 0; index < reports.size() && index < words.size(); index++) {
+    result.expect(reports[index].info == words[index], label + ": report " + std::to_string(index) + " carries " +
+                                                           hex(reports[index].info) + ", expected " + hex(words[index]));
+    if (index > 0)
+      result.expect(reports[index].cycle - reports[index - 1].cycle >= WAIT_BOUND,
+                    label + ": report " + std::to_string(index) + " came " +
+                        std::to_string(reports[index].cycle - reports[index - 1].cycle) +
+                        " cycles after the previous one, under the bound");
+  }
+  uint32_t status = bench.read(ksl_alarm::ST_STATUS, result);
+  uint32_t last = words.empty() ? 0 : words.back();
+  result.expect(((status >> 16) & 0xFFF) == (last & 0xFFF) && ((status >> 28) & 1u) == 1u,
+                label + ": ST_STATUS reads " + hex(status));
+  result.expect(bench.harness.irq_fault(), label + ": source 14 took no interrupt");
+  result.expect(bench.count(ProbeKind::Nmi) == 0 && bench.count(ProbeKind::Rollback) == 0 &&
+                    !bench.harness.fail_safe_seen(),
+                label + ": a reaction other than the interrupt");
+  bench.finish(result);
+}
+
+void top_selftest_wait_bound(const std::string& dir, TestResult& result) {
+  std::vector<uint32_t> fetch;
+  for (uint32_t field = 0; field <= 9; field++) fetch.push_back(NOT_RUN | 0x100u | field);
+  expect_not_run(dir, result, "+ksl_fault_st_instr_busy", fetch, "instruction channel never idle");
+  expect_not_run(dir, result, "+ksl_fault_st_ecc_busy", {NOT_RUN | 0x200u | 62u, NOT_RUN | 0x300u | 62u},
+                 "ECC port never free");
+}
+
 // Core 1's retire pc differs from core 0's in one bit, retire valid low in
 // both, through a whole comparator phase with rollback disabled, so that every
 // differing frame is compared. In the flipped bit (bit 0) the difference must
@@ -286,6 +335,7 @@ const std::vector<TestCase>& selftest_tests() {
       {"top_selftest_ecc_nocorrect", top_selftest_ecc_nocorrect},
       {"top_selftest_lb_cut", top_selftest_lb_cut},
       {"top_selftest_r9_meet", top_selftest_r9_meet},
+      {"top_selftest_wait_bound", top_selftest_wait_bound},
   };
   return tests;
 }

@@ -601,6 +601,68 @@ void triple_inj_cmp(const std::string& dir, TestResult& result) {
 }
 
 // ----------------------------------------------------------------------------
+// Self-test waits
+// ----------------------------------------------------------------------------
+// A voter channel that is never idle and an ECC port that never takes the request, each forced from
+// dv/faults/triple with the cores parked: every waiting check is skipped after 1,024 cycles and reported as not
+// run, with its copy, and the round still completes.
+void triple_selftest_wait_bound(const std::string& dir, TestResult& result) {
+  constexpr uint32_t kNotRun = 1u << 14;
+  constexpr uint64_t kWaitBound = 1024;
+  constexpr uint32_t kPeriod = 0x800;
+  constexpr uint16_t kSelftestConfig = 0x024;
+  std::vector<uint32_t> fetch;
+  for (uint32_t field = 0; field <= 9; field++)
+    for (uint32_t copy = 0; copy < COPIES; copy++) fetch.push_back(kNotRun | (copy << 12) | 0x100u | field);
+  const struct {
+    const char* label;
+    const char* plusarg;
+    std::vector<uint32_t> words;
+  } cases[] = {{"instr_busy", "+ksl_fault_st_instr_busy", fetch},
+               {"ecc_busy", "+ksl_fault_st_ecc_busy", {kNotRun | 0x200u | 62u, kNotRun | 0x300u | 62u}}};
+  for (const auto& item : cases) {
+    std::string label = result.name + "/" + item.label;
+    HarnessConfig config = base_config(dir, "arith", 90);
+    config.park_cores = true;
+    config.plusargs = {item.plusarg};
+    KslTripleHarness harness(config);
+    if (!harness.loaded()) {
+      result.failures.push_back(label + ": program not loaded: " + harness.load_error());
+      return;
+    }
+    harness.reset();
+    harness.unlock();
+    harness.apb_write(ksl_reg::CTRL, 0x7);
+    harness.apb_write(kSelftestConfig, kPeriod);
+    uint64_t limit = harness.cycle() + kPeriod + 3000 + item.words.size() * (kWaitBound + 10);
+    uint32_t status = 0;
+    while ((status & 0xFFFFu) == 0 && harness.cycle() < limit) {
+      harness.step(50);
+      status = read_register(harness, ST_STATUS, result);
+    }
+    result.expect((status & 0xFFFFu) == 1, label + ": the round did not complete");
+
+    auto reports = harness.sources(14);
+    result.expect(reports.size() == item.words.size(), label + ": source 14 raised " + std::to_string(reports.size()) +
+                                                           " times, expected " + std::to_string(item.words.size()));
+    for (size_t index = 0; index < reports.size() && index < item.words.size(); index++) {
+      result.expect(reports[index].info == item.words[index], label + ": report " + std::to_string(index) +
+                                                                  " carries " + hex(reports[index].info) +
+                                                                  ", expected " + hex(item.words[index]));
+      if (index > 0)
+        result.expect(reports[index].cycle - reports[index - 1].cycle >= kWaitBound,
+                      label + ": report " + std::to_string(index) + " came under the bound after the previous one");
+    }
+    uint32_t last = item.words.back();
+    result.expect(((status >> 16) & 0xFFF) == (last & 0xFFF) && ((status >> 28) & 1u) == 1u,
+                  label + ": ST_STATUS reads " + hex(status));
+    result.expect(harness.irq_fault(), label + ": source 14 took no interrupt");
+    result.expect(!harness.fail_safe_seen() && harness.restores().empty(), label + ": a reaction other than the interrupt");
+    result.expect(!harness.assertion_failed(), label + ": design assertion failed");
+  }
+}
+
+// ----------------------------------------------------------------------------
 // Reset of the whole block
 // ----------------------------------------------------------------------------
 void triple_rst_mid_traffic(const std::string& dir, TestResult& result) {
@@ -829,6 +891,7 @@ const std::vector<TripleTestCase>& triple_tests() {
       {"triple_three_restores", triple_three_restores},
       {"triple_restore_timeout", triple_restore_timeout},
       {"triple_inj_cmp", triple_inj_cmp},
+      {"triple_selftest_wait_bound", triple_selftest_wait_bound},
       {"triple_rst_mid_traffic", triple_rst_mid_traffic},
       {"triple_rst_first_cycle", triple_rst_first_cycle},
   };

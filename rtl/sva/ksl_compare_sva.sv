@@ -45,6 +45,10 @@ module ksl_compare_sva (
 
   initial fault_test = $test$plusargs("ksl_fault_cmp_field");
 
+  // The self-test wait test forces the instruction idle flag low
+  bit idle_forced;
+  initial idle_forced = $test$plusargs("ksl_fault_st_instr_busy");
+
   // ---------------------------------------------------------------------------
   // Reference model
   // ---------------------------------------------------------------------------
@@ -353,7 +357,8 @@ module ksl_compare_sva (
   // Idle channels of the compare frame
   // ---------------------------------------------------------------------------
   a_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || fault_test) (warm_reg >= 4'd2) |-> st_idle_o == ref_idle)
+  assert property (@(posedge clk) disable iff (!rst_n || fault_test || idle_forced)
+    (warm_reg >= 4'd2) |-> st_idle_o == ref_idle)
   else $error("idle flags differ from the valids of the compare frame");
 
   a_multi_needs_valid :

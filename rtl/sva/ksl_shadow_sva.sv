@@ -233,9 +233,10 @@ module ksl_shadow_sva (
   // ---------------------------------------------------------------------------
   // Self-test ECC check
   // ---------------------------------------------------------------------------
+  // The self-test may withdraw a request at its wait bound, never change it
   a_selftest_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   st_ecc_valid_i && !st_ecc_ready_o |=> st_ecc_valid_i && $stable(
+                   st_ecc_valid_i && !st_ecc_ready_o |=> !st_ecc_valid_i || $stable(
       st_ecc_flip_i
   ));
 
