@@ -37,8 +37,9 @@ Shadow state               ``ksl_shadow``,                  Commit of the checke
                            ``ksl_shadow_store``,
                            ``ksl_secded_enc``,
                            ``ksl_secded_dec``
-Rollback sequencer         ``ksl_rollback``                 Freeze, reset, restore, drain, resume,
-                                                            escalation
+Rollback sequencer         ``ksl_rollback``,                Freeze, reset, restore, drain, resume,
+                           ``ksl_restore_port``,            escalation
+                           ``ksl_restore_window``
 Alarm network              ``ksl_alarm_tree``,              Leaf synchronizers, router tree,
                            ``ksl_alarm_router``,            heartbeat, level report, dead-link
                            ``ksl_alarm_leaf``               monitor, loopback sequencer, root
@@ -1583,6 +1584,14 @@ The window is kept by two saturating down-counters loaded with
 ``rb_window_i`` at each start and shifted by one start at the next. No
 subtraction of cycle stamps takes place. A window of 0 or 1 never escalates.
 
+The rollback count and the window sit in ``ksl_restore_window``, and the
+restore stream's ownership and the core write port (busy and live flags,
+pc written, write enables one cycle after each item, one address and one
+data register) in ``ksl_restore_port``. The restore controller of the
+triple build instantiates the same two modules. The step timer, the drain
+limit and the duration stay in each sequencer, because their timing at the
+ports differs between the builds.
+
 Status
 ------
 
@@ -1624,8 +1633,9 @@ Input queues               ``ksl_gate_skid``                Readies toward core 
                                                             queued in front of the gate
 Commit gate                ``ksl_commit_gate``              Fed from the input queues, compare
                                                             inputs tied high, log port idle
-Restore controller         ``ksl_voter_restore``            Quiesce, freeze, reset, restore, resume,
-                                                            escalation
+Restore controller         ``ksl_voter_restore``,           Quiesce, freeze, reset, restore, resume,
+                           ``ksl_restore_port``,            escalation
+                           ``ksl_restore_window``
 Shadow state               ``ksl_shadow``                   Voted retire stream, no replay
 =========================  ===============================  =========================================
 
@@ -1781,8 +1791,16 @@ restarts from Reset and counts. ``start_o`` is high in the cycle in which a
 restore starts or restarts, and the voter reports no disagreement from the
 frame encoded in that cycle. The window, restore time-out, quiesce
 time-out and restore uncorrectable-word escalations follow the rollback
-sequencer's scheme, with the same window counters and escalation
-information.
+sequencer's scheme, with the same escalation information. The restore
+count, the window counters, the stream ownership and the core write port
+are the rollback sequencer's own modules, ``ksl_restore_window`` and
+``ksl_restore_port``.
+
+The quiesce point depends on the voted halt acknowledge and on the voted
+request stream only, never on one core's own view of its requests, so a
+core that disagrees cannot hold it off. A core that has finished its
+program still takes a halt request in its final loop, and a quiesce that
+starts there is reached like any other.
 
 Checkers
 --------
@@ -2467,13 +2485,23 @@ The ECC checks hold ``st_ecc_valid_o`` from a register until
 position, ORed with the same decode rotated by one for the detection check.
 The position register steps at the end of every round.
 
-The loopback check pulses ``lb_valid_o`` and runs a 9-bit timer from 1. It
+The loopback check pulses ``lb_valid_o`` and runs a 10-bit timer from 1. It
 passes on ``loopback_valid_i`` with a matching ``loopback_src_i`` and fails
 when the timer reaches ``KSL_ST_LB_TMO`` (320) without one.
 
-A failure loads the information word into a register and pulses
-``src_fail_o`` in the next cycle. ST_STATUS is built from the round count,
-the low twelve bits of that register and the running flag.
+The same timer bounds the two waits. It counts the cycles in which a
+comparator check finds the block idle and its channel busy, and the cycles
+in which the ECC request is held without ``st_ecc_ready_i``. It is cleared
+at every judgement, so each check starts from 0. In the cycle in which a
+waiting check finds the timer at 1,023 the check is skipped as not run, the
+ECC request is dropped without acceptance, and the round position steps as
+for a judged check. Sharing the loopback timer keeps the bound to one extra
+timer bit and a compare with all ones.
+
+A failure or a check not run loads the information word into a register and
+pulses ``src_fail_o`` in the next cycle, with bit 14 set for a check not
+run. ST_STATUS is built from the round count, the low twelve bits and bit 14
+of that register and the running flag.
 
 Non-interference
 ----------------
@@ -2492,13 +2520,16 @@ The bound checker ``ksl_selftest_sva`` rebuilds the outstanding checks from
 the ports alone. It asserts that an injection lands only in an idle channel
 and only while ``busy_i`` is low and ``enable_i`` high, that no check is
 issued while another is outstanding, that the ECC request is held stable
-until accepted, that source 14 fires exactly one cycle after a check that
+until accepted or withdrawn after exactly 1,024 cycles of waiting with a
+not-run report, that source 14 fires exactly one cycle after a check that
 was judged without a report and not aborted, with that check's information
-word, and that the round count steps only at the end of a round.
+word, that a comparator check is reported as not run only from a busy
+channel after at least 1,024 cycles without a check, and that the round
+count steps only at the end of a round.
 
-Three latent faults are provided for the top-level tests as force files in
-``dv/faults``, each bound into ``ksl_dual_top`` and armed by a plusarg, as
-listed below.
+Latent faults and the two endless waits are provided for the top-level
+tests as force files in ``dv/faults``, each bound into ``ksl_dual_top`` and
+armed by a plusarg, as listed below.
 
 ==============================  ==============================  ==============================================
 File                            Plusarg                         Fault
@@ -2507,13 +2538,22 @@ File                            Plusarg                         Fault
 ``ksl_fault_lb_cut.sv``         ``+ksl_fault_lb_leaf=<k>``      Loopback pending bit of leaf *k* never sets
 ``ksl_fault_ecc_nocorrect.sv``  ``+ksl_fault_ecc_nocorrect``    SRAM decoder passes the codeword uncorrected,
                                                                 with its error flags intact
+``ksl_fault_st_busy.sv``        ``+ksl_fault_st_instr_busy``    Instruction channel never idle for the
+                                                                self-test
+                                ``+ksl_fault_st_ecc_busy``      Shadow state never takes the self-test's
+                                                                ECC request
 ==============================  ==============================  ==============================================
+
+The two waits are forced in ``dv/faults/triple`` for the triple build (``ksl_fault_st_busy_triple.sv``) as
+well, bound into ``ksl_triple_top``.
 
 Limitations
 -----------
 
 Only the lowest bit of each field is flipped, so the compare of every other
-bit is never exercised by the self-test. The compare takes ``st_hit_o`` from
+bit is never exercised by the self-test. Walking the flipped bit through
+every field would cost about 1,000 cells in the compare, the voter and the
+self-test, which the area target does not allow. The compare takes ``st_hit_o`` from
 the inverse of the unflipped lowest-bit compare, so a lowest-bit compare
 stuck at equal still produces the hit, and the comparator check does not find
 the fault of ``ksl_fault_cmp_stuck.sv``. The ECC checks find a decoder that

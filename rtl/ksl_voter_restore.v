@@ -30,7 +30,7 @@ module ksl_voter_restore (
     input  wire                       halt_ack2_i,
     // restore stream
     input  wire                       rs_ue_i,
-    output reg                        rs_start_o,
+    output wire                       rs_start_o,
     input  wire                       rs_valid_i,
     input  wire [                1:0] rs_kind_i,
     input  wire [`KSL_CSR_ADDR_W-1:0] rs_addr_i,
@@ -46,13 +46,13 @@ module ksl_voter_restore (
     output wire                       held_o,
     output wire                       core_rst_o,
     output wire                       halt_req_o,
-    output reg                        reg_we_o,
+    output wire                       reg_we_o,
     output wire [`KSL_REG_ADDR_W-1:0] reg_addr_o,
     output wire [    `KSL_DATA_W-1:0] reg_data_o,
-    output reg                        csr_we_o,
+    output wire                       csr_we_o,
     output wire [`KSL_CSR_ADDR_W-1:0] csr_addr_o,
     output wire [    `KSL_DATA_W-1:0] csr_data_o,
-    output reg                        pc_we_o,
+    output wire                       pc_we_o,
     output wire [    `KSL_ADDR_W-1:0] pc_o,
     // collector sources and status
     output wire                       src_escalate_o,
@@ -93,12 +93,6 @@ module ksl_voter_restore (
   reg  [15:0] restore_timer_reg;
   reg  [15:0] duration_reg;
   reg  [15:0] last_dur_reg;
-  reg  [15:0] count_reg;
-  reg  [31:0] window_recent_reg;
-  reg  [31:0] window_older_reg;
-  reg         stream_busy_reg;
-  reg         stream_live_reg;
-  reg         pc_written_reg;
   reg         escalate_reg;
   reg  [ 3:0] escalate_cause_reg;
   reg         drain_tmo_reg;
@@ -106,6 +100,10 @@ module ksl_voter_restore (
   reg         halt_tmo_reg;
   reg         restore_tmo_reg;
   reg         restore_expired_reg;
+  wire [15:0] count;
+  wire        stream_busy;
+  wire        stream_live;
+  wire        pc_written;
 
   // ---------------------------------------------------------------------------
   // Triggers and conditions
@@ -145,9 +143,14 @@ module ksl_voter_restore (
   assign restart = ((state_reg == STATE_HALT) & halt_timeout) | (held & restore_dis_i);
   assign begin_restore = start | restart;
 
-  // The older window counter is above one while the restore two back
-  // started fewer than rb_window_i cycles ago.
-  assign window_hit = begin_restore & (|window_older_reg[31:1]);
+  ksl_restore_window u_window (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .begin_i (begin_restore),
+      .window_i(rb_window_i),
+      .hit_o   (window_hit),
+      .count_o (count)
+  );
 
   // Both limits are compared in a register, to keep the compare out of the
   // escalation path.
@@ -214,7 +217,7 @@ module ksl_voter_restore (
           state_next = STATE_FAIL;
         end else if (restart) begin
           state_next = STATE_RESET;
-        end else if (acks_ok && !stream_busy_reg) begin
+        end else if (acks_ok && !stream_busy) begin
           state_next = STATE_RESTORE;
         end
       end
@@ -224,7 +227,7 @@ module ksl_voter_restore (
           state_next = STATE_FAIL;
         end else if (restart) begin
           state_next = STATE_RESET;
-        end else if (rs_valid_i && rs_last_i && stream_live_reg) begin
+        end else if (rs_valid_i && rs_last_i && stream_live) begin
           state_next = STATE_FINISH;
         end
       end
@@ -234,7 +237,7 @@ module ksl_voter_restore (
           state_next = STATE_FAIL;
         end else if (restart) begin
           state_next = STATE_RESET;
-        end else if (pc_written_reg && drain_done_i && acks_all) begin
+        end else if (pc_written && drain_done_i && acks_all) begin
           state_next = STATE_IDLE;
         end
       end
@@ -252,41 +255,11 @@ module ksl_voter_restore (
   // ---------------------------------------------------------------------------
   // Sequencer registers
   // ---------------------------------------------------------------------------
-  // Saturating decrement with a log-depth borrow network, as in the rollback
-  // sequencer, so the 32-bit window counters stay off the critical path.
-  function [31:0] saturating_dec;
-    input [31:0] value;
-    reg     [31:0] lower_zero;
-    reg     [31:0] level_next;
-    integer        level;
-    integer        index;
-    begin
-      lower_zero = {~value[30:0], 1'b1};
-      for (level = 1; level < 32; level = level * 2) begin
-        level_next = lower_zero;
-        for (index = level; index < 32; index = index + 1) begin
-          level_next[index] = lower_zero[index] & lower_zero[index-level];
-        end
-        lower_zero = level_next;
-      end
-
-      if (lower_zero[31] && !value[31]) begin
-        saturating_dec = 32'd0;
-      end else begin
-        saturating_dec = value ^ lower_zero;
-      end
-    end
-  endfunction
-
   wire [15:0] duration_inc;
-  wire [31:0] window_recent_dec;
-  wire [31:0] window_older_dec;
   wire        enter_restore;
 
-  assign duration_inc      = (duration_reg == 16'hFFFF) ? duration_reg : duration_reg + 16'd1;
-  assign window_recent_dec = saturating_dec(window_recent_reg);
-  assign window_older_dec  = saturating_dec(window_older_reg);
-  assign enter_restore     = (state_reg == STATE_HALT) & (state_next == STATE_RESTORE);
+  assign duration_inc  = (duration_reg == 16'hFFFF) ? duration_reg : duration_reg + 16'd1;
+  assign enter_restore = (state_reg == STATE_HALT) & (state_next == STATE_RESTORE);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -295,13 +268,6 @@ module ksl_voter_restore (
       restore_timer_reg   <= 16'd0;
       duration_reg        <= 16'd0;
       last_dur_reg        <= 16'd0;
-      count_reg           <= 16'd0;
-      window_recent_reg   <= 32'd0;
-      window_older_reg    <= 32'd0;
-      stream_busy_reg     <= 1'b0;
-      stream_live_reg     <= 1'b0;
-      pc_written_reg      <= 1'b0;
-      rs_start_o          <= 1'b0;
       resume_o            <= 1'b0;
       escalate_reg        <= 1'b0;
       escalate_cause_reg  <= 4'd0;
@@ -342,40 +308,7 @@ module ksl_voter_restore (
         last_dur_reg <= duration_inc;
       end
 
-      // Restore count and window
-      if (begin_restore && count_reg != 16'hFFFF) begin
-        count_reg <= count_reg + 16'd1;
-      end
-
-      if (begin_restore) begin
-        window_recent_reg <= rb_window_i;
-        window_older_reg  <= window_recent_dec;
-      end else begin
-        window_recent_reg <= window_recent_dec;
-        window_older_reg  <= window_older_dec;
-      end
-
-      // Restore stream ownership
-      if (enter_restore) begin
-        stream_busy_reg <= 1'b1;
-      end else if (rs_valid_i && rs_last_i) begin
-        stream_busy_reg <= 1'b0;
-      end
-
-      if (enter_restore) begin
-        stream_live_reg <= 1'b1;
-      end else if ((rs_valid_i && rs_last_i) || state_next != STATE_RESTORE) begin
-        stream_live_reg <= 1'b0;
-      end
-
-      if (enter_restore) begin
-        pc_written_reg <= 1'b0;
-      end else if (pc_we_o) begin
-        pc_written_reg <= 1'b1;
-      end
-
-      rs_start_o   <= enter_restore;
-      resume_o     <= (state_reg == STATE_FINISH) & (state_next == STATE_IDLE);
+      resume_o <= (state_reg == STATE_FINISH) & (state_next == STATE_IDLE);
 
       // Collector sources
       escalate_reg <= escalate;
@@ -391,41 +324,36 @@ module ksl_voter_restore (
   // ---------------------------------------------------------------------------
   // Restore port
   // ---------------------------------------------------------------------------
-  // Stream items are forwarded one cycle after arrival. Items of a stream
-  // that a restart has orphaned are dropped, so a core in reset is never
-  // written.
-  wire forward;
+  wire stream_stay;
+  wire stream_open;
 
-  assign forward = rs_valid_i & stream_live_reg &
-                   (state_next == STATE_RESTORE | state_next == STATE_FINISH);
+  assign stream_stay = (state_next == STATE_RESTORE);
+  assign stream_open = (state_next == STATE_RESTORE) | (state_next == STATE_FINISH);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reg_we_o <= 1'b0;
-      csr_we_o <= 1'b0;
-      pc_we_o  <= 1'b0;
-    end else begin
-      reg_we_o <= forward & (rs_kind_i == `KSL_RS_GPR);
-      csr_we_o <= forward & (rs_kind_i == `KSL_RS_CSR);
-      pc_we_o  <= forward & (rs_kind_i == `KSL_RS_PC);
-    end
-  end
-
-  // One address and one data register serve the three write ports, because
-  // at most one write enable is high in a cycle.
-  reg [`KSL_CSR_ADDR_W-1:0] item_addr_reg;
-  reg [    `KSL_DATA_W-1:0] item_data_reg;
-
-  always @(posedge clk) begin
-    item_addr_reg <= rs_addr_i;
-    item_data_reg <= rs_data_i;
-  end
-
-  assign reg_addr_o          = item_addr_reg[`KSL_REG_ADDR_W-1:0];
-  assign reg_data_o          = item_data_reg;
-  assign csr_addr_o          = item_addr_reg;
-  assign csr_data_o          = item_data_reg;
-  assign pc_o                = item_data_reg;
+  ksl_restore_port u_port (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start_i   (enter_restore),
+      .stay_i    (stream_stay),
+      .open_i    (stream_open),
+      .rs_start_o(rs_start_o),
+      .rs_valid_i(rs_valid_i),
+      .rs_kind_i (rs_kind_i),
+      .rs_addr_i (rs_addr_i),
+      .rs_data_i (rs_data_i),
+      .rs_last_i (rs_last_i),
+      .busy_o    (stream_busy),
+      .live_o    (stream_live),
+      .pc_done_o (pc_written),
+      .reg_we_o  (reg_we_o),
+      .reg_addr_o(reg_addr_o),
+      .reg_data_o(reg_data_o),
+      .csr_we_o  (csr_we_o),
+      .csr_addr_o(csr_addr_o),
+      .csr_data_o(csr_data_o),
+      .pc_we_o   (pc_we_o),
+      .pc_o      (pc_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Outputs
@@ -441,11 +369,11 @@ module ksl_voter_restore (
   assign core_rst_o          = (state_reg == STATE_RESET) | (state_reg == STATE_FAIL);
   assign core_flush_o        = core_rst_o;
   assign src_escalate_o      = escalate_reg;
-  assign src_escalate_info_o = {count_reg, 12'd0, escalate_cause_reg};
+  assign src_escalate_info_o = {count, 12'd0, escalate_cause_reg};
   assign src_drain_tmo_o     = drain_tmo_reg;
   assign src_halt_tmo_o      = halt_tmo_reg;
   assign src_restore_tmo_o   = restore_tmo_reg;
-  assign rb_count_o          = count_reg;
+  assign rb_count_o          = count;
   assign rb_last_dur_o       = last_dur_reg;
 
 endmodule
