@@ -239,19 +239,19 @@ module ksl_rollback (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg               <= STATE_IDLE;
-      timer_reg               <= 16'd0;
-      duration_reg            <= 16'd0;
-      last_dur_reg            <= 16'd0;
-      hold_reg                <= 1'b0;
-      core_rst_reg            <= 1'b0;
-      resume_o                <= 1'b0;
-      escalate_reg            <= 1'b0;
-      escalate_cause_reg      <= 4'd0;
-      drain_tmo_reg           <= 1'b0;
-      drain_expired_reg       <= 1'b0;
-      halt_tmo_reg            <= 1'b0;
-      restore_tmo_reg         <= 1'b0;
+      state_reg          <= STATE_IDLE;
+      timer_reg          <= 16'd0;
+      duration_reg       <= 16'd0;
+      last_dur_reg       <= 16'd0;
+      hold_reg           <= 1'b0;
+      core_rst_reg       <= 1'b0;
+      resume_o           <= 1'b0;
+      escalate_reg       <= 1'b0;
+      escalate_cause_reg <= 4'd0;
+      drain_tmo_reg      <= 1'b0;
+      drain_expired_reg  <= 1'b0;
+      halt_tmo_reg       <= 1'b0;
+      restore_tmo_reg    <= 1'b0;
     end else begin
       state_reg <= state_next;
 

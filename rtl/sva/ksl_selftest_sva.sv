@@ -230,17 +230,18 @@ module ksl_selftest_sva #(
   // Source 14 exactly after a missed check
   // ---------------------------------------------------------------------------
   a_fail_after_miss :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    src_fail_o && !src_fail_info_o[14] |-> $past(missed))
+  assert property (@(posedge clk) disable iff (!rst_n) src_fail_o && !src_fail_info_o[14] |-> $past(
+      missed
+  ))
   else $error("source 14 without a missed check");
 
   // A comparator check is skipped only after 1024 quiet cycles, from a busy channel
   a_not_run_cmp :
   assert property (@(posedge clk) disable iff (!rst_n)
     src_fail_o && src_fail_info_o[14] && (src_fail_info_o[11:8] == `KSL_ST_CHECK_CMP)
-    |-> $past(quiet_reg >= 11'd1023 && go && !st_idle_i[channel_of(
-      src_fail_info_o[`KSL_FIELD_IDX_W-1:0]
-  )]))
+    |-> $past(
+      quiet_reg >= 11'd1023 && go && !st_idle_i[channel_of(src_fail_info_o[`KSL_FIELD_IDX_W-1:0])]
+  ))
   else $error("comparator check reported as not run before the wait bound or from an idle channel");
 
   a_not_run_kind :
