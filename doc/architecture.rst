@@ -38,8 +38,7 @@ Shadow state               ``ksl_shadow``,                  Commit of the checke
                            ``ksl_secded_enc``,
                            ``ksl_secded_dec``
 Rollback sequencer         ``ksl_rollback``,                Freeze, reset, restore, drain, resume,
-                           ``ksl_restore_port``,            escalation
-                           ``ksl_restore_window``
+                           ``ksl_restore_port``             escalation
 Alarm network              ``ksl_alarm_tree``,              Leaf synchronizers, router tree,
                            ``ksl_alarm_router``,            heartbeat, level report, dead-link
                            ``ksl_alarm_leaf``               monitor, loopback sequencer, root
@@ -1584,13 +1583,16 @@ The window is kept by two saturating down-counters loaded with
 ``rb_window_i`` at each start and shifted by one start at the next. No
 subtraction of cycle stamps takes place. A window of 0 or 1 never escalates.
 
-The rollback count and the window sit in ``ksl_restore_window``, and the
-restore stream's ownership and the core write port (busy and live flags,
-pc written, write enables one cycle after each item, one address and one
-data register) in ``ksl_restore_port``. The restore controller of the
-triple build instantiates the same two modules. The step timer, the drain
-limit and the duration stay in each sequencer, because their timing at the
-ports differs between the builds.
+The restore stream's ownership and the core write port (busy and live
+flags, pc written, write enables one cycle after each item, one address and
+one data register) sit in ``ksl_restore_port``, which the restore
+controller of the triple build instantiates as well. The step timer, the
+drain limit and the duration stay in each sequencer, because their timing at
+the ports differs between the builds. The count and the window counters also
+stay in each sequencer. As a module of their own they cost the sequencer
+about 20 to 50 cells in the per-unit synthesis, because the window hit and
+the restart decode can no longer be merged with the state logic, and that
+takes the sequencer past its area budget.
 
 Status
 ------
@@ -1634,8 +1636,7 @@ Input queues               ``ksl_gate_skid``                Readies toward core 
 Commit gate                ``ksl_commit_gate``              Fed from the input queues, compare
                                                             inputs tied high, log port idle
 Restore controller         ``ksl_voter_restore``,           Quiesce, freeze, reset, restore, resume,
-                           ``ksl_restore_port``,            escalation
-                           ``ksl_restore_window``
+                           ``ksl_restore_port``             escalation
 Shadow state               ``ksl_shadow``                   Voted retire stream, no replay
 =========================  ===============================  =========================================
 
@@ -1791,10 +1792,9 @@ restarts from Reset and counts. ``start_o`` is high in the cycle in which a
 restore starts or restarts, and the voter reports no disagreement from the
 frame encoded in that cycle. The window, restore time-out, quiesce
 time-out and restore uncorrectable-word escalations follow the rollback
-sequencer's scheme, with the same escalation information. The restore
-count, the window counters, the stream ownership and the core write port
-are the rollback sequencer's own modules, ``ksl_restore_window`` and
-``ksl_restore_port``.
+sequencer's scheme, with the same window counters and escalation
+information. The stream ownership and the core write port are the rollback
+sequencer's module ``ksl_restore_port``.
 
 The quiesce point depends on the voted halt acknowledge and on the voted
 request stream only, never on one core's own view of its requests, so a

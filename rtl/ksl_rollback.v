@@ -77,6 +77,11 @@ module ksl_rollback (
   reg  [15:0] timer_reg;
   reg  [15:0] duration_reg;
   reg  [15:0] last_dur_reg;
+  reg  [15:0] count_reg;
+  reg  [31:0] window_recent_reg;
+  reg  [31:0] window_older_reg;
+  reg         window_recent_valid_reg;
+  reg         window_older_valid_reg;
   reg         hold_reg;
   reg         core_rst_reg;
   reg         escalate_reg;
@@ -85,7 +90,6 @@ module ksl_rollback (
   reg         drain_expired_reg;
   reg         halt_tmo_reg;
   reg         restore_tmo_reg;
-  wire [15:0] count;
   wire        stream_busy;
   wire        stream_live;
   wire        pc_done;
@@ -130,14 +134,10 @@ module ksl_rollback (
   assign restart = held & (mm_valid_i | halt_timeout);
   assign begin_rollback = start | restart;
 
-  ksl_restore_window u_window (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .begin_i (begin_rollback),
-      .window_i(rb_window_i),
-      .hit_o   (window_hit),
-      .count_o (count)
-  );
+  // The older window counter is above one while the rollback two back
+  // started fewer than rb_window_i cycles ago. The counters are not reset,
+  // their valid flags are.
+  assign window_hit = begin_rollback & window_older_valid_reg & (|window_older_reg[31:1]);
 
   // The drain is timed from the first trigger, so a restart does not extend
   // it. The limit compare is registered to keep the subtractor out of the
@@ -234,24 +234,31 @@ module ksl_rollback (
   // Sequencer registers
   // ---------------------------------------------------------------------------
   wire [15:0] duration_inc;
+  wire [31:0] window_recent_dec;
+  wire [31:0] window_older_dec;
 
-  assign duration_inc = (duration_reg == 16'hFFFF) ? duration_reg : duration_reg + 16'd1;
+  assign duration_inc      = (duration_reg == 16'hFFFF) ? duration_reg : duration_reg + 16'd1;
+  assign window_recent_dec = window_recent_reg - {31'd0, |window_recent_reg};
+  assign window_older_dec  = window_older_reg - {31'd0, |window_older_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg          <= STATE_IDLE;
-      timer_reg          <= 16'd0;
-      duration_reg       <= 16'd0;
-      last_dur_reg       <= 16'd0;
-      hold_reg           <= 1'b0;
-      core_rst_reg       <= 1'b0;
-      resume_o           <= 1'b0;
-      escalate_reg       <= 1'b0;
-      escalate_cause_reg <= 4'd0;
-      drain_tmo_reg      <= 1'b0;
-      drain_expired_reg  <= 1'b0;
-      halt_tmo_reg       <= 1'b0;
-      restore_tmo_reg    <= 1'b0;
+      state_reg               <= STATE_IDLE;
+      timer_reg               <= 16'd0;
+      duration_reg            <= 16'd0;
+      last_dur_reg            <= 16'd0;
+      count_reg               <= 16'd0;
+      window_recent_valid_reg <= 1'b0;
+      window_older_valid_reg  <= 1'b0;
+      hold_reg                <= 1'b0;
+      core_rst_reg            <= 1'b0;
+      resume_o                <= 1'b0;
+      escalate_reg            <= 1'b0;
+      escalate_cause_reg      <= 4'd0;
+      drain_tmo_reg           <= 1'b0;
+      drain_expired_reg       <= 1'b0;
+      halt_tmo_reg            <= 1'b0;
+      restore_tmo_reg         <= 1'b0;
     end else begin
       state_reg <= state_next;
 
@@ -279,6 +286,16 @@ module ksl_rollback (
         last_dur_reg <= duration_reg;
       end
 
+      // Rollback count and window
+      if (begin_rollback && count_reg != 16'hFFFF) begin
+        count_reg <= count_reg + 16'd1;
+      end
+
+      if (begin_rollback) begin
+        window_recent_valid_reg <= 1'b1;
+        window_older_valid_reg  <= window_recent_valid_reg;
+      end
+
       // Core control
       hold_reg     <= (state_next != STATE_IDLE);
       core_rst_reg <= (state_next == STATE_RESET);
@@ -292,6 +309,16 @@ module ksl_rollback (
       drain_tmo_reg <= drain_timeout & (state_reg != STATE_FAIL);
       halt_tmo_reg <= halt_timeout;
       restore_tmo_reg <= restore_timeout;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (begin_rollback) begin
+      window_recent_reg <= rb_window_i;
+      window_older_reg  <= window_recent_dec;
+    end else begin
+      window_recent_reg <= window_recent_dec;
+      window_older_reg  <= window_older_dec;
     end
   end
 
@@ -344,11 +371,11 @@ module ksl_rollback (
   // event of the next cycle, which comes from the same upset.
   assign cmp_flush_o         = core_rst_reg | begin_rollback;
   assign src_escalate_o      = escalate_reg;
-  assign src_escalate_info_o = {count, 12'd0, escalate_cause_reg};
+  assign src_escalate_info_o = {count_reg, 12'd0, escalate_cause_reg};
   assign src_drain_tmo_o     = drain_tmo_reg;
   assign src_halt_tmo_o      = halt_tmo_reg;
   assign src_restore_tmo_o   = restore_tmo_reg;
-  assign rb_count_o          = count;
+  assign rb_count_o          = count_reg;
   assign rb_last_dur_o       = last_dur_reg;
 
 endmodule

@@ -93,6 +93,11 @@ module ksl_voter_restore (
   reg  [15:0] restore_timer_reg;
   reg  [15:0] duration_reg;
   reg  [15:0] last_dur_reg;
+  reg  [15:0] count_reg;
+  reg  [31:0] window_recent_reg;
+  reg  [31:0] window_older_reg;
+  reg         window_recent_valid_reg;
+  reg         window_older_valid_reg;
   reg         escalate_reg;
   reg  [ 3:0] escalate_cause_reg;
   reg         drain_tmo_reg;
@@ -100,7 +105,6 @@ module ksl_voter_restore (
   reg         halt_tmo_reg;
   reg         restore_tmo_reg;
   reg         restore_expired_reg;
-  wire [15:0] count;
   wire        stream_busy;
   wire        stream_live;
   wire        pc_written;
@@ -143,14 +147,10 @@ module ksl_voter_restore (
   assign restart = ((state_reg == STATE_HALT) & halt_timeout) | (held & restore_dis_i);
   assign begin_restore = start | restart;
 
-  ksl_restore_window u_window (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .begin_i (begin_restore),
-      .window_i(rb_window_i),
-      .hit_o   (window_hit),
-      .count_o (count)
-  );
+  // The older window counter is above one while the restore two back
+  // started fewer than rb_window_i cycles ago. The counters are not reset,
+  // their valid flags are.
+  assign window_hit = begin_restore & window_older_valid_reg & (|window_older_reg[31:1]);
 
   // Both limits are compared in a register, to keep the compare out of the
   // escalation path.
@@ -255,27 +255,60 @@ module ksl_voter_restore (
   // ---------------------------------------------------------------------------
   // Sequencer registers
   // ---------------------------------------------------------------------------
+  // Saturating decrement with a log-depth borrow network, as in the rollback
+  // sequencer, so the 32-bit window counters stay off the critical path.
+  function [31:0] saturating_dec;
+    input [31:0] value;
+    reg     [31:0] lower_zero;
+    reg     [31:0] level_next;
+    integer        level;
+    integer        index;
+    begin
+      lower_zero = {~value[30:0], 1'b1};
+      for (level = 1; level < 32; level = level * 2) begin
+        level_next = lower_zero;
+        for (index = level; index < 32; index = index + 1) begin
+          level_next[index] = lower_zero[index] & lower_zero[index-level];
+        end
+        lower_zero = level_next;
+      end
+
+      if (lower_zero[31] && !value[31]) begin
+        saturating_dec = 32'd0;
+      end else begin
+        saturating_dec = value ^ lower_zero;
+      end
+    end
+  endfunction
+
   wire [15:0] duration_inc;
+  wire [31:0] window_recent_dec;
+  wire [31:0] window_older_dec;
   wire        enter_restore;
 
-  assign duration_inc  = (duration_reg == 16'hFFFF) ? duration_reg : duration_reg + 16'd1;
-  assign enter_restore = (state_reg == STATE_HALT) & (state_next == STATE_RESTORE);
+  assign duration_inc      = (duration_reg == 16'hFFFF) ? duration_reg : duration_reg + 16'd1;
+  assign window_recent_dec = saturating_dec(window_recent_reg);
+  assign window_older_dec  = saturating_dec(window_older_reg);
+  assign enter_restore     = (state_reg == STATE_HALT) & (state_next == STATE_RESTORE);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg           <= STATE_IDLE;
-      timer_reg           <= 16'd0;
-      restore_timer_reg   <= 16'd0;
-      duration_reg        <= 16'd0;
-      last_dur_reg        <= 16'd0;
-      resume_o            <= 1'b0;
-      escalate_reg        <= 1'b0;
-      escalate_cause_reg  <= 4'd0;
-      drain_tmo_reg       <= 1'b0;
-      drain_expired_reg   <= 1'b0;
-      halt_tmo_reg        <= 1'b0;
-      restore_tmo_reg     <= 1'b0;
-      restore_expired_reg <= 1'b0;
+      state_reg               <= STATE_IDLE;
+      timer_reg               <= 16'd0;
+      restore_timer_reg       <= 16'd0;
+      duration_reg            <= 16'd0;
+      last_dur_reg            <= 16'd0;
+      count_reg               <= 16'd0;
+      window_recent_valid_reg <= 1'b0;
+      window_older_valid_reg  <= 1'b0;
+      resume_o                <= 1'b0;
+      escalate_reg            <= 1'b0;
+      escalate_cause_reg      <= 4'd0;
+      drain_tmo_reg           <= 1'b0;
+      drain_expired_reg       <= 1'b0;
+      halt_tmo_reg            <= 1'b0;
+      restore_tmo_reg         <= 1'b0;
+      restore_expired_reg     <= 1'b0;
     end else begin
       state_reg <= state_next;
 
@@ -308,6 +341,16 @@ module ksl_voter_restore (
         last_dur_reg <= duration_inc;
       end
 
+      // Restore count and window
+      if (begin_restore && count_reg != 16'hFFFF) begin
+        count_reg <= count_reg + 16'd1;
+      end
+
+      if (begin_restore) begin
+        window_recent_valid_reg <= 1'b1;
+        window_older_valid_reg  <= window_recent_valid_reg;
+      end
+
       resume_o <= (state_reg == STATE_FINISH) & (state_next == STATE_IDLE);
 
       // Collector sources
@@ -318,6 +361,16 @@ module ksl_voter_restore (
       drain_tmo_reg   <= drain_timeout & (state_reg != STATE_FAIL);
       halt_tmo_reg    <= halt_timeout;
       restore_tmo_reg <= restore_timeout & (state_reg != STATE_FAIL);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (begin_restore) begin
+      window_recent_reg <= rb_window_i;
+      window_older_reg  <= window_recent_dec;
+    end else begin
+      window_recent_reg <= window_recent_dec;
+      window_older_reg  <= window_older_dec;
     end
   end
 
@@ -369,11 +422,11 @@ module ksl_voter_restore (
   assign core_rst_o          = (state_reg == STATE_RESET) | (state_reg == STATE_FAIL);
   assign core_flush_o        = core_rst_o;
   assign src_escalate_o      = escalate_reg;
-  assign src_escalate_info_o = {count, 12'd0, escalate_cause_reg};
+  assign src_escalate_info_o = {count_reg, 12'd0, escalate_cause_reg};
   assign src_drain_tmo_o     = drain_tmo_reg;
   assign src_halt_tmo_o      = halt_tmo_reg;
   assign src_restore_tmo_o   = restore_tmo_reg;
-  assign rb_count_o          = count;
+  assign rb_count_o          = count_reg;
   assign rb_last_dur_o       = last_dur_reg;
 
 endmodule
