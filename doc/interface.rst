@@ -851,7 +851,7 @@ Source  Information word
 13      [4:0] level-1 subtree s, which holds leaves 4s to 4s+3
 14      [7:0] field, word or leaf index, [11:8] check (1 comparator, 2 ECC
         correction, 3 ECC detection, 4 loopback), [13:12] copy (0 in the dual
-        build)
+        build), [14] check not run
 16, 20  [5:0] field, [9:8] copy
 17      [5:0] field
 18      [9:0] the received packet {parity, kind, source}
@@ -976,10 +976,10 @@ the retire port and the halt acknowledge, and a channel is idle as defined in
 the compare section of Kaslo-DCLS Microarchitecture. An ECC check waits for a
 free SRAM cycle, because the write queue, the restore read-out and scrub keep
 priority. Both waits are bounded, as given under Checks not run. The bit
-position *p* is 0 after reset and steps by
-one, from 38 back to 0, at the end of every round. A loopback packet with
-another leaf's number does not end a loopback check, and one that arrives
-after its check was judged is ignored.
+position *p* is 0 after reset and steps by one, from 38 back to 0, at the
+end of every round. A loopback packet with another leaf's number does not
+end a loopback check, and one that arrives after its check was judged is
+ignored.
 
 A real difference in the flipped bit of the injected field, in the cycle of
 a comparator check, cancels the injection, so that check fails and raises
