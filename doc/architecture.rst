@@ -37,8 +37,8 @@ Shadow state               ``ksl_shadow``,                  Commit of the checke
                            ``ksl_shadow_store``,
                            ``ksl_secded_enc``,
                            ``ksl_secded_dec``
-Rollback sequencer         ``ksl_rollback``,                Freeze, reset, restore, drain, resume,
-                           ``ksl_restore_port``             escalation
+Rollback sequencer         ``ksl_rollback``                 Freeze, reset, restore, drain, resume,
+                                                            escalation
 Alarm network              ``ksl_alarm_tree``,              Leaf synchronizers, router tree,
                            ``ksl_alarm_router``,            heartbeat, level report, dead-link
                            ``ksl_alarm_leaf``               monitor, loopback sequencer, root
@@ -1583,17 +1583,6 @@ The window is kept by two saturating down-counters loaded with
 ``rb_window_i`` at each start and shifted by one start at the next. No
 subtraction of cycle stamps takes place. A window of 0 or 1 never escalates.
 
-The restore stream's ownership and the core write port (busy and live
-flags, pc written, write enables one cycle after each item, one address and
-one data register) sit in ``ksl_restore_port``, which the restore
-controller of the triple build instantiates as well. The step timer, the
-drain limit and the duration stay in each sequencer, because their timing at
-the ports differs between the builds. The count and the window counters also
-stay in each sequencer. As a module of their own they cost the sequencer
-about 20 to 50 cells in the per-unit synthesis, because the window hit and
-the restart decode can no longer be merged with the state logic, and that
-takes the sequencer past its area budget.
-
 Status
 ------
 
@@ -1635,8 +1624,8 @@ Input queues               ``ksl_gate_skid``                Readies toward core 
                                                             queued in front of the gate
 Commit gate                ``ksl_commit_gate``              Fed from the input queues, compare
                                                             inputs tied high, log port idle
-Restore controller         ``ksl_voter_restore``,           Quiesce, freeze, reset, restore, resume,
-                           ``ksl_restore_port``             escalation
+Restore controller         ``ksl_voter_restore``            Quiesce, freeze, reset, restore, resume,
+                                                            escalation
 Shadow state               ``ksl_shadow``                   Voted retire stream, no replay
 =========================  ===============================  =========================================
 
@@ -1793,8 +1782,7 @@ restore starts or restarts, and the voter reports no disagreement from the
 frame encoded in that cycle. The window, restore time-out, quiesce
 time-out and restore uncorrectable-word escalations follow the rollback
 sequencer's scheme, with the same window counters and escalation
-information. The stream ownership and the core write port are the rollback
-sequencer's module ``ksl_restore_port``.
+information.
 
 The quiesce point depends on the voted halt acknowledge and on the voted
 request stream only, never on one core's own view of its requests, so a

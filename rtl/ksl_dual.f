@@ -15,7 +15,6 @@ rtl/ksl_io_log.v
 rtl/ksl_shadow_store.v
 rtl/ksl_shadow_commit.v
 rtl/ksl_shadow.v
-rtl/ksl_restore_port.v
 rtl/ksl_rollback.v
 rtl/ksl_alarm_leaf.v
 rtl/ksl_alarm_router.v

@@ -20,7 +20,7 @@ module ksl_rollback (
     input  wire                       drain_done_i,
     input  wire                       departure_i,
     input  wire                       rs_ue_i,
-    output wire                       rs_start_o,
+    output reg                        rs_start_o,
     input  wire                       rs_valid_i,
     input  wire [                1:0] rs_kind_i,
     input  wire [`KSL_CSR_ADDR_W-1:0] rs_addr_i,
@@ -34,13 +34,13 @@ module ksl_rollback (
     output wire                       busy_o,
     output wire                       core_rst_o,
     output wire                       halt_req_o,
-    output wire                       reg_we_o,
+    output reg                        reg_we_o,
     output wire [`KSL_REG_ADDR_W-1:0] reg_addr_o,
     output wire [    `KSL_DATA_W-1:0] reg_data_o,
-    output wire                       csr_we_o,
+    output reg                        csr_we_o,
     output wire [`KSL_CSR_ADDR_W-1:0] csr_addr_o,
     output wire [    `KSL_DATA_W-1:0] csr_data_o,
-    output wire                       pc_we_o,
+    output reg                        pc_we_o,
     output wire [    `KSL_ADDR_W-1:0] pc_o,
     output wire                       src_escalate_o,
     output wire [    `KSL_INFO_W-1:0] src_escalate_info_o,
@@ -82,6 +82,8 @@ module ksl_rollback (
   reg  [31:0] window_older_reg;
   reg         window_recent_valid_reg;
   reg         window_older_valid_reg;
+  reg         stream_busy_reg;
+  reg         stream_live_reg;
   reg         hold_reg;
   reg         core_rst_reg;
   reg         escalate_reg;
@@ -90,9 +92,7 @@ module ksl_rollback (
   reg         drain_expired_reg;
   reg         halt_tmo_reg;
   reg         restore_tmo_reg;
-  wire        stream_busy;
-  wire        stream_live;
-  wire        pc_done;
+  reg         pc_done_reg;
 
   // ---------------------------------------------------------------------------
   // Triggers and conditions
@@ -149,7 +149,7 @@ module ksl_rollback (
   // that drops its halt acknowledge holds off the resume until the time-out.
   assign restore_step = (state_reg == STATE_RESTORE) | (state_reg == STATE_DRAIN);
   assign restore_timeout = restore_step & step_expired;
-  assign resume_ready = drain_done_i & (pc_done | pc_we_o) & halt_ack0_i & halt_ack1_i;
+  assign resume_ready = drain_done_i & (pc_done_reg | pc_we_o) & halt_ack0_i & halt_ack1_i;
 
   assign escalate = (state_reg != STATE_FAIL) &
       (window_hit | rs_ue_i | drain_timeout | departure_i | restore_timeout);
@@ -195,7 +195,7 @@ module ksl_rollback (
           state_next = STATE_FAIL;
         end else if (restart) begin
           state_next = STATE_RESET;
-        end else if (acks_ok && !stream_busy) begin
+        end else if (acks_ok && !stream_busy_reg) begin
           state_next = STATE_RESTORE;
         end
       end
@@ -205,7 +205,7 @@ module ksl_rollback (
           state_next = STATE_FAIL;
         end else if (restart) begin
           state_next = STATE_RESET;
-        end else if (rs_valid_i && rs_last_i && stream_live) begin
+        end else if (rs_valid_i && rs_last_i && stream_live_reg) begin
           state_next = STATE_DRAIN;
         end
       end
@@ -250,8 +250,11 @@ module ksl_rollback (
       count_reg               <= 16'd0;
       window_recent_valid_reg <= 1'b0;
       window_older_valid_reg  <= 1'b0;
+      stream_busy_reg         <= 1'b0;
+      stream_live_reg         <= 1'b0;
       hold_reg                <= 1'b0;
       core_rst_reg            <= 1'b0;
+      rs_start_o              <= 1'b0;
       resume_o                <= 1'b0;
       escalate_reg            <= 1'b0;
       escalate_cause_reg      <= 4'd0;
@@ -259,6 +262,7 @@ module ksl_rollback (
       drain_expired_reg       <= 1'b0;
       halt_tmo_reg            <= 1'b0;
       restore_tmo_reg         <= 1'b0;
+      pc_done_reg             <= 1'b0;
     end else begin
       state_reg <= state_next;
 
@@ -296,9 +300,29 @@ module ksl_rollback (
         window_older_valid_reg  <= window_recent_valid_reg;
       end
 
+      // Restore stream ownership
+      if (state_reg == STATE_HALT && state_next == STATE_RESTORE) begin
+        stream_busy_reg <= 1'b1;
+      end else if (rs_valid_i && rs_last_i) begin
+        stream_busy_reg <= 1'b0;
+      end
+
+      if (state_reg == STATE_HALT && state_next == STATE_RESTORE) begin
+        pc_done_reg <= 1'b0;
+      end else if (pc_we_o) begin
+        pc_done_reg <= 1'b1;
+      end
+
+      if (state_reg == STATE_HALT && state_next == STATE_RESTORE) begin
+        stream_live_reg <= 1'b1;
+      end else if ((rs_valid_i && rs_last_i) || state_next != STATE_RESTORE) begin
+        stream_live_reg <= 1'b0;
+      end
+
       // Core control
       hold_reg     <= (state_next != STATE_IDLE);
       core_rst_reg <= (state_next == STATE_RESET);
+      rs_start_o   <= (state_reg == STATE_HALT) & (state_next == STATE_RESTORE);
       resume_o     <= (state_reg == STATE_DRAIN) & (state_next == STATE_IDLE);
 
       // Collector sources
@@ -325,38 +349,40 @@ module ksl_rollback (
   // ---------------------------------------------------------------------------
   // Restore port
   // ---------------------------------------------------------------------------
-  wire enter_restore;
-  wire stream_stay;
-  wire stream_open;
+  // Stream items are forwarded one cycle after arrival. Items of a stream
+  // that a restart has orphaned are dropped, so a core in reset is never
+  // written.
+  wire forward;
 
-  assign enter_restore = (state_reg == STATE_HALT) & (state_next == STATE_RESTORE);
-  assign stream_stay   = (state_next == STATE_RESTORE);
-  assign stream_open   = (state_next == STATE_RESTORE) | (state_next == STATE_DRAIN);
+  assign forward = rs_valid_i & stream_live_reg & (state_next == STATE_RESTORE | state_next == STATE_DRAIN);
 
-  ksl_restore_port u_port (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start_i   (enter_restore),
-      .stay_i    (stream_stay),
-      .open_i    (stream_open),
-      .rs_start_o(rs_start_o),
-      .rs_valid_i(rs_valid_i),
-      .rs_kind_i (rs_kind_i),
-      .rs_addr_i (rs_addr_i),
-      .rs_data_i (rs_data_i),
-      .rs_last_i (rs_last_i),
-      .busy_o    (stream_busy),
-      .live_o    (stream_live),
-      .pc_done_o (pc_done),
-      .reg_we_o  (reg_we_o),
-      .reg_addr_o(reg_addr_o),
-      .reg_data_o(reg_data_o),
-      .csr_we_o  (csr_we_o),
-      .csr_addr_o(csr_addr_o),
-      .csr_data_o(csr_data_o),
-      .pc_we_o   (pc_we_o),
-      .pc_o      (pc_o)
-  );
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reg_we_o <= 1'b0;
+      csr_we_o <= 1'b0;
+      pc_we_o  <= 1'b0;
+    end else begin
+      reg_we_o <= forward & (rs_kind_i == `KSL_RS_GPR);
+      csr_we_o <= forward & (rs_kind_i == `KSL_RS_CSR);
+      pc_we_o  <= forward & (rs_kind_i == `KSL_RS_PC);
+    end
+  end
+
+  // One address and one data register serve all three write ports, because
+  // at most one write enable is high in a cycle.
+  reg [`KSL_CSR_ADDR_W-1:0] item_addr_reg;
+  reg [    `KSL_DATA_W-1:0] item_data_reg;
+
+  always @(posedge clk) begin
+    item_addr_reg <= rs_addr_i;
+    item_data_reg <= rs_data_i;
+  end
+
+  assign reg_addr_o          = item_addr_reg[`KSL_REG_ADDR_W-1:0];
+  assign reg_data_o          = item_data_reg;
+  assign csr_addr_o          = item_addr_reg;
+  assign csr_data_o          = item_data_reg;
+  assign pc_o                = item_data_reg;
 
   // ---------------------------------------------------------------------------
   // Outputs

@@ -30,7 +30,7 @@ module ksl_voter_restore (
     input  wire                       halt_ack2_i,
     // restore stream
     input  wire                       rs_ue_i,
-    output wire                       rs_start_o,
+    output reg                        rs_start_o,
     input  wire                       rs_valid_i,
     input  wire [                1:0] rs_kind_i,
     input  wire [`KSL_CSR_ADDR_W-1:0] rs_addr_i,
@@ -46,13 +46,13 @@ module ksl_voter_restore (
     output wire                       held_o,
     output wire                       core_rst_o,
     output wire                       halt_req_o,
-    output wire                       reg_we_o,
+    output reg                        reg_we_o,
     output wire [`KSL_REG_ADDR_W-1:0] reg_addr_o,
     output wire [    `KSL_DATA_W-1:0] reg_data_o,
-    output wire                       csr_we_o,
+    output reg                        csr_we_o,
     output wire [`KSL_CSR_ADDR_W-1:0] csr_addr_o,
     output wire [    `KSL_DATA_W-1:0] csr_data_o,
-    output wire                       pc_we_o,
+    output reg                        pc_we_o,
     output wire [    `KSL_ADDR_W-1:0] pc_o,
     // collector sources and status
     output wire                       src_escalate_o,
@@ -96,8 +96,9 @@ module ksl_voter_restore (
   reg  [15:0] count_reg;
   reg  [31:0] window_recent_reg;
   reg  [31:0] window_older_reg;
-  reg         window_recent_valid_reg;
-  reg         window_older_valid_reg;
+  reg         stream_busy_reg;
+  reg         stream_live_reg;
+  reg         pc_written_reg;
   reg         escalate_reg;
   reg  [ 3:0] escalate_cause_reg;
   reg         drain_tmo_reg;
@@ -105,9 +106,6 @@ module ksl_voter_restore (
   reg         halt_tmo_reg;
   reg         restore_tmo_reg;
   reg         restore_expired_reg;
-  wire        stream_busy;
-  wire        stream_live;
-  wire        pc_written;
 
   // ---------------------------------------------------------------------------
   // Triggers and conditions
@@ -148,9 +146,8 @@ module ksl_voter_restore (
   assign begin_restore = start | restart;
 
   // The older window counter is above one while the restore two back
-  // started fewer than rb_window_i cycles ago. The counters are not reset,
-  // their valid flags are.
-  assign window_hit = begin_restore & window_older_valid_reg & (|window_older_reg[31:1]);
+  // started fewer than rb_window_i cycles ago.
+  assign window_hit = begin_restore & (|window_older_reg[31:1]);
 
   // Both limits are compared in a register, to keep the compare out of the
   // escalation path.
@@ -217,7 +214,7 @@ module ksl_voter_restore (
           state_next = STATE_FAIL;
         end else if (restart) begin
           state_next = STATE_RESET;
-        end else if (acks_ok && !stream_busy) begin
+        end else if (acks_ok && !stream_busy_reg) begin
           state_next = STATE_RESTORE;
         end
       end
@@ -227,7 +224,7 @@ module ksl_voter_restore (
           state_next = STATE_FAIL;
         end else if (restart) begin
           state_next = STATE_RESET;
-        end else if (rs_valid_i && rs_last_i && stream_live) begin
+        end else if (rs_valid_i && rs_last_i && stream_live_reg) begin
           state_next = STATE_FINISH;
         end
       end
@@ -237,7 +234,7 @@ module ksl_voter_restore (
           state_next = STATE_FAIL;
         end else if (restart) begin
           state_next = STATE_RESET;
-        end else if (pc_written && drain_done_i && acks_all) begin
+        end else if (pc_written_reg && drain_done_i && acks_all) begin
           state_next = STATE_IDLE;
         end
       end
@@ -293,22 +290,26 @@ module ksl_voter_restore (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg               <= STATE_IDLE;
-      timer_reg               <= 16'd0;
-      restore_timer_reg       <= 16'd0;
-      duration_reg            <= 16'd0;
-      last_dur_reg            <= 16'd0;
-      count_reg               <= 16'd0;
-      window_recent_valid_reg <= 1'b0;
-      window_older_valid_reg  <= 1'b0;
-      resume_o                <= 1'b0;
-      escalate_reg            <= 1'b0;
-      escalate_cause_reg      <= 4'd0;
-      drain_tmo_reg           <= 1'b0;
-      drain_expired_reg       <= 1'b0;
-      halt_tmo_reg            <= 1'b0;
-      restore_tmo_reg         <= 1'b0;
-      restore_expired_reg     <= 1'b0;
+      state_reg           <= STATE_IDLE;
+      timer_reg           <= 16'd0;
+      restore_timer_reg   <= 16'd0;
+      duration_reg        <= 16'd0;
+      last_dur_reg        <= 16'd0;
+      count_reg           <= 16'd0;
+      window_recent_reg   <= 32'd0;
+      window_older_reg    <= 32'd0;
+      stream_busy_reg     <= 1'b0;
+      stream_live_reg     <= 1'b0;
+      pc_written_reg      <= 1'b0;
+      rs_start_o          <= 1'b0;
+      resume_o            <= 1'b0;
+      escalate_reg        <= 1'b0;
+      escalate_cause_reg  <= 4'd0;
+      drain_tmo_reg       <= 1'b0;
+      drain_expired_reg   <= 1'b0;
+      halt_tmo_reg        <= 1'b0;
+      restore_tmo_reg     <= 1'b0;
+      restore_expired_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
 
@@ -347,11 +348,34 @@ module ksl_voter_restore (
       end
 
       if (begin_restore) begin
-        window_recent_valid_reg <= 1'b1;
-        window_older_valid_reg  <= window_recent_valid_reg;
+        window_recent_reg <= rb_window_i;
+        window_older_reg  <= window_recent_dec;
+      end else begin
+        window_recent_reg <= window_recent_dec;
+        window_older_reg  <= window_older_dec;
       end
 
-      resume_o <= (state_reg == STATE_FINISH) & (state_next == STATE_IDLE);
+      // Restore stream ownership
+      if (enter_restore) begin
+        stream_busy_reg <= 1'b1;
+      end else if (rs_valid_i && rs_last_i) begin
+        stream_busy_reg <= 1'b0;
+      end
+
+      if (enter_restore) begin
+        stream_live_reg <= 1'b1;
+      end else if ((rs_valid_i && rs_last_i) || state_next != STATE_RESTORE) begin
+        stream_live_reg <= 1'b0;
+      end
+
+      if (enter_restore) begin
+        pc_written_reg <= 1'b0;
+      end else if (pc_we_o) begin
+        pc_written_reg <= 1'b1;
+      end
+
+      rs_start_o   <= enter_restore;
+      resume_o     <= (state_reg == STATE_FINISH) & (state_next == STATE_IDLE);
 
       // Collector sources
       escalate_reg <= escalate;
@@ -364,49 +388,44 @@ module ksl_voter_restore (
     end
   end
 
-  always @(posedge clk) begin
-    if (begin_restore) begin
-      window_recent_reg <= rb_window_i;
-      window_older_reg  <= window_recent_dec;
-    end else begin
-      window_recent_reg <= window_recent_dec;
-      window_older_reg  <= window_older_dec;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Restore port
   // ---------------------------------------------------------------------------
-  wire stream_stay;
-  wire stream_open;
+  // Stream items are forwarded one cycle after arrival. Items of a stream
+  // that a restart has orphaned are dropped, so a core in reset is never
+  // written.
+  wire forward;
 
-  assign stream_stay = (state_next == STATE_RESTORE);
-  assign stream_open = (state_next == STATE_RESTORE) | (state_next == STATE_FINISH);
+  assign forward = rs_valid_i & stream_live_reg &
+                   (state_next == STATE_RESTORE | state_next == STATE_FINISH);
 
-  ksl_restore_port u_port (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start_i   (enter_restore),
-      .stay_i    (stream_stay),
-      .open_i    (stream_open),
-      .rs_start_o(rs_start_o),
-      .rs_valid_i(rs_valid_i),
-      .rs_kind_i (rs_kind_i),
-      .rs_addr_i (rs_addr_i),
-      .rs_data_i (rs_data_i),
-      .rs_last_i (rs_last_i),
-      .busy_o    (stream_busy),
-      .live_o    (stream_live),
-      .pc_done_o (pc_written),
-      .reg_we_o  (reg_we_o),
-      .reg_addr_o(reg_addr_o),
-      .reg_data_o(reg_data_o),
-      .csr_we_o  (csr_we_o),
-      .csr_addr_o(csr_addr_o),
-      .csr_data_o(csr_data_o),
-      .pc_we_o   (pc_we_o),
-      .pc_o      (pc_o)
-  );
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reg_we_o <= 1'b0;
+      csr_we_o <= 1'b0;
+      pc_we_o  <= 1'b0;
+    end else begin
+      reg_we_o <= forward & (rs_kind_i == `KSL_RS_GPR);
+      csr_we_o <= forward & (rs_kind_i == `KSL_RS_CSR);
+      pc_we_o  <= forward & (rs_kind_i == `KSL_RS_PC);
+    end
+  end
+
+  // One address and one data register serve the three write ports, because
+  // at most one write enable is high in a cycle.
+  reg [`KSL_CSR_ADDR_W-1:0] item_addr_reg;
+  reg [    `KSL_DATA_W-1:0] item_data_reg;
+
+  always @(posedge clk) begin
+    item_addr_reg <= rs_addr_i;
+    item_data_reg <= rs_data_i;
+  end
+
+  assign reg_addr_o          = item_addr_reg[`KSL_REG_ADDR_W-1:0];
+  assign reg_data_o          = item_data_reg;
+  assign csr_addr_o          = item_addr_reg;
+  assign csr_data_o          = item_data_reg;
+  assign pc_o                = item_data_reg;
 
   // ---------------------------------------------------------------------------
   // Outputs
