@@ -2532,8 +2532,11 @@ File                            Plusarg                         Fault
                                                                 ECC request
 ==============================  ==============================  ==============================================
 
-The two waits are forced in ``dv/faults/triple`` for the triple build (``ksl_fault_st_busy_triple.sv``) as
-well, bound into ``ksl_triple_top``.
+The two waits are forced for the triple build as well, by
+``dv/faults/triple/ksl_fault_st_busy_triple.sv`` bound into
+``ksl_triple_top``. The instruction wait is forced on the idle flag of the
+compare (the voter), which then no longer follows the valids, so the compare
+checker's idle assertion stands down in that run.
 
 Limitations
 -----------
@@ -2541,12 +2544,13 @@ Limitations
 Only the lowest bit of each field is flipped, so the compare of every other
 bit is never exercised by the self-test. Walking the flipped bit through
 every field would cost about 1,000 cells in the compare, the voter and the
-self-test, which the area target does not allow. The compare takes ``st_hit_o`` from
-the inverse of the unflipped lowest-bit compare, so a lowest-bit compare
-stuck at equal still produces the hit, and the comparator check does not find
-the fault of ``ksl_fault_cmp_stuck.sv``. The ECC checks find a decoder that
-no longer corrects only in rounds whose bit position falls on a data bit
-(positions 0 to 31), which includes the first round after reset.
+self-test, which the area target does not allow. The compare takes
+``st_hit_o`` from the inverse of the unflipped lowest-bit compare, so a
+lowest-bit compare stuck at equal still produces the hit, and the comparator
+check does not find the fault of ``ksl_fault_cmp_stuck.sv``. The ECC checks
+find a decoder that no longer corrects only in rounds whose bit position
+falls on a data bit (positions 0 to 31), which includes the first round
+after reset.
 
 Configuration Unit
 ==================
