@@ -57,10 +57,14 @@ module ksl_shadow_commit #(
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam integer RQ_DEPTH = 6;
-  localparam integer RQ_IDX_W = 3;
-  localparam integer RQ_CNT_W = 3;
+  // Record queue depth: the watermark, the records already retired by core 0
+  // when the throttle reaches it, and the records a core may retire after its
+  // last instruction beat.
   localparam integer RQ_MARK = 2;
+  localparam integer RQ_PIPE = 3;
+  localparam integer RQ_DEPTH = RQ_MARK + RQ_PIPE + `KSL_RETIRE_AHEAD;
+  localparam integer RQ_IDX_W = 4;
+  localparam integer RQ_CNT_W = 4;
   localparam integer RQ_LAST = RQ_DEPTH - 1;
 
   localparam integer SEQ_W = `KSL_SEQ_W;
@@ -79,18 +83,20 @@ module ksl_shadow_commit #(
   localparam integer R_TRAP = `KSL_CO_R_TRAP - `KSL_CO_R_VALID;
   localparam integer R_CAUSE = `KSL_CO_R_CAUSE - `KSL_CO_R_VALID;
 
-  // Queue entry flags
-  localparam integer F_RD_WE = 0;
-  localparam integer F_CSR_WE = 1;
-  localparam integer F_CSR_UNSH = 2;
-  localparam integer F_TRAP = 3;
-  localparam integer F_HALT = 4;
-  localparam integer F_WFI = 5;
-  localparam integer F_MRET = 6;
-  localparam integer F_STORE = 7;
-  localparam integer F_LOAD = 8;
-  localparam integer F_PC_EQ = 9;
-  localparam integer FLAG_N = 10;
+  // Record kinds
+  localparam integer KIND_W = 3;
+  localparam [KIND_W-1:0] KIND_PLAIN = 3'd0;
+  localparam [KIND_W-1:0] KIND_LOAD = 3'd1;
+  localparam [KIND_W-1:0] KIND_STORE = 3'd2;
+  localparam [KIND_W-1:0] KIND_WFI = 3'd3;
+  localparam [KIND_W-1:0] KIND_MRET = 3'd4;
+  localparam [KIND_W-1:0] KIND_TRAP = 3'd5;
+  localparam [KIND_W-1:0] KIND_HALT = 3'd6;
+
+  // CSR write codes: a table index, an unshadowed CSR or none
+  localparam [3:0] CSR_LAST_IDX = 4'd8;
+  localparam [3:0] CSR_UNSH = 4'd14;
+  localparam [3:0] CSR_NONE = 4'd15;
 
   // Table indices with side effects in the protected registers
   localparam [3:0] CSR_IDX_MSTATUS = 4'd0;
@@ -134,11 +140,28 @@ module ksl_shadow_commit #(
   wire insn_load = insn_full ? (rec_insn[6:0] == 7'b0000011) : (insn_c_mem & insn_c_word);
   wire insn_store = insn_full ? (rec_insn[6:0] == 7'b0100011) : (insn_c_mem & insn_c_store);
 
-  wire rec_load = ~rec_trap & insn_load;
   wire rec_store = ~rec_trap & insn_store;
   wire rec_wfi = ~rec_trap & (rec_insn == `KSL_INSN_WFI);
-  wire rec_mret = ~rec_trap & (rec_insn == `KSL_INSN_MRET);
-  wire rec_rd_we = ~rec_trap & (rec_rd != {`KSL_REG_ADDR_W{1'b0}});
+
+  reg [KIND_W-1:0] rec_kind;
+
+  always @(*) begin
+    if (rec_halt) begin
+      rec_kind = KIND_HALT;
+    end else if (rec_entry) begin
+      rec_kind = KIND_TRAP;
+    end else if (insn_load) begin
+      rec_kind = KIND_LOAD;
+    end else if (insn_store) begin
+      rec_kind = KIND_STORE;
+    end else if (rec_wfi) begin
+      rec_kind = KIND_WFI;
+    end else if (rec_insn == `KSL_INSN_MRET) begin
+      rec_kind = KIND_MRET;
+    end else begin
+      rec_kind = KIND_PLAIN;
+    end
+  end
 
   // Shadowed CSR table
   reg [3:0] rec_csr_idx;
@@ -163,24 +186,15 @@ module ksl_shadow_commit #(
     endcase
   end
 
-  wire rec_csr_write = ~rec_trap & rec_csr_we & rec_csr_hit;
   wire rec_csr_unsh = ~rec_trap & rec_csr_we & ~rec_csr_hit;
+  wire [3:0] rec_csr_code = (rec_trap | ~rec_csr_we) ? CSR_NONE :
+                            rec_csr_hit ? rec_csr_idx : CSR_UNSH;
 
-  wire [FLAG_N-1:0] rec_flags;
-
-  assign rec_flags[F_RD_WE]    = rec_rd_we;
-  assign rec_flags[F_CSR_WE]   = rec_csr_write;
-  assign rec_flags[F_CSR_UNSH] = rec_csr_unsh;
-  assign rec_flags[F_TRAP]     = rec_entry;
-  assign rec_flags[F_HALT]     = rec_halt;
-  assign rec_flags[F_WFI]      = rec_wfi;
-  assign rec_flags[F_MRET]     = rec_mret;
-  assign rec_flags[F_STORE]    = rec_store;
-  assign rec_flags[F_LOAD]     = rec_load;
-  assign rec_flags[F_PC_EQ]    = rec_pc_eq_i;
+  // A trap or halt record never writes a register, so rd is kept as x0.
+  wire [`KSL_REG_ADDR_W-1:0] rec_rd_store = rec_trap ? {`KSL_REG_ADDR_W{1'b0}} : rec_rd;
 
   // The gate counts these against its write entries, commit or not.
-  assign store_checked_o       = rec_valid_i & rec_checked_i & rec_store;
+  assign store_checked_o = rec_valid_i & rec_checked_i & rec_store;
 
   // ---------------------------------------------------------------------------
   // Commit stop
@@ -201,9 +215,10 @@ module ksl_shadow_commit #(
   wire [`KSL_ADDR_W-1:0] q_pc[0:RQ_DEPTH-1];
   wire [`KSL_REG_ADDR_W-1:0] q_rd[0:RQ_DEPTH-1];
   wire [DATA_W-1:0] q_rd_data[0:RQ_DEPTH-1];
-  wire [3:0] q_csr_idx[0:RQ_DEPTH-1];
+  wire [3:0] q_csr_code[0:RQ_DEPTH-1];
   wire [DATA_W-1:0] q_csr_data[0:RQ_DEPTH-1];
-  wire [FLAG_N-1:0] q_flags[0:RQ_DEPTH-1];
+  wire [KIND_W-1:0] q_kind[0:RQ_DEPTH-1];
+  wire q_pc_eq[0:RQ_DEPTH-1];
 
   reg [RQ_IDX_W-1:0] rq_head_reg;
   reg [RQ_IDX_W-1:0] rq_tail_reg;
@@ -219,25 +234,25 @@ module ksl_shadow_commit #(
 
   wire head_valid = (rq_count_reg != {RQ_CNT_W{1'b0}});
   wire next_in_queue = (rq_count_reg > {{(RQ_CNT_W - 1) {1'b0}}, 1'b1});
-  wire [FLAG_N-1:0] head_flags = q_flags[rq_head_reg];
+  wire [KIND_W-1:0] head_kind = q_kind[rq_head_reg];
   wire [`KSL_ADDR_W-1:0] head_pc = q_pc[rq_head_reg];
   wire [`KSL_REG_ADDR_W-1:0] head_rd = q_rd[rq_head_reg];
   wire [DATA_W-1:0] head_rd_data = q_rd_data[rq_head_reg];
-  wire [3:0] head_csr_idx = q_csr_idx[rq_head_reg];
+  wire [3:0] head_csr_code = q_csr_code[rq_head_reg];
   wire [DATA_W-1:0] head_csr_data = q_csr_data[rq_head_reg];
   wire [`KSL_CAUSE_W-1:0] head_cause = head_rd_data[`KSL_CAUSE_W-1:0];
   wire [`KSL_CSR_ADDR_W-1:0] head_csr_addr = head_csr_data[`KSL_CSR_ADDR_W-1:0];
 
-  wire head_trap = head_flags[F_TRAP];
-  wire head_halt = head_flags[F_HALT];
-  wire head_wfi = head_flags[F_WFI];
-  wire head_mret = head_flags[F_MRET];
-  wire head_store = head_flags[F_STORE];
-  wire head_load = head_flags[F_LOAD];
+  wire head_trap = (head_kind == KIND_TRAP);
+  wire head_halt = (head_kind == KIND_HALT);
+  wire head_wfi = (head_kind == KIND_WFI);
+  wire head_mret = (head_kind == KIND_MRET);
+  wire head_store = (head_kind == KIND_STORE);
+  wire head_load = (head_kind == KIND_LOAD);
   wire head_nmi = head_trap & (head_cause == `KSL_CAUSE_NMI);
 
   // The arriving record confirms a lone head in the same cycle.
-  wire next_confirms = next_in_queue ? q_flags[next_idx][F_PC_EQ] : (push & rec_pc_eq_i);
+  wire next_confirms = next_in_queue ? q_pc_eq[next_idx] : (push & rec_pc_eq_i);
   wire [`KSL_ADDR_W-1:0] next_pc = next_in_queue ? q_pc[next_idx] : rec_pc;
 
   // ---------------------------------------------------------------------------
@@ -349,9 +364,10 @@ module ksl_shadow_commit #(
   wire store_logged = replay_active_reg & ~ksl_seq_older(mem_count_reg, replay_seq_reg);
   wire store_ready = store_taken & ~store_logged;
 
-  wire head_rd_we = head_flags[F_RD_WE];
-  wire head_csr_we = head_flags[F_CSR_WE];
-  wire head_csr_unsh = head_flags[F_CSR_UNSH];
+  wire head_rd_we = (head_rd != {`KSL_REG_ADDR_W{1'b0}});
+  wire head_csr_we = (head_csr_code <= CSR_LAST_IDX);
+  wire head_csr_unsh = (head_csr_code == CSR_UNSH);
+  wire [3:0] head_csr_idx = head_csr_code;
 
   wire [1:0] head_need = head_trap ? 2'd3 : ({1'b0, head_rd_we} + {1'b0, head_csr_we});
   // A queue write leaving this cycle makes room for this commit.
@@ -474,9 +490,9 @@ module ksl_shadow_commit #(
 
   always @(*) begin
     if (pop) begin
-      head_trap_next = next_in_queue ? q_flags[next_idx][F_TRAP] : rec_flags[F_TRAP];
+      head_trap_next = next_in_queue ? (q_kind[next_idx] == KIND_TRAP) : rec_entry;
     end else begin
-      head_trap_next = head_valid ? head_trap : rec_flags[F_TRAP];
+      head_trap_next = head_valid ? head_trap : rec_entry;
     end
   end
 
@@ -549,8 +565,8 @@ module ksl_shadow_commit #(
   end
 
   // Record payload, one clock gate per entry
-  wire [DATA_W-1:0] rec_rd_store = rec_entry ? {{(DATA_W - `KSL_CAUSE_W) {1'b0}}, rec_cause} :
-                                   rec_rd_data;
+  wire [DATA_W-1:0] rec_data_store = rec_entry ? {{(DATA_W - `KSL_CAUSE_W) {1'b0}}, rec_cause} :
+                                     rec_rd_data;
   wire [DATA_W-1:0] rec_csr_store = rec_csr_unsh ?
                                     {{(DATA_W - `KSL_CSR_ADDR_W) {1'b0}}, rec_csr_addr} :
                                     rec_csr_data;
@@ -569,25 +585,28 @@ module ksl_shadow_commit #(
       reg [`KSL_ADDR_W-1:0] pc_reg;
       reg [`KSL_REG_ADDR_W-1:0] rd_reg;
       reg [DATA_W-1:0] rd_data_reg;
-      reg [3:0] csr_idx_reg;
+      reg [3:0] csr_code_reg;
       reg [DATA_W-1:0] csr_data_reg;
-      reg [FLAG_N-1:0] flags_reg;
+      reg [KIND_W-1:0] kind_reg;
+      reg pc_eq_reg;
 
       always @(posedge entry_clk) begin
         pc_reg       <= rec_pc;
-        rd_reg       <= rec_rd;
-        rd_data_reg  <= rec_rd_store;
-        csr_idx_reg  <= rec_csr_idx;
+        rd_reg       <= rec_rd_store;
+        rd_data_reg  <= rec_data_store;
+        csr_code_reg <= rec_csr_code;
         csr_data_reg <= rec_csr_store;
-        flags_reg    <= rec_flags;
+        kind_reg     <= rec_kind;
+        pc_eq_reg    <= rec_pc_eq_i;
       end
 
       assign q_pc[g]       = pc_reg;
       assign q_rd[g]       = rd_reg;
       assign q_rd_data[g]  = rd_data_reg;
-      assign q_csr_idx[g]  = csr_idx_reg;
+      assign q_csr_code[g] = csr_code_reg;
       assign q_csr_data[g] = csr_data_reg;
-      assign q_flags[g]    = flags_reg;
+      assign q_kind[g]     = kind_reg;
+      assign q_pc_eq[g]    = pc_eq_reg;
     end
   endgenerate
 

@@ -27,8 +27,9 @@ module ksl_shadow_sva (
     input logic                        head_store,
     input logic                        head_trap,
     input logic                        vector_valid,
-    input logic [                 2:0] rq_count,
+    input logic [                 3:0] rq_count,
     input logic                        rq_high,
+    input logic                        overflow,
     // store
     input logic                        wq_high_o,
     input logic                        rs_valid_o,
@@ -74,6 +75,12 @@ module ksl_shadow_sva (
   localparam logic [2:0] SC_EVAL = 3'd3;
   localparam logic [2:0] RD_SELFTEST = 3'd6;
   localparam int DATA_W = `KSL_ECC_DATA_W;
+
+  // Record queue: the watermark, three records retired by core 0 before the
+  // throttle reaches it, and the contract's records after the last fetch beat
+  localparam int RQ_MARK = 2;
+  localparam int RQ_AFTER_MARK = 3 + `KSL_RETIRE_AHEAD;
+  localparam int RQ_DEPTH = RQ_MARK + RQ_AFTER_MARK;
 
   // Rows of the check matrix, as the specification lists them
   localparam logic [DATA_W-1:0] ROWS[7] = '{
@@ -141,7 +148,40 @@ module ksl_shadow_sva (
                    commit_enable_i && rec_valid_i && !rec_checked_i |=> stop || !commit_enable_i);
 
   a_record_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_count <= 3'd6);
+  assert property (@(posedge clk) disable iff (!rst_n) {28'd0, rq_count} <= RQ_DEPTH);
+
+  // ---------------------------------------------------------------------------
+  // Conforming core
+  // ---------------------------------------------------------------------------
+  // A core that keeps the retire-after-fetch rule stops retiring at most
+  // RETIRE_AHEAD records after the last instruction beat it took, and it
+  // takes no new beat from the cycle in which wq_high_o is high. The records
+  // it retired in the three cycles before are still on their way, so at most
+  // RQ_AFTER_MARK records reach the unit in cycles in which wq_high_o stays
+  // high. This assumes that the core takes a beat shown to it in the cycle it
+  // is shown, as every stand-in does. A beat shown before the throttle and
+  // taken later would allow another RETIRE_AHEAD records. A run that breaks
+  // the bound is outside the contract until the queue is next emptied, and
+  // only the overflow source applies to it.
+  logic [4:0] after_mark;
+  logic       outside;
+
+  wire        arrival = rec_valid_i && commit_enable_i;
+  wire        outside_now = outside || (arrival && wq_high_o && {27'd0, after_mark} >= RQ_AFTER_MARK);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      after_mark <= '0;
+      outside    <= 1'b0;
+    end else begin
+      if (!wq_high_o) after_mark <= '0;
+      else if (arrival && after_mark != '1) after_mark <= after_mark + 5'd1;
+      outside <= commit_enable_i && outside_now;
+    end
+  end
+
+  a_no_overflow_conforming :
+  assert property (@(posedge clk) disable iff (!rst_n) overflow |-> outside_now);
 
   a_push_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -311,6 +351,7 @@ bind ksl_shadow ksl_shadow_sva u_ksl_shadow_sva (
     .vector_valid      (u_commit.vector_valid_reg),
     .rq_count          (u_commit.rq_count_reg),
     .rq_high           (rq_high),
+    .overflow          (u_commit.overflow),
     .wq_high_o         (wq_high_o),
     .rs_valid_o        (rs_valid_o),
     .rs_last_o         (rs_last_o),
