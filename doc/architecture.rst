@@ -1037,7 +1037,7 @@ Commit
 ------
 
 The unit takes the compare unit's retire stream of cycle t+3. A checked record
-enters a record queue of 6 entries. It commits when its next pc is confirmed,
+enters a record queue of 13 entries. It commits when its next pc is confirmed,
 in program order, one record per cycle, by the rules below.
 
 ==============================  ===============================================
@@ -1203,23 +1203,82 @@ three entries per cycle and writes one per cycle. A commit waits at the head of
 the record queue until the write queue has room for all its writes, counting an
 entry leaving in the same cycle. ``wq_high_o`` is registered and is high in the
 cycle after the write queue's next fill reaches 2 entries, after the record
-queue's next fill reaches 2 records, and during the reset fill. A checked
-record that arrives while the record queue is full raises the write-queue
-overflow source, and commit then stops as for an unchecked record.
+queue's next fill reaches 2 records, and during the reset fill. The gate
+withholds instruction read data toward core 0 in every cycle in which
+``wq_high_o`` is high, except a beat that it has already shown.
 
 A store never waits for its write to be accepted, because a conforming core
 retires it no earlier than the cycle after acceptance. A record therefore
 waits only for its confirming record, for a trap entry's vector (one cycle),
 for room in the write queue and, during replay, for the log to take a
 re-executed store. A trap entry's three writes need a write queue with at
-most one entry left, counting the one written in that cycle. The record queue
-holds the 2 records of the watermark plus the records that arrive before the
-throttle stops the cores, which can be four or more because a core keeps
-retiring the instructions that it has already fetched. In the top-level
-directed tests the record queue held at most 2 records and the write queue at
-most 3 entries. In the 10,000-upset campaign a record queue of 4 entries
-overflowed in 4 runs, and the sizes given here (6 records, 4 writes) gave no
-overflow.
+most one entry left, counting the one written in that cycle.
+
+Queue depths
+------------
+
+The write queue cannot overflow, because a commit waits for room in it. Its 4
+entries take the largest commit, a trap entry with three writes, while one
+earlier write is still waiting, so a trap entry waits at most one cycle for
+room behind any single commit.
+
+The record queue is sized for a commit that is held for as long as records
+arrive, as during replay when a store waits for the log. Records then arrive
+until the retire-after-fetch rule of the core contract stops the cores. The
+terms of the bound are listed in the table below, counted from the first cycle
+*s* in which ``wq_high_o`` is high because the record queue holds 2 records.
+
+==========================================  =======  =======
+Term                                        Cycles   Records
+==========================================  =======  =======
+Watermark, records queued in cycle *s*               2
+Compare, records of core 0's cycles *s-3*   3        3
+to *s-1*, seen in *s* to *s+2*
+Throttle to core 0: the gate withholds      0        0
+fetch data in *s*, so core 0 takes its
+last beat in *s-1* at the latest
+Throttle to core 1: core 1 takes the same   2        0
+beats two cycles later and retires the
+same records two cycles later
+``RETIRE_AHEAD``, records after the last             8
+beat
+Sum                                                  13
+==========================================  =======  =======
+
+A record retired in the cycle of a beat is counted against the beat before
+it, which is the reading that allows the most records. The record queue
+therefore has 13 entries, and the 14th record of a held commit overflows it.
+
+The bound assumes that a core takes an instruction beat in the cycle it is
+shown. A beat shown in *s-1* and not taken stays shown while ``wq_high_o`` is
+high, and a core that takes it later may retire another ``RETIRE_AHEAD``
+records, which a queue of 13 entries does not hold when commit is held.
+
+A queued record keeps the fields listed below, 109 bits in all. A record with
+a register and a CSR write keeps both values in its one entry, because split
+records would need twice the entries behind the watermark.
+
+============  ====  ========================================================
+Field         Bits  Content
+============  ====  ========================================================
+pc            32    Record pc, the confirmed next pc of the record before
+rd            5     Destination register, x0 when none and for a trap or halt
+rd data       32    Register value, or the cause of a trap entry
+CSR code      4     Table index 0 to 8, 14 for an unshadowed CSR, 15 for none
+CSR data      32    New CSR value, the address of an unshadowed CSR, or the
+                    mtval of a trap entry
+Kind          3     Instruction, load, store, ``wfi``, ``mret``, trap entry
+                    or halt
+pc equal      1     The record's pc field compared equal in both copies
+============  ====  ========================================================
+
+A checked record that arrives while the record queue holds 13 records raises
+the write-queue overflow source (5) with information word 0. The record is
+dropped, and commit stops as for an unchecked record: neither the queued
+records nor later ones commit, and the shadow state keeps the last committed
+record. The queue is emptied when ``commit_enable_i`` goes low, and commit
+resumes after it rises again, so a rollback or restore restarts the cores from
+the last committed record.
 
 The SRAM port serves one user per cycle in the order of the following table.
 
@@ -1400,7 +1459,9 @@ Checker                         Properties
                                 commit only after acceptance and, during
                                 replay, only before the replay entry, trap
                                 commit only with its vector, record-queue
-                                bound, write
+                                bound, no record-queue overflow while at most
+                                ``RETIRE_AHEAD`` plus 3 records arrive in one
+                                stretch of ``wq_high_o``, write
                                 queue never overflows, watermark timing, one
                                 SRAM user per cycle, fill before any queue or
                                 restore access, atomic injection, scrub never

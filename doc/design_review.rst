@@ -181,6 +181,21 @@ The findings are listed in the table below.
      - The gate flags loads it answered with an error, and their
        access-fault trap records count as committed memory instructions.
      - ``top_load_err_seq``
+   * - R18
+     - A core with a fetch buffer keeps retiring the instructions it has
+       fetched after the throttle withholds its fetch data. A store at the
+       head of the record queue waits for its replay take, or a run of
+       two-write and trap records holds commit back on the write queue, and
+       the core retires up to eight records past its last instruction beat
+       while three more are already in the compare. The queue of six
+       records, sized from test runs, overflows, and source 5 takes
+       fail-safe for a core that keeps its contract.
+     - high
+     - The record queue is sized from the retire-after-fetch rule: the
+       watermark of 2 records, the 3 records retired before the throttle
+       reaches the core and RETIRE_AHEAD, 13 records in all. The checker
+       asserts that a conforming core never overflows it.
+     - ``shadow_r18_retire_ahead``, ``shadow_r18_overflow``
    * - R19
      - The alarm network with two-entry output stages in all 43 routers and
        two pending bits per leaf measures 8,892 cells, about twice its

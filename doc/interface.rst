@@ -261,6 +261,15 @@ Commit can lag confirmation while the shadow state's write queue is full, and
 a record that has not committed when the first difference is seen runs again
 after the rollback.
 
+The shadow state holds up to 13 checked records that have not committed. A
+checked record that finds them full raises source 5, is dropped, and stops
+commit as a compared difference does, so nothing more commits until the next
+rollback (restore in the triple build) restarts the cores from the last
+committed record. With its reset reaction, fail-safe, source 5 instead holds
+the block in fail-safe until ``rst_n``. A core that keeps the contract and
+takes every instruction beat in the cycle it is shown never fills the 13
+records.
+
 Compare and Mismatch Codes
 ==========================
 
@@ -346,8 +355,8 @@ older write that has not yet been answered by the system, merged into the
 data returned by memory. Read responses toward the core keep AXI same-ID
 order, including answers made inside Kaslo-DCLS (log replay, local SLVERR).
 At most four requests per port are outstanding. When the shadow state's
-write queue passes its watermark, instruction read data toward the cores is
-withheld.
+record queue or write queue passes its watermark, instruction read data
+toward the cores is withheld, except a beat that has already been shown.
 
 Sequence numbers and the I/O log
 --------------------------------

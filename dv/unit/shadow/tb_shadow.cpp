@@ -23,6 +23,13 @@ static const unsigned kRsGpr = 0, kRsCsr = 1, kRsPc = 2;
 static const uint32_t kStPattern   = 0xA5C30F96u;
 static const unsigned kStWord      = 62;
 
+// Record queue: RETIRE_AHEAD of the core contract, the three records retired
+// by core 0 before the throttle reaches it, and the watermark of 2 records.
+static const unsigned kRetireAhead      = 8;
+static const unsigned kRecordPipe       = 3;
+static const unsigned kRecordMark       = 2;
+static const unsigned kRecordQueueDepth = kRecordMark + kRecordPipe + kRetireAhead;
+
 // -----------------------------------------------------------------------------
 // SECDED model, from the check-matrix rows of the specification
 // -----------------------------------------------------------------------------
@@ -235,6 +242,11 @@ public:
     uint64_t st_accepted = 0, st_done = 0, st_ready_cycles = 0;
 
     uint64_t ce_pulses = 0, ue_pulses = 0, ovf_pulses = 0, rs_ue_pulses = 0;
+
+    // The model raises the overflow when a checked record finds the queue
+    // full. It is exact only while nothing commits, so tests switch it on.
+    bool     model_overflow = false;
+    uint64_t model_overflows = 0;
     std::vector<unsigned> ce_words, ue_words;
     std::vector<RestoreItem> stream;
     uint64_t wq_high_cycles = 0;
@@ -507,6 +519,14 @@ private:
             m.pending.clear();
         }
         if (m.stopped) return;
+
+        if (in.valid && in.checked && !in.record.is_halt() && model_overflow &&
+            m.pending.size() >= kRecordQueueDepth) {
+            model_overflows++;
+            m.stopped = true;
+            m.pending.clear();
+            return;
+        }
 
         if (in.valid) {
             const Record& r = in.record;
@@ -1049,6 +1069,205 @@ KSL_TEST(shadow_wq_watermark, 100000) {
         program.pc = bench.model().pc;
     }
     check.expect(bench.ovf_pulses > 0, "overflow reported");
+}
+
+// -----------------------------------------------------------------------------
+// Core 0 under the retire-after-fetch rule
+// -----------------------------------------------------------------------------
+// The gate withholds instruction beats in every cycle in which wq_high_o is
+// high. The core takes a beat in every other cycle and retires one record per
+// cycle while fewer than `limit` records follow its last beat. A record
+// retired in the cycle of a beat counts against the beat before, which is the
+// most that the rule allows. The compare hands each record to the shadow state
+// three cycles after core 0 retires it.
+class ContractCore {
+public:
+    ContractCore(ShadowBench& bench) : bench_(bench) {
+        for (unsigned i = 0; i < kRecordPipe; i++) line_.push_back(Slot{});
+    }
+
+    unsigned limit = kRetireAhead;
+    unsigned most_after_mark = 0;   // records reaching the unit in one throttle episode
+
+    // One cycle. `next` gives the next record while the program has one.
+    template <typename Next>
+    void cycle(bool more, Next next) {
+        bool beat = !bench_.dut().wq_high_o;
+        Slot slot;
+        if (more && since_beat_ < limit) {
+            slot.valid = true;
+            slot.record = next();
+            since_beat_++;
+        }
+        if (beat) since_beat_ = 0;
+        line_.push_back(slot);
+
+        Slot out = line_.front();
+        line_.pop_front();
+        if (!bench_.dut().wq_high_o) {
+            after_mark_ = 0;
+        } else if (out.valid) {
+            after_mark_++;
+            if (after_mark_ > most_after_mark) most_after_mark = after_mark_;
+        }
+        ShadowInput in;
+        in.valid  = out.valid;
+        in.record = out.record;
+        bench_.step(in);
+    }
+
+    // Runs `records` records through the core, then lets the pipeline empty.
+    template <typename Next>
+    void run(unsigned records, Next next, unsigned guard = 20000) {
+        unsigned sent = 0;
+        for (unsigned n = 0; n < guard && sent < records; n++) {
+            cycle(true, [&]() {
+                sent++;
+                return next();
+            });
+        }
+        for (unsigned n = 0; n < kRecordPipe + 1; n++) cycle(false, next);
+    }
+
+    bool stopped_by_rule() const { return since_beat_ >= limit; }
+
+private:
+    struct Slot {
+        bool   valid = false;
+        Record record;
+    };
+    ShadowBench&     bench_;
+    std::deque<Slot> line_;
+    unsigned         since_beat_ = 0;
+    unsigned         after_mark_ = 0;
+};
+
+// Two-write CSR records and trap entries, back to back. mtvec is left alone,
+// so every trap goes to the vector the test set.
+static Record slow_record(Program& program, Rng& rng, uint32_t vector) {
+    static const unsigned kCsrs[6] = {0x300, 0x304, 0x340, 0x341, 0x343, 0x7C0};
+    if (rng.pct(50)) return program.trap(rng.range(0, 11), vector);
+    return program.csr_write(kCsrs[rng.below(6)], rng.u32(), 1 + rng.below(31));
+}
+
+static uint32_t set_direct_vector(ShadowBench& bench, Program& program) {
+    uint32_t vector = 0x80001000u;
+    bench.send(program.csr_write(0x305, vector));
+    bench.send(program.alu(1, bench.rng().u32()));
+    bench.idle(8);
+    return vector;
+}
+
+KSL_TEST(shadow_r18_retire_ahead, 200000) {
+    ShadowBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    Program program(rng);
+    bench.reset();
+    bench.idle(100);
+    initialize_state(bench, program);
+    uint32_t vector = set_direct_vector(bench, program);
+
+    // commit held back by the write queue: every record needs two or three
+    // writes, and the core retires at the contract's maximum
+    ContractCore core(bench);
+    core.run(3000, [&]() { return slow_record(program, rng, vector); });
+    bench.idle(40);
+    check.eq("no overflow with two-write and trap records", bench.ovf_pulses, 0);
+    check.eq("records after the watermark reach the contract's maximum", core.most_after_mark,
+             kRecordPipe + kRetireAhead);
+    bench.rollback_and_check();
+
+    // commit held completely: a store waits for the replay entry, and the
+    // core retires until the rule stops it behind the throttle
+    for (unsigned round = 0; round < 20; round++) {
+        // a wfi commits at once and leaves the queue empty
+        bench.send(program.wfi());
+        bench.idle(6);
+        bench.replay_active = true;
+        bench.replay_seq = bench.model().mem_count;
+        bench.idle(2);
+        ContractCore held(bench);
+        bool store_sent = false;
+        unsigned most_pending = 0;
+        for (unsigned n = 0; n < 200; n++) {
+            held.cycle(true, [&]() {
+                if (!store_sent) {
+                    store_sent = true;
+                    return program.store(rng.pct(50));
+                }
+                return slow_record(program, rng, vector);
+            });
+            if (bench.model().pending.size() > most_pending) most_pending = bench.model().pending.size();
+        }
+        check.expect(held.stopped_by_rule(), "core stopped by the contract");
+        check.eq("queue filled to its depth", most_pending, kRecordQueueDepth);
+        check.eq("no overflow at the contract's maximum", bench.ovf_pulses, 0);
+        check.eq("nothing committed behind the held store", bench.dut().commit_mem_count_o,
+                 bench.model().mem_count);
+
+        bench.replay_seq = (bench.model().mem_count + 1) & 0xFF;
+        bench.idle(60);
+        bench.replay_active = false;
+        bench.idle(4);
+        check.expect(bench.model().pending.size() <= 1, "queue drained after the take");
+        bench.check_count_exact("store and records behind it committed");
+        if (round % 4 == 3) bench.rollback_and_check();
+    }
+    bench.idle(6);
+    bench.rollback_and_check();
+}
+
+KSL_TEST(shadow_r18_overflow, 200000) {
+    ShadowBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    Program program(rng);
+    bench.reset();
+    bench.idle(100);
+    initialize_state(bench, program);
+    uint32_t vector = set_direct_vector(bench, program);
+    bench.model_overflow = true;
+
+    for (unsigned round = 0; round < 10; round++) {
+        // the same held commit, with one record more than the rule allows
+        bench.send(program.wfi());
+        bench.idle(6);
+        bench.replay_active = true;
+        bench.replay_seq = bench.model().mem_count;
+        bench.idle(2);
+        uint64_t ovf_before = bench.ovf_pulses, model_before = bench.model_overflows;
+        unsigned count_before = bench.model().mem_count;
+        ContractCore past(bench);
+        past.limit = kRetireAhead + 1;
+        bool store_sent = false;
+        for (unsigned n = 0; n < 200; n++) {
+            past.cycle(true, [&]() {
+                if (!store_sent) {
+                    store_sent = true;
+                    return program.store(rng.pct(50));
+                }
+                return slow_record(program, rng, vector);
+            });
+        }
+        check.eq("model overflows once", bench.model_overflows - model_before, 1);
+        check.eq("overflow source pulses once", bench.ovf_pulses - ovf_before, 1);
+
+        // commit stays stopped after the store is taken
+        bench.replay_seq = (count_before + 1) & 0xFF;
+        bench.idle(40);
+        bench.replay_active = false;
+        bench.idle(4);
+        check.eq("commit stopped by the overflow", bench.dut().commit_mem_count_o, count_before);
+        bench.check_count_exact("model stopped with the unit");
+        bench.rollback_and_check();
+
+        // commit resumes after the queue has been emptied
+        for (unsigned n = 0; n < 6; n++) bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        bench.send(program.store(false));
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        bench.idle(8);
+        bench.check_count_exact("commit resumed after the rollback");
+        bench.rollback_and_check();
+    }
 }
 
 KSL_TEST(shadow_st_ecc, 400000) {
