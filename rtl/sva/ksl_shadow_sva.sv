@@ -158,11 +158,11 @@ module ksl_shadow_sva (
   // takes no new beat from the cycle in which wq_high_o is high. The records
   // it retired in the three cycles before are still on their way, so at most
   // RQ_AFTER_MARK records reach the unit in cycles in which wq_high_o stays
-  // high. This assumes that the core takes a beat shown to it in the cycle it
-  // is shown, as every stand-in does. A beat shown before the throttle and
-  // taken later would allow another RETIRE_AHEAD records. A run that breaks
-  // the bound is outside the contract until the queue is next emptied, and
-  // only the overflow source applies to it.
+  // high. This also assumes that the core takes a beat in the cycle it is
+  // shown, because a beat shown before the throttle and taken later allows
+  // another RETIRE_AHEAD records. A run that breaks the bound counts as
+  // outside the contract until the queue is next emptied, and only the
+  // overflow source applies to it.
   logic [4:0] after_mark;
   logic       outside;
 
