@@ -1214,13 +1214,34 @@ for room in the write queue and, during replay, for the log to take a
 re-executed store. A trap entry's three writes need a write queue with at
 most one entry left, counting the one written in that cycle.
 
+The SRAM port serves one user per cycle in the order of the following table.
+
+========  ==================================  ================================
+Priority  User                                Access
+========  ==================================  ================================
+1         Reset fill                          Write
+2         Error injection, write and check    Write, then read
+3         Self-test check read                Read
+4         Restore read-out                    Read
+5         Write queue                         Write
+6         Scrub write-back                    Write, only with the queue empty
+7         Error injection, first read         Read, only with the queue empty
+8         Scrub read                          Read, only with the queue empty
+9         Self-test write                     Write, only with the queue
+                                              empty and no scrub in flight
+========  ==================================  ================================
+
+Read data is decoded and corrected in the cycle after the read and registered,
+so a read issued in cycle k is available in cycle k+2.
+
 Queue depths
 ------------
 
 The write queue cannot overflow, because a commit waits for room in it. Its 4
 entries take the largest commit, a trap entry with three writes, while one
 earlier write is still waiting, so a trap entry waits at most one cycle for
-room behind any single commit.
+room behind any single commit. Its watermark only slows the cores, because
+the record queue holds every record that can arrive after either watermark.
 
 The record queue is sized for a commit that is held for as long as records
 arrive, as during replay when a store waits for the log. Records then arrive
@@ -1279,26 +1300,6 @@ records nor later ones commit, and the shadow state keeps the last committed
 record. The queue is emptied when ``commit_enable_i`` goes low, and commit
 resumes after it rises again, so a rollback or restore restarts the cores from
 the last committed record.
-
-The SRAM port serves one user per cycle in the order of the following table.
-
-========  ==================================  ================================
-Priority  User                                Access
-========  ==================================  ================================
-1         Reset fill                          Write
-2         Error injection, write and check    Write, then read
-3         Self-test check read                Read
-4         Restore read-out                    Read
-5         Write queue                         Write
-6         Scrub write-back                    Write, only with the queue empty
-7         Error injection, first read         Read, only with the queue empty
-8         Scrub read                          Read, only with the queue empty
-9         Self-test write                     Write, only with the queue
-                                              empty and no scrub in flight
-========  ==================================  ================================
-
-Read data is decoded and corrected in the cycle after the read and registered,
-so a read issued in cycle k is available in cycle k+2.
 
 Scrub
 -----
