@@ -1239,7 +1239,9 @@ KSL_TEST(shadow_r18_overflow, 200000) {
         ContractCore past(bench);
         past.limit = kRetireAhead + 1;
         bool store_sent = false;
+        int model_cycle = -1, unit_cycle = -1;
         for (unsigned n = 0; n < 200; n++) {
+            uint64_t model_seen = bench.model_overflows, unit_seen = bench.ovf_pulses;
             past.cycle(true, [&]() {
                 if (!store_sent) {
                     store_sent = true;
@@ -1247,9 +1249,13 @@ KSL_TEST(shadow_r18_overflow, 200000) {
                 }
                 return slow_record(program, rng, vector);
             });
+            if (bench.model_overflows != model_seen && model_cycle < 0) model_cycle = (int)n;
+            if (bench.ovf_pulses != unit_seen && unit_cycle < 0) unit_cycle = (int)n;
         }
         check.eq("model overflows once", bench.model_overflows - model_before, 1);
         check.eq("overflow source pulses once", bench.ovf_pulses - ovf_before, 1);
+        // the source is registered, so it pulses in the cycle after the record
+        check.eq("overflow on the record past the queue depth", unit_cycle, model_cycle + 1);
 
         // commit stays stopped after the store is taken
         bench.replay_seq = (count_before + 1) & 0xFF;
