@@ -212,17 +212,21 @@ module ksl_shadow_commit #(
   // gate to accept its write. Payloads carry no reset.
   // A trap entry keeps its cause in the register-data field and an
   // unshadowed CSR write keeps the CSR address in the CSR-data field.
+  // The pc field of a trap entry or wfi holds its own pc, and that of any
+  // other record the pc of the record after it, written when that record
+  // arrives. The head then needs one pc read, not two.
   wire [`KSL_ADDR_W-1:0] q_pc[0:RQ_DEPTH-1];
   wire [`KSL_REG_ADDR_W-1:0] q_rd[0:RQ_DEPTH-1];
   wire [DATA_W-1:0] q_rd_data[0:RQ_DEPTH-1];
   wire [3:0] q_csr_code[0:RQ_DEPTH-1];
   wire [DATA_W-1:0] q_csr_data[0:RQ_DEPTH-1];
   wire [KIND_W-1:0] q_kind[0:RQ_DEPTH-1];
-  wire q_pc_eq[0:RQ_DEPTH-1];
+  wire q_next_eq[0:RQ_DEPTH-1];
 
   reg [RQ_IDX_W-1:0] rq_head_reg;
   reg [RQ_IDX_W-1:0] rq_tail_reg;
   reg [RQ_CNT_W-1:0] rq_count_reg;
+  reg rq_last_self_reg;
 
   wire rq_full = (rq_count_reg == RQ_DEPTH[RQ_CNT_W-1:0]);
   wire rq_head_last = (rq_head_reg == RQ_LAST[RQ_IDX_W-1:0]);
@@ -231,11 +235,16 @@ module ksl_shadow_commit #(
   wire overflow = accept & rq_full;
 
   wire [RQ_IDX_W-1:0] next_idx = rq_head_last ? {RQ_IDX_W{1'b0}} : rq_head_reg + 1'b1;
+  wire [RQ_IDX_W-1:0] last_idx = (rq_tail_reg == {RQ_IDX_W{1'b0}}) ? RQ_LAST[RQ_IDX_W-1:0] :
+                                 rq_tail_reg - 1'b1;
+
+  // Trap entries and wfi confirm their own next pc.
+  wire rec_self = rec_entry | rec_wfi;
 
   wire head_valid = (rq_count_reg != {RQ_CNT_W{1'b0}});
   wire next_in_queue = (rq_count_reg > {{(RQ_CNT_W - 1) {1'b0}}, 1'b1});
   wire [KIND_W-1:0] head_kind = q_kind[rq_head_reg];
-  wire [`KSL_ADDR_W-1:0] head_pc = q_pc[rq_head_reg];
+  wire [`KSL_ADDR_W-1:0] head_pc_field = q_pc[rq_head_reg];
   wire [`KSL_REG_ADDR_W-1:0] head_rd = q_rd[rq_head_reg];
   wire [DATA_W-1:0] head_rd_data = q_rd_data[rq_head_reg];
   wire [3:0] head_csr_code = q_csr_code[rq_head_reg];
@@ -252,8 +261,8 @@ module ksl_shadow_commit #(
   wire head_nmi = head_trap & (head_cause == `KSL_CAUSE_NMI);
 
   // The arriving record confirms a lone head in the same cycle.
-  wire next_confirms = next_in_queue ? q_pc_eq[next_idx] : (push & rec_pc_eq_i);
-  wire [`KSL_ADDR_W-1:0] next_pc = next_in_queue ? q_pc[next_idx] : rec_pc;
+  wire next_confirms = next_in_queue ? q_next_eq[rq_head_reg] : (push & rec_pc_eq_i);
+  wire [`KSL_ADDR_W-1:0] next_pc = next_in_queue ? head_pc_field : rec_pc;
 
   // ---------------------------------------------------------------------------
   // Protected registers
@@ -389,7 +398,8 @@ module ksl_shadow_commit #(
                        load_err_vec_i[mem_count_reg[3:0]];
   wire mem_commit = (head_store | head_load | load_fault);
 
-  wire [`KSL_ADDR_W-1:0] pc_new = head_trap ? vector_reg : head_wfi ? head_pc + 32'd4 : next_pc;
+  wire [`KSL_ADDR_W-1:0] pc_new = head_trap ? vector_reg :
+                                  head_wfi ? head_pc_field + 32'd4 : next_pc;
 
   // ---------------------------------------------------------------------------
   // New protected values
@@ -465,7 +475,7 @@ module ksl_shadow_commit #(
       if (head_trap) begin
         push_count = 2'd3;
         push_addr0 = WORD_MEPC;
-        push_data0 = head_pc;
+        push_data0 = head_pc_field;
         push_addr1 = WORD_MCAUSE;
         push_data1 = mcause_new;
       end else if (head_rd_we) begin
@@ -530,12 +540,14 @@ module ksl_shadow_commit #(
       rq_head_reg      <= {RQ_IDX_W{1'b0}};
       rq_tail_reg      <= {RQ_IDX_W{1'b0}};
       rq_count_reg     <= {RQ_CNT_W{1'b0}};
+      rq_last_self_reg <= 1'b0;
       vector_valid_reg <= 1'b0;
     end else if (!commit_enable_i) begin
       stop_reg         <= 1'b0;
       rq_head_reg      <= {RQ_IDX_W{1'b0}};
       rq_tail_reg      <= {RQ_IDX_W{1'b0}};
       rq_count_reg     <= {RQ_CNT_W{1'b0}};
+      rq_last_self_reg <= 1'b0;
       vector_valid_reg <= 1'b0;
     end else begin
       if (diff_any_i | mm_valid_i | freeze_i | unchecked | overflow) begin
@@ -543,7 +555,8 @@ module ksl_shadow_commit #(
       end
 
       if (push) begin
-        rq_tail_reg <= rq_tail_last ? {RQ_IDX_W{1'b0}} : rq_tail_reg + 1'b1;
+        rq_tail_reg      <= rq_tail_last ? {RQ_IDX_W{1'b0}} : rq_tail_reg + 1'b1;
+        rq_last_self_reg <= rec_self;
       end
       if (pop) begin
         rq_head_reg <= next_idx;
@@ -582,22 +595,37 @@ module ksl_shadow_commit #(
           .clk_o(entry_clk)
       );
 
-      reg [`KSL_ADDR_W-1:0] pc_reg;
       reg [`KSL_REG_ADDR_W-1:0] rd_reg;
       reg [DATA_W-1:0] rd_data_reg;
       reg [3:0] csr_code_reg;
       reg [DATA_W-1:0] csr_data_reg;
       reg [KIND_W-1:0] kind_reg;
-      reg pc_eq_reg;
 
       always @(posedge entry_clk) begin
-        pc_reg       <= rec_pc;
         rd_reg       <= rec_rd_store;
         rd_data_reg  <= rec_data_store;
         csr_code_reg <= rec_csr_code;
         csr_data_reg <= rec_csr_store;
         kind_reg     <= rec_kind;
-        pc_eq_reg    <= rec_pc_eq_i;
+      end
+
+      // pc field, from the record itself or from the next one
+      wire pc_clk;
+      wire pc_own = (rq_tail_reg == g[RQ_IDX_W-1:0]) && rec_self;
+      wire pc_next = (last_idx == g[RQ_IDX_W-1:0]) && !rq_last_self_reg;
+
+      ksl_clock_gate u_pc_gate (
+          .clk_i(clk),
+          .en_i (push && (pc_own || pc_next)),
+          .clk_o(pc_clk)
+      );
+
+      reg [`KSL_ADDR_W-1:0] pc_reg;
+      reg next_eq_reg;
+
+      always @(posedge pc_clk) begin
+        pc_reg      <= rec_pc;
+        next_eq_reg <= rec_pc_eq_i;
       end
 
       assign q_pc[g]       = pc_reg;
@@ -606,7 +634,7 @@ module ksl_shadow_commit #(
       assign q_csr_code[g] = csr_code_reg;
       assign q_csr_data[g] = csr_data_reg;
       assign q_kind[g]     = kind_reg;
-      assign q_pc_eq[g]    = pc_eq_reg;
+      assign q_next_eq[g]  = next_eq_reg;
     end
   endgenerate
 
