@@ -1282,7 +1282,9 @@ records would need twice the entries behind the watermark.
 ============  ====  ========================================================
 Field         Bits  Content
 ============  ====  ========================================================
-pc            32    Record pc, the confirmed next pc of the record before
+pc            32    The record's own pc for a trap entry or ``wfi``,
+                    otherwise the pc of the next record
+Next equal    1     The next record's pc field compared equal in both copies
 rd            5     Destination register, x0 when none and for a trap or halt
 rd data       32    Register value, or the cause of a trap entry
 CSR code      4     Table index 0 to 8, 14 for an unshadowed CSR, 15 for none
@@ -1290,8 +1292,11 @@ CSR data      32    New CSR value, the address of an unshadowed CSR, or the
                     mtval of a trap entry
 Kind          3     Instruction, load, store, ``wfi``, ``mret``, trap entry
                     or halt
-pc equal      1     The record's pc field compared equal in both copies
 ============  ====  ========================================================
+
+The pc field and the next-equal bit of a record that does not confirm itself
+are written when the next record arrives, so the head of the queue holds its
+own confirmation and only one pc is read per commit.
 
 A checked record that arrives while the record queue holds 13 records raises
 the write-queue overflow source (5) with information word 0. The record is
