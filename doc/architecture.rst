@@ -1037,7 +1037,7 @@ Commit
 ------
 
 The unit takes the compare unit's retire stream of cycle t+3. A checked record
-enters a record queue of 13 entries. It commits when its next pc is confirmed,
+enters a record queue of 9 entries. It commits when its next pc is confirmed,
 in program order, one record per cycle, by the rules below.
 
 ==============================  ===============================================
@@ -1261,19 +1261,18 @@ last beat in *s-1* at the latest
 Throttle to core 1: core 1 takes the same   2        0
 beats two cycles later and retires the
 same records two cycles later
-``RETIRE_AHEAD``, records after the last             8
+``RETIRE_AHEAD``, records after the last             4
 beat
-Sum                                                  13
+Sum                                                  9
 ==========================================  =======  =======
 
 A record retired in the cycle of a beat is counted against the beat before
 it, which is the reading that allows the most records. The record queue
-therefore has 13 entries, and the 14th record of a held commit overflows it.
+therefore has 9 entries, and the 10th record of a held commit overflows it.
 
-The bound assumes that a core takes an instruction beat in the cycle it is
-shown. A beat shown in *s-1* and not taken stays shown while ``wq_high_o`` is
-high, and a core that takes it later may retire another ``RETIRE_AHEAD``
-records, which a queue of 13 entries does not hold when commit is held.
+A beat shown in *s-1* stays shown while ``wq_high_o`` is high. It needs no
+term of its own, because the core contract keeps the instruction port's RREADY
+high, so the core takes the beat in *s-1*.
 
 A queued record keeps the fields listed below, 109 bits in all. A record with
 a register and a CSR write keeps both values in its one entry, because split
@@ -1298,7 +1297,7 @@ The pc field and the next-equal bit of a record that does not confirm itself
 are written when the next record arrives, so the head of the queue holds its
 own confirmation and only one pc is read per commit.
 
-A checked record that arrives while the record queue holds 13 records raises
+A checked record that arrives while the record queue holds 9 records raises
 the write-queue overflow source (5) with information word 0. The record is
 dropped, and commit stops as for an unchecked record: neither the queued
 records nor later ones commit, and the shadow state keeps the last committed

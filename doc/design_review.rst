@@ -193,8 +193,10 @@ The findings are listed in the table below.
      - high
      - The record queue is sized from the retire-after-fetch rule: the
        watermark of 2 records, the 3 records retired before the throttle
-       reaches the core and RETIRE_AHEAD, 13 records in all. The checker
-       asserts that a conforming core never overflows it.
+       reaches the core and RETIRE_AHEAD (4), 9 records in all. The core
+       contract keeps the instruction port's RREADY high, so no beat shown
+       before the throttle is taken after it. The checker asserts that a
+       conforming core never overflows it.
      - ``shadow_r18_retire_ahead``, ``shadow_r18_overflow``
    * - R19
      - The alarm network with two-entry output stages in all 43 routers and

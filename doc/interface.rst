@@ -191,7 +191,7 @@ Data requests      A load or store that does not trap before its access issues
                    retired.
 Fetch              Reads only, ARSIZE of 4 bytes, single beat, INCR up to 16
                    beats or WRAP of 2, 4, 8 or 16 beats, never crossing 4 KB.
-Fetch ahead        A core retires at most 8 records (``RETIRE_AHEAD``) after
+Fetch ahead        A core retires at most 4 records (``RETIRE_AHEAD``) after
                    the last instruction-read beat that it accepted, counting
                    instructions, trap entries and halt entries. A core with a
                    larger fetch buffer or an instruction cache must refetch
@@ -207,8 +207,11 @@ Halt               On halt request the core stops at an instruction boundary,
 Traps              Trap entry and ``mret`` follow the RISC-V machine-mode rules.
 Interrupts         The 64 lines are level sensitive and held by their sources
                    until serviced.
-Response readies   Triple build only. RREADY on both ports and BREADY are
-                   high in every cycle outside the core's own reset.
+Response readies   RREADY of the instruction port is high in every cycle
+                   outside the core's own reset, in both builds, so a shown
+                   instruction beat is taken in the cycle it is shown. In the
+                   triple build RREADY of the data port and BREADY are high
+                   in every cycle outside the core's own reset as well.
 =================  ===========================================================
 
 Retire Records

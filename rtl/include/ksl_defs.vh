@@ -51,7 +51,7 @@
 `define KSL_ERR_VEC_W       16
 `define KSL_WIN_N           4
 `define KSL_SKEW            2
-`define KSL_RETIRE_AHEAD    8
+`define KSL_RETIRE_AHEAD    4
 
 // -----------------------------------------------------------------------------
 // Retire record

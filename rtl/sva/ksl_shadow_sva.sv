@@ -158,11 +158,10 @@ module ksl_shadow_sva (
   // takes no new beat from the cycle in which wq_high_o is high. The records
   // it retired in the three cycles before are still on their way, so at most
   // RQ_AFTER_MARK records reach the unit in cycles in which wq_high_o stays
-  // high. This also assumes that the core takes a beat in the cycle it is
-  // shown, because a beat shown before the throttle and taken later allows
-  // another RETIRE_AHEAD records. A run that breaks the bound counts as
-  // outside the contract until the queue is next emptied, and only the
-  // overflow source applies to it.
+  // high. The contract keeps the instruction RREADY high, so a beat shown
+  // before the throttle was taken in the cycle it was shown. A run that
+  // breaks the bound counts as outside the contract until the queue is next
+  // emptied, and only the overflow source applies to it.
   logic [4:0] after_mark;
   logic       outside;
 

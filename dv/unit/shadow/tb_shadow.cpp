@@ -25,7 +25,7 @@ static const unsigned kStWord      = 62;
 
 // Record queue: RETIRE_AHEAD of the core contract, the three records retired
 // by core 0 before the throttle reaches it, and the watermark of 2 records.
-static const unsigned kRetireAhead      = 8;
+static const unsigned kRetireAhead      = 4;
 static const unsigned kRecordPipe       = 3;
 static const unsigned kRecordMark       = 2;
 static const unsigned kRecordQueueDepth = kRecordMark + kRecordPipe + kRetireAhead;
