@@ -75,6 +75,7 @@ module ksl_shadow #(
   wire [3*`KSL_SRAM_ADDR_W-1:0] wq_push_addr;
   wire [     3*`KSL_DATA_W-1:0] wq_push_data;
   wire                          rq_high;
+  wire                          rq_sealed;
   wire [   `KSL_ECC_CODE_W-1:0] pc_code;
   wire [                   3:0] mstatus;
   wire [                   3:0] flop_ce;
@@ -110,6 +111,7 @@ module ksl_shadow #(
       .wq_push_addr_o     (wq_push_addr),
       .wq_push_data_o     (wq_push_data),
       .rq_high_o          (rq_high),
+      .rq_sealed_o        (rq_sealed),
       .pc_code_o          (pc_code),
       .mstatus_o          (mstatus),
       .flop_ce_o          (flop_ce),
@@ -133,6 +135,7 @@ module ksl_shadow #(
       .wq_free_o      (wq_free),
       .wq_pop_o       (wq_pop),
       .rq_high_i      (rq_high),
+      .rq_sealed_i    (rq_sealed),
       .wq_high_o      (wq_high_o),
       .pc_code_i      (pc_code),
       .mstatus_i      (mstatus),

@@ -37,6 +37,7 @@ module ksl_shadow_commit #(
     output wire [3*`KSL_SRAM_ADDR_W-1:0] wq_push_addr_o,
     output wire [     3*`KSL_DATA_W-1:0] wq_push_data_o,
     output wire                          rq_high_o,
+    output wire                          rq_sealed_o,
     // restore values
     output wire [   `KSL_ECC_CODE_W-1:0] pc_code_o,
     output wire [                   3:0] mstatus_o,
@@ -209,12 +210,14 @@ module ksl_shadow_commit #(
   // Record queue
   // ---------------------------------------------------------------------------
   // Checked records wait here for their next pc and, for a store, for the
-  // gate to accept its write. Payloads carry no reset.
+  // gate to accept its write. A record is sealed at the seal pointer and
+  // written to the SRAM from the head, so sealed records sit between the
+  // head and the seal pointer. Payloads carry no reset.
   // A trap entry keeps its cause in the register-data field and an
   // unshadowed CSR write keeps the CSR address in the CSR-data field.
   // The pc field of a trap entry or wfi holds its own pc, and that of any
   // other record the pc of the record after it, written when that record
-  // arrives. The head then needs one pc read, not two.
+  // arrives. The seal pointer then needs one pc read, not two.
   wire [`KSL_ADDR_W-1:0] q_pc[0:RQ_DEPTH-1];
   wire [`KSL_REG_ADDR_W-1:0] q_rd[0:RQ_DEPTH-1];
   wire [DATA_W-1:0] q_rd_data[0:RQ_DEPTH-1];
@@ -224,25 +227,61 @@ module ksl_shadow_commit #(
   wire q_next_eq[0:RQ_DEPTH-1];
 
   reg [RQ_IDX_W-1:0] rq_head_reg;
+  reg [RQ_IDX_W-1:0] rq_seal_reg;
   reg [RQ_IDX_W-1:0] rq_tail_reg;
   reg [RQ_CNT_W-1:0] rq_count_reg;
+  reg [RQ_CNT_W-1:0] rq_open_reg;
+  reg [RQ_CNT_W-1:0] rq_sealed_reg;
   reg rq_last_self_reg;
 
   wire rq_full = (rq_count_reg == RQ_DEPTH[RQ_CNT_W-1:0]);
   wire rq_head_last = (rq_head_reg == RQ_LAST[RQ_IDX_W-1:0]);
+  wire rq_seal_last = (rq_seal_reg == RQ_LAST[RQ_IDX_W-1:0]);
   wire rq_tail_last = (rq_tail_reg == RQ_LAST[RQ_IDX_W-1:0]);
   wire push = accept & ~rq_full;
   wire overflow = accept & rq_full;
 
-  wire [RQ_IDX_W-1:0] next_idx = rq_head_last ? {RQ_IDX_W{1'b0}} : rq_head_reg + 1'b1;
+  wire [RQ_IDX_W-1:0] head_next_idx = rq_head_last ? {RQ_IDX_W{1'b0}} : rq_head_reg + 1'b1;
+  wire [RQ_IDX_W-1:0] seal_next_idx = rq_seal_last ? {RQ_IDX_W{1'b0}} : rq_seal_reg + 1'b1;
   wire [RQ_IDX_W-1:0] last_idx = (rq_tail_reg == {RQ_IDX_W{1'b0}}) ? RQ_LAST[RQ_IDX_W-1:0] :
                                  rq_tail_reg - 1'b1;
 
   // Trap entries and wfi confirm their own next pc.
   wire rec_self = rec_entry | rec_wfi;
 
-  wire head_valid = (rq_count_reg != {RQ_CNT_W{1'b0}});
-  wire next_in_queue = (rq_count_reg > {{(RQ_CNT_W - 1) {1'b0}}, 1'b1});
+  // ---------------------------------------------------------------------------
+  // Seal pointer fields
+  // ---------------------------------------------------------------------------
+  // Only the cause bits of the register-data field are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DATA_W-1:0] seal_rd_data = q_rd_data[rq_seal_reg];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire seal_valid = (rq_open_reg != {RQ_CNT_W{1'b0}});
+  wire next_in_queue = (rq_open_reg > {{(RQ_CNT_W - 1) {1'b0}}, 1'b1});
+  wire [KIND_W-1:0] seal_kind = q_kind[rq_seal_reg];
+  wire [`KSL_ADDR_W-1:0] seal_pc_field = q_pc[rq_seal_reg];
+  wire [3:0] seal_csr_code = q_csr_code[rq_seal_reg];
+  wire [DATA_W-1:0] seal_csr_data = q_csr_data[rq_seal_reg];
+  wire [`KSL_CAUSE_W-1:0] seal_cause = seal_rd_data[`KSL_CAUSE_W-1:0];
+  wire [`KSL_CSR_ADDR_W-1:0] seal_csr_addr = seal_csr_data[`KSL_CSR_ADDR_W-1:0];
+
+  wire seal_trap = (seal_kind == KIND_TRAP);
+  wire seal_halt = (seal_kind == KIND_HALT);
+  wire seal_wfi = (seal_kind == KIND_WFI);
+  wire seal_mret = (seal_kind == KIND_MRET);
+  wire seal_store = (seal_kind == KIND_STORE);
+  wire seal_load = (seal_kind == KIND_LOAD);
+  wire seal_nmi = seal_trap & (seal_cause == `KSL_CAUSE_NMI);
+
+  // The arriving record confirms the last open record in the same cycle.
+  wire next_confirms = next_in_queue ? q_next_eq[rq_seal_reg] : (push & rec_pc_eq_i);
+  wire [`KSL_ADDR_W-1:0] next_pc = next_in_queue ? seal_pc_field : rec_pc;
+
+  // ---------------------------------------------------------------------------
+  // Head fields
+  // ---------------------------------------------------------------------------
+  wire drain_valid = (rq_sealed_reg != {RQ_CNT_W{1'b0}});
   wire [KIND_W-1:0] head_kind = q_kind[rq_head_reg];
   wire [`KSL_ADDR_W-1:0] head_pc_field = q_pc[rq_head_reg];
   wire [`KSL_REG_ADDR_W-1:0] head_rd = q_rd[rq_head_reg];
@@ -250,19 +289,7 @@ module ksl_shadow_commit #(
   wire [3:0] head_csr_code = q_csr_code[rq_head_reg];
   wire [DATA_W-1:0] head_csr_data = q_csr_data[rq_head_reg];
   wire [`KSL_CAUSE_W-1:0] head_cause = head_rd_data[`KSL_CAUSE_W-1:0];
-  wire [`KSL_CSR_ADDR_W-1:0] head_csr_addr = head_csr_data[`KSL_CSR_ADDR_W-1:0];
-
   wire head_trap = (head_kind == KIND_TRAP);
-  wire head_halt = (head_kind == KIND_HALT);
-  wire head_wfi = (head_kind == KIND_WFI);
-  wire head_mret = (head_kind == KIND_MRET);
-  wire head_store = (head_kind == KIND_STORE);
-  wire head_load = (head_kind == KIND_LOAD);
-  wire head_nmi = head_trap & (head_cause == `KSL_CAUSE_NMI);
-
-  // The arriving record confirms a lone head in the same cycle.
-  wire next_confirms = next_in_queue ? q_next_eq[rq_head_reg] : (push & rec_pc_eq_i);
-  wire [`KSL_ADDR_W-1:0] next_pc = next_in_queue ? head_pc_field : rec_pc;
 
   // ---------------------------------------------------------------------------
   // Protected registers
@@ -276,10 +303,11 @@ module ksl_shadow_commit #(
   reg vector_valid_reg;
 
   // One decoder serves the count and the mtvec copy. It takes mtvec while a
-  // trap entry at the head waits for its vector, and in every other cycle of
-  // an empty record queue, because nothing can commit in those cycles. The
-  // select is registered, predicted from the next queue state, so that the
-  // head multiplexer stays off the count's decode, increment and encode.
+  // trap entry at the seal pointer waits for its vector, and in every other
+  // cycle without an open record, because nothing can be sealed in those
+  // cycles. The select is registered, predicted from the next queue state,
+  // so that the seal multiplexer stays off the count's decode, increment and
+  // encode.
   reg flop_phase_reg;
   reg check_mtvec_reg;
 
@@ -332,18 +360,18 @@ module ksl_shadow_commit #(
   // ---------------------------------------------------------------------------
   // Trap vector
   // ---------------------------------------------------------------------------
-  // The vector is computed one cycle before the trap entry commits, which
+  // The vector is computed one cycle before the trap entry is sealed, which
   // keeps the mtvec correction and the add off the pc encode path.
   reg [`KSL_ADDR_W-1:0] vector_reg;
 
   wire [`KSL_ADDR_W-1:0] trap_base = {mtvec_value[31:2], 2'b00};
-  wire trap_vectored = (mtvec_value[1:0] == 2'b01) & head_cause[7];
-  wire [`KSL_ADDR_W-1:0] trap_offset = {23'd0, head_cause[6:0], 2'b00};
-  wire [`KSL_ADDR_W-1:0] trap_vector  = head_nmi      ? NMI_VECTOR :
+  wire trap_vectored = (mtvec_value[1:0] == 2'b01) & seal_cause[7];
+  wire [`KSL_ADDR_W-1:0] trap_offset = {23'd0, seal_cause[6:0], 2'b00};
+  wire [`KSL_ADDR_W-1:0] trap_vector  = seal_nmi      ? NMI_VECTOR :
                                         trap_vectored ? trap_base + trap_offset : trap_base;
 
   // ---------------------------------------------------------------------------
-  // Commit decision
+  // Seal decision
   // ---------------------------------------------------------------------------
   reg [SEQ_W-1:0] mem_count_reg;
 
@@ -354,9 +382,9 @@ module ksl_shadow_commit #(
   // During replay a store at or after the replay entry waits until the log
   // has taken its re-executed write, so that the entry never leaves the log
   // while the gate can still release the write. The replay position is
-  // registered to keep the log's entry multiplexer off the commit path. The
+  // registered to keep the log's entry multiplexer off the seal path. The
   // copy lags by one cycle. Within a replay the pointer only moves forward,
-  // and a new replay starts at a resume, when no record is queued, so the lag
+  // and a new replay starts at a resume, when no record is open, so the lag
   // can only hold a store one cycle longer.
   reg replay_active_reg;
   reg [SEQ_W-1:0] replay_seq_reg;
@@ -373,51 +401,63 @@ module ksl_shadow_commit #(
   wire store_logged = replay_active_reg & ~ksl_seq_older(mem_count_reg, replay_seq_reg);
   wire store_ready = store_taken & ~store_logged;
 
+  wire seal_csr_we = (seal_csr_code <= CSR_LAST_IDX);
+  wire seal_csr_unsh = (seal_csr_code == CSR_UNSH);
+  wire [3:0] seal_csr_idx = seal_csr_code;
+
+  wire self_confirms = seal_trap | seal_wfi;
+  wire confirmed = self_confirms | next_confirms;
+
+  // Sealing does not wait for the SRAM port. A sealed record is committed
+  // and is written from the head whatever happens after it.
+  wire seal = seal_valid & ~hold & ~seal_halt & confirmed &
+              (~seal_store | store_ready) & (~seal_trap | vector_valid_reg);
+
+  // A halt record has confirmed its predecessor already. It passes the seal
+  // pointer without any update and leaves the head without a write.
+  wire pass = seal_valid & ~hold & seal_halt;
+
+  wire advance = seal | pass;
+
+  wire load_fault    = seal_trap & (seal_cause == `KSL_CAUSE_LOAD_ACC) &
+                       load_err_vec_i[mem_count_reg[3:0]];
+  wire mem_commit = (seal_store | seal_load | load_fault);
+
+  wire [`KSL_ADDR_W-1:0] pc_new = seal_trap ? vector_reg :
+                                  seal_wfi ? seal_pc_field + 32'd4 : next_pc;
+
+  // ---------------------------------------------------------------------------
+  // Head write
+  // ---------------------------------------------------------------------------
   wire head_rd_we = (head_rd != {`KSL_REG_ADDR_W{1'b0}});
   wire head_csr_we = (head_csr_code <= CSR_LAST_IDX);
-  wire head_csr_unsh = (head_csr_code == CSR_UNSH);
   wire [3:0] head_csr_idx = head_csr_code;
 
   wire [1:0] head_need = head_trap ? 2'd3 : ({1'b0, head_rd_we} + {1'b0, head_csr_we});
-  // A queue write leaving this cycle makes room for this commit.
+  // A queue write leaving this cycle makes room for this record.
   wire [4:0] wq_space = {1'b0, wq_free_i} + {4'd0, wq_pop_i};
   wire room = (wq_space >= {3'b000, head_need});
 
-  wire self_confirms = head_trap | head_wfi;
-  wire confirmed = self_confirms | next_confirms;
-
-  wire fire = head_valid & ~hold & ~head_halt & confirmed &
-              (~head_store | store_ready) & (~head_trap | vector_valid_reg) & room;
-
-  // A halt record at the head has confirmed its predecessor already.
-  wire drop = head_valid & ~hold & head_halt;
-
-  wire pop = fire | drop;
-
-  wire load_fault    = head_trap & (head_cause == `KSL_CAUSE_LOAD_ACC) &
-                       load_err_vec_i[mem_count_reg[3:0]];
-  wire mem_commit = (head_store | head_load | load_fault);
-
-  wire [`KSL_ADDR_W-1:0] pc_new = head_trap ? vector_reg :
-                                  head_wfi ? head_pc_field + 32'd4 : next_pc;
+  // The head write ignores the stop terms and commit_enable_i.
+  wire drain = drain_valid & room;
 
   // ---------------------------------------------------------------------------
   // New protected values
   // ---------------------------------------------------------------------------
-  wire mstatus_csr_write = head_csr_we & (head_csr_idx == CSR_IDX_MSTATUS);
-  wire mtvec_csr_write = head_csr_we & (head_csr_idx == CSR_IDX_MTVEC);
+  wire mstatus_csr_write = seal_csr_we & (seal_csr_idx == CSR_IDX_MSTATUS);
+  wire mtvec_csr_write = seal_csr_we & (seal_csr_idx == CSR_IDX_MTVEC);
 
   reg [3:0] mstatus_new;
-  wire mstatus_change = head_trap | mstatus_csr_write | head_mret;
+  wire mstatus_change = seal_trap | mstatus_csr_write | seal_mret;
 
   always @(*) begin
-    if (head_trap) begin
+    if (seal_trap) begin
       mstatus_new = {2'b11, mstatus_mie, 1'b0};
     end else if (mstatus_csr_write) begin
       mstatus_new = {
-        head_csr_data[`KSL_MSTATUS_MPP_HI:`KSL_MSTATUS_MPP_LO],
-        head_csr_data[`KSL_MSTATUS_MPIE],
-        head_csr_data[`KSL_MSTATUS_MIE]
+        seal_csr_data[`KSL_MSTATUS_MPP_HI:`KSL_MSTATUS_MPP_LO],
+        seal_csr_data[`KSL_MSTATUS_MPIE],
+        seal_csr_data[`KSL_MSTATUS_MIE]
       };
     end else begin
       mstatus_new = {2'b11, 1'b1, mstatus_mpie};
@@ -440,7 +480,7 @@ module ksl_shadow_commit #(
   );
 
   ksl_secded_enc u_mtvec_enc (
-      .data_i(head_csr_data),
+      .data_i(seal_csr_data),
       .code_o(mtvec_code_new)
   );
 
@@ -471,7 +511,7 @@ module ksl_shadow_commit #(
     push_addr1 = csr_word;
     push_data1 = head_csr_data;
 
-    if (fire) begin
+    if (drain) begin
       if (head_trap) begin
         push_count = 2'd3;
         push_addr0 = WORD_MEPC;
@@ -495,21 +535,21 @@ module ksl_shadow_commit #(
   // ---------------------------------------------------------------------------
   // Shared decoder select
   // ---------------------------------------------------------------------------
-  wire head_valid_next;
-  reg  head_trap_next;
+  wire seal_valid_next;
+  reg  seal_trap_next;
 
   always @(*) begin
-    if (pop) begin
-      head_trap_next = next_in_queue ? (q_kind[next_idx] == KIND_TRAP) : rec_entry;
+    if (advance) begin
+      seal_trap_next = next_in_queue ? (q_kind[seal_next_idx] == KIND_TRAP) : rec_entry;
     end else begin
-      head_trap_next = head_valid ? head_trap : rec_entry;
+      seal_trap_next = seal_valid ? seal_trap : rec_entry;
     end
   end
 
-  wire vector_valid_next = commit_enable_i & ~fire &
-                           (vector_valid_reg | (head_valid & head_trap & ~hold));
-  wire check_mtvec_next = (head_valid_next & head_trap_next & ~vector_valid_next) |
-                          (~head_valid_next & ~flop_phase_reg);
+  wire vector_valid_next = commit_enable_i & ~seal &
+                           (vector_valid_reg | (seal_valid & seal_trap & ~hold));
+  wire check_mtvec_next = (seal_valid_next & seal_trap_next & ~vector_valid_next) |
+                          (~seal_valid_next & ~flop_phase_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -527,52 +567,70 @@ module ksl_shadow_commit #(
   reg [`KSL_CSR_ADDR_W-1:0] src_csr_unsh_addr_reg;
   reg nmi_taken_reg;
 
-  // The throttle sees the next count, which keeps the records that arrive
-  // before the cores stop within the queue.
-  wire [RQ_CNT_W-1:0] rq_count_next = rq_count_reg + {{(RQ_CNT_W - 1) {1'b0}}, push} -
-                                      {{(RQ_CNT_W - 1) {1'b0}}, pop};
+  wire [RQ_CNT_W-1:0] push_n = {{(RQ_CNT_W - 1) {1'b0}}, push};
+  wire [RQ_CNT_W-1:0] advance_n = {{(RQ_CNT_W - 1) {1'b0}}, advance};
+  wire [RQ_CNT_W-1:0] drain_n = {{(RQ_CNT_W - 1) {1'b0}}, drain};
 
-  assign head_valid_next = commit_enable_i & (rq_count_next != {RQ_CNT_W{1'b0}});
+  // The throttle sees the next count, which keeps the records that arrive
+  // before the cores stop within the queue. Sealed records count until
+  // they are written.
+  wire [RQ_CNT_W-1:0] rq_count_next = rq_count_reg + push_n - drain_n;
+  wire [RQ_CNT_W-1:0] rq_open_next = rq_open_reg + push_n - advance_n;
+  wire [RQ_CNT_W-1:0] rq_sealed_next = rq_sealed_reg + advance_n - drain_n;
+
+  assign seal_valid_next = commit_enable_i & (rq_open_next != {RQ_CNT_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
       stop_reg         <= 1'b0;
       rq_head_reg      <= {RQ_IDX_W{1'b0}};
+      rq_seal_reg      <= {RQ_IDX_W{1'b0}};
       rq_tail_reg      <= {RQ_IDX_W{1'b0}};
       rq_count_reg     <= {RQ_CNT_W{1'b0}};
-      rq_last_self_reg <= 1'b0;
-      vector_valid_reg <= 1'b0;
-    end else if (!commit_enable_i) begin
-      stop_reg         <= 1'b0;
-      rq_head_reg      <= {RQ_IDX_W{1'b0}};
-      rq_tail_reg      <= {RQ_IDX_W{1'b0}};
-      rq_count_reg     <= {RQ_CNT_W{1'b0}};
+      rq_open_reg      <= {RQ_CNT_W{1'b0}};
+      rq_sealed_reg    <= {RQ_CNT_W{1'b0}};
       rq_last_self_reg <= 1'b0;
       vector_valid_reg <= 1'b0;
     end else begin
-      if (diff_any_i | mm_valid_i | freeze_i | unchecked | overflow) begin
-        stop_reg <= 1'b1;
+      if (drain) begin
+        rq_head_reg <= head_next_idx;
       end
+      rq_sealed_reg <= rq_sealed_next;
 
-      if (push) begin
-        rq_tail_reg      <= rq_tail_last ? {RQ_IDX_W{1'b0}} : rq_tail_reg + 1'b1;
-        rq_last_self_reg <= rec_self;
-      end
-      if (pop) begin
-        rq_head_reg <= next_idx;
-      end
-      rq_count_reg <= rq_count_next;
-
-      if (fire) begin
+      if (!commit_enable_i) begin
+        // Open records are dropped and sealed ones are kept for the head.
+        stop_reg         <= 1'b0;
+        rq_tail_reg      <= rq_seal_reg;
+        rq_count_reg     <= rq_sealed_next;
+        rq_open_reg      <= {RQ_CNT_W{1'b0}};
+        rq_last_self_reg <= 1'b1;
         vector_valid_reg <= 1'b0;
-      end else if (head_valid & head_trap & ~hold) begin
-        vector_valid_reg <= 1'b1;
+      end else begin
+        if (diff_any_i | mm_valid_i | freeze_i | unchecked | overflow) begin
+          stop_reg <= 1'b1;
+        end
+
+        if (push) begin
+          rq_tail_reg      <= rq_tail_last ? {RQ_IDX_W{1'b0}} : rq_tail_reg + 1'b1;
+          rq_last_self_reg <= rec_self;
+        end
+        if (advance) begin
+          rq_seal_reg <= seal_next_idx;
+        end
+        rq_count_reg <= rq_count_next;
+        rq_open_reg  <= rq_open_next;
+
+        if (seal) begin
+          vector_valid_reg <= 1'b0;
+        end else if (seal_valid & seal_trap & ~hold) begin
+          vector_valid_reg <= 1'b1;
+        end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (head_valid & head_trap & ~vector_valid_reg) begin
+    if (seal_valid & seal_trap & ~vector_valid_reg) begin
       vector_reg <= trap_vector;
     end
   end
@@ -652,24 +710,24 @@ module ksl_shadow_commit #(
       ue_seen_reg       <= 4'd0;
       flop_phase_reg    <= 1'b0;
     end else begin
-      // The pc is rewritten by every commit and checked by the restore.
-      if (fire) begin
+      // The pc is rewritten by every seal and checked by the restore.
+      if (seal) begin
         pc_code_reg <= pc_code_new;
       end
 
-      if (fire) begin
+      if (seal) begin
         count_code_reg <= count_code_new;
       end else if (count_ce) begin
         count_code_reg <= flop_fixed;
       end
 
-      if (fire & mtvec_csr_write) begin
+      if (seal & mtvec_csr_write) begin
         mtvec_code_reg <= mtvec_code_new;
       end else if (mtvec_ce) begin
         mtvec_code_reg <= flop_fixed;
       end
 
-      if (fire & mstatus_change) begin
+      if (seal & mstatus_change) begin
         mstatus_data_reg  <= mstatus_code_new[3:0];
         mstatus_check_reg <= mstatus_code_new[CODE_W-1:DATA_W];
       end else if (mstatus_ce) begin
@@ -677,7 +735,7 @@ module ksl_shadow_commit #(
         mstatus_check_reg <= mstatus_fixed[CODE_W-1:DATA_W];
       end
 
-      if (fire & mem_commit) begin
+      if (seal & mem_commit) begin
         mem_count_reg <= mem_count_reg + 1'b1;
       end
 
@@ -704,15 +762,15 @@ module ksl_shadow_commit #(
       nmi_taken_reg    <= 1'b0;
     end else begin
       src_wq_ovf_reg   <= overflow;
-      src_csr_unsh_reg <= fire & head_csr_unsh;
-      nmi_taken_reg    <= fire & head_nmi;
+      src_csr_unsh_reg <= seal & seal_csr_unsh;
+      nmi_taken_reg    <= seal & seal_nmi;
     end
   end
 
   // The address is read only with the source pulse.
   always @(posedge clk) begin
-    if (fire & head_csr_unsh) begin
-      src_csr_unsh_addr_reg <= head_csr_addr;
+    if (seal & seal_csr_unsh) begin
+      src_csr_unsh_addr_reg <= seal_csr_addr;
     end
   end
 
@@ -724,6 +782,7 @@ module ksl_shadow_commit #(
   assign commit_mem_count_o  = mem_count_reg;
   assign nmi_taken_o         = nmi_taken_reg;
   assign rq_high_o           = commit_enable_i & (rq_count_next >= RQ_MARK[RQ_CNT_W-1:0]);
+  assign rq_sealed_o         = drain_valid;
   assign pc_code_o           = pc_code_reg;
   assign mstatus_o           = mstatus_bits;
   assign flop_ce_o           = {mstatus_ce, mtvec_ce, count_ce, 1'b0};

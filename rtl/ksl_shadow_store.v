@@ -14,6 +14,7 @@ module ksl_shadow_store (
     output wire [                   3:0] wq_free_o,
     output wire                          wq_pop_o,
     input  wire                          rq_high_i,
+    input  wire                          rq_sealed_i,
     output wire                          wq_high_o,
     // protected register values and errors
     input  wire [   `KSL_ECC_CODE_W-1:0] pc_code_i,
@@ -585,7 +586,9 @@ module ksl_shadow_store (
   // ---------------------------------------------------------------------------
   // Restore read-out
   // ---------------------------------------------------------------------------
-  wire rs_can_start = wq_empty & ~init_reg &
+  // Sealed records still in the record queue are written first, so the
+  // read-out sees the last sealed record.
+  wire rs_can_start = wq_empty & ~rq_sealed_i & ~init_reg &
                       ((inj_state_reg == INJ_IDLE) | (inj_state_reg == INJ_PEND));
 
   always @(posedge clk) begin

@@ -37,7 +37,8 @@ TESTS_gate       := gate_release_rules gate_r4_w_after_aw gate_ld_st_order gate_
 TESTS_log        := log_fifo log_replay log_second_rollback
 TESTS_shadow     := shadow_commit shadow_restore shadow_r2_scrub_race \
                     shadow_r2_scrub_test_words shadow_wq_watermark shadow_st_ecc \
-                    shadow_flop_upset shadow_r18_retire_ahead shadow_r18_overflow
+                    shadow_flop_upset shadow_r18_retire_ahead shadow_r18_overflow \
+                    shadow_sealed_at_mismatch
 TESTS_collector  := collector_reactions collector_capture collector_disabled_and_repeat \
                     collector_watchdog collector_failsafe
 TESTS_config     := config_regs config_key config_integrity config_injection \

@@ -22,12 +22,15 @@ module ksl_shadow_sva (
     input logic                        wq_pop,
     input logic [                 1:0] wq_push_count,
     input logic                        stop,
-    input logic                        fire,
-    input logic                        head_valid,
-    input logic                        head_store,
-    input logic                        head_trap,
+    input logic                        seal,
+    input logic                        seal_valid,
+    input logic                        seal_store,
+    input logic                        seal_trap,
     input logic                        vector_valid,
     input logic [                 3:0] rq_count,
+    input logic [                 3:0] rq_open,
+    input logic [                 3:0] rq_sealed,
+    input logic                        drain,
     input logic                        rq_high,
     input logic                        overflow,
     // store
@@ -109,9 +112,9 @@ module ksl_shadow_sva (
   // ---------------------------------------------------------------------------
   // Commit order
   // ---------------------------------------------------------------------------
-  a_no_commit_when_held :
+  a_no_seal_when_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   diff_any_i || mm_valid_i || freeze_i || !commit_enable_i || stop |-> !fire);
+                   diff_any_i || mm_valid_i || freeze_i || !commit_enable_i || stop |-> !seal);
 
   a_count_stable_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) freeze_i && $past(
@@ -128,20 +131,34 @@ module ksl_shadow_sva (
   ) + 8'd1);
 
   a_store_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) fire && head_store |-> older(
+  assert property (@(posedge clk) disable iff (!rst_n) seal && seal_store |-> older(
       commit_mem_count_o, next_seq_i
   ));
 
   a_trap_vector_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) fire && head_trap |-> vector_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) seal && seal_trap |-> vector_valid);
 
   a_store_after_replay_take :
-  assert property (@(posedge clk) disable iff (!rst_n) fire && head_store && replay_active_i |-> older(
+  assert property (@(posedge clk) disable iff (!rst_n) seal && seal_store && replay_active_i |-> older(
       commit_mem_count_o, replay_seq_i
   ));
 
-  a_fire_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) fire |-> head_valid);
+  a_seal_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) seal |-> seal_valid);
+
+  a_record_split :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_open + rq_sealed == rq_count);
+
+  a_drain_sealed_only :
+  assert property (@(posedge clk) disable iff (!rst_n) drain |-> rq_sealed != '0);
+
+  // A sealed record is never dropped: only a head write lowers the count.
+  a_sealed_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rq_sealed < $past(rq_sealed) |-> $past(drain) && rq_sealed == $past(rq_sealed) - 4'd1);
+
+  a_readout_after_sealed :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_read |-> rq_sealed == '0 && wq_count == '0);
 
   a_unchecked_stops :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -309,11 +326,11 @@ module ksl_shadow_sva (
   // ---------------------------------------------------------------------------
   a_flop_select_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   check_mtvec == ((head_valid && head_trap && !vector_valid) ||
-                                   (!head_valid && flop_phase)));
+                   check_mtvec == ((seal_valid && seal_trap && !vector_valid) ||
+                                   (!seal_valid && flop_phase)));
 
-  a_no_commit_while_mtvec_checked :
-  assert property (@(posedge clk) disable iff (!rst_n) check_mtvec |-> !fire);
+  a_no_seal_while_mtvec_checked :
+  assert property (@(posedge clk) disable iff (!rst_n) check_mtvec |-> !seal);
 
   // ---------------------------------------------------------------------------
   // Restore stream
@@ -343,12 +360,15 @@ bind ksl_shadow ksl_shadow_sva u_ksl_shadow_sva (
     .wq_pop            (wq_pop),
     .wq_push_count     (wq_push_count),
     .stop              (u_commit.stop_reg),
-    .fire              (u_commit.fire),
-    .head_valid        (u_commit.head_valid),
-    .head_store        (u_commit.head_store),
-    .head_trap         (u_commit.head_trap),
+    .seal              (u_commit.seal),
+    .seal_valid        (u_commit.seal_valid),
+    .seal_store        (u_commit.seal_store),
+    .seal_trap         (u_commit.seal_trap),
     .vector_valid      (u_commit.vector_valid_reg),
     .rq_count          (u_commit.rq_count_reg),
+    .rq_open           (u_commit.rq_open_reg),
+    .rq_sealed         (u_commit.rq_sealed_reg),
+    .drain             (u_commit.drain),
     .rq_high           (rq_high),
     .overflow          (u_commit.overflow),
     .wq_high_o         (wq_high_o),

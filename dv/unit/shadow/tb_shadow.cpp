@@ -1276,6 +1276,64 @@ KSL_TEST(shadow_r18_overflow, 200000) {
     }
 }
 
+// Sealed records that still wait for the write queue when a difference is
+// seen are written before the restore read-out, and the open record after
+// them is not.
+KSL_TEST(shadow_sealed_at_mismatch, 200000) {
+    ShadowBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    Program program(rng);
+    bench.reset();
+    bench.idle(100);
+    initialize_state(bench, program);
+    uint32_t vector = set_direct_vector(bench, program);
+    static const unsigned kCsrs[6] = {0x300, 0x304, 0x340, 0x341, 0x343, 0x7C0};
+    static const unsigned kBurst = 7;
+
+    bench.obey_watermark = false;
+    for (unsigned round = 0; round < 30; round++) {
+        // trap entries and two-write CSR records back to back, within the
+        // queue depth, so that nothing overflows
+        unsigned words = 0;
+        for (unsigned i = 0; i < kBurst; i++) {
+            if (i % 2 == 0) {
+                bench.send(program.trap(rng.range(0, 11), vector));
+                words += 3;
+            } else {
+                bench.send(program.csr_write(kCsrs[rng.below(6)], rng.u32(), 1 + rng.below(31)));
+                words += 2;
+            }
+        }
+        // the last record has no successor, so it stays open
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        check.eq("burst sealed but the last record", bench.model().pending.size(), 1);
+
+        // Sealing takes a cycle per record and one more per trap entry, so
+        // it has caught up after the gap. The port writes at most one word
+        // per cycle and the write queue holds 4, so the rest of the sealed
+        // words are still in the record queue.
+        static const unsigned kGap = 4;
+        bench.idle(kGap);
+        int waiting = (int)words - (int)(kBurst + 1 + kGap) - 4;
+        check.expect(waiting > 0, "sealed records still wait for the write queue");
+
+        ShadowInput stop;
+        switch (round % 3) {
+        case 0: stop.diff_any = true; break;
+        case 1: stop.mm_valid = true; break;
+        default: stop.freeze = true; break;
+        }
+        bench.step(stop);
+        check.eq("no overflow in the burst", bench.ovf_pulses, 0);
+        bench.rollback_and_check();
+    }
+    bench.obey_watermark = true;
+    bench.send(program.alu(1, rng.u32()));
+    bench.send(program.alu(2, rng.u32()));
+    bench.idle(8);
+    bench.rollback_and_check();
+}
+
 KSL_TEST(shadow_st_ecc, 400000) {
     ShadowBench bench(context, check, seed);
     Rng& rng = bench.rng();
