@@ -1037,11 +1037,14 @@ Commit
 ------
 
 The unit takes the compare unit's retire stream of cycle t+3. A checked record
-enters a record queue of 9 entries. It commits when its next pc is confirmed,
-in program order, one record per cycle, by the rules below.
+enters a record queue of 9 entries. A record commits when it is sealed, in
+program order, at most one record per cycle, by the rules below. Sealing does
+not wait for the SRAM port. The committed pc, counts, mtvec and mstatus flops,
+``commit_mem_count_o`` and the sources of the table further below follow the
+sealed records.
 
 ==============================  ===============================================
-Record                          Commits when
+Record                          Sealed when
 ==============================  ===============================================
 Instruction                     The next record (of any kind) arrives with
                                 ``rec_pc_eq_i``. The committed pc is that
@@ -1053,19 +1056,28 @@ Store (non-trapping)            As an instruction, and its sequence number,
                                 older than ``replay_seq_i``.
 WFI (``0x10500073``)            At once, with pc + 4
 Trap entry (cause not HALT)     At once, with the computed vector, one cycle
-                                after it reaches the head of the queue
+                                after it reaches the seal point
 Halt record (cause ``0x3F``)    Never. It confirms the record before it and
-                                is dropped.
+                                passes the seal point without an update.
 ==============================  ===============================================
 
-Commit stops in the first cycle of ``diff_any_i``, ``mm_valid_i`` or
+Sealing stops in the first cycle of ``diff_any_i``, ``mm_valid_i`` or
 ``freeze_i``, and at a valid record that is not checked. Nothing after that
-point commits until ``commit_enable_i`` has been low, which empties the record
-queue, and rises again. While ``commit_enable_i`` is low every record is
-ignored.
+point is sealed until ``commit_enable_i`` has been low, which drops the open
+(unsealed) records, and rises again. While ``commit_enable_i`` is low every
+record is ignored.
 
-A committed record makes the updates listed in the following table. A record
-writes at most one GPR and one CSR, and a trap entry writes three CSR words.
+A sealed record stays in the queue until its SRAM writes have been handed to
+the write queue, from the head of the record queue, one record per cycle.
+These writes go on whatever the stop terms and ``commit_enable_i`` are, so a
+sealed record is never dropped. The protected flops are updated at the seal,
+because they have no port to wait for. A trap entry therefore takes its
+vector from the mtvec flops of the records sealed before it, and the pc read
+by the restore is that of the last sealed record.
+
+A sealed record makes the updates listed in the following table, the flop
+updates at the seal and the SRAM words at the head. A record writes at most
+one GPR and one CSR, and a trap entry writes three CSR words.
 
 =====================  ========================================================
 Record                 Updates
@@ -1166,20 +1178,19 @@ rewrites the word.
 Flop word  Decoded
 =========  ====================================================================
 pc         Only in the pc slot of the restore read-out, by the SRAM decoder.
-           The pc is rewritten by every commit, and the value read by the
+           The pc is rewritten by every seal, and the value read by the
            restore is corrected on the fly like an SRAM word.
 count      By the decoder shared with mtvec, in every cycle in which that
            decoder does not take mtvec, ahead of the increment
-mtvec      By the shared decoder, while a trap entry at the head of the
-           record queue waits for its vector, and in every second cycle while
-           the record queue is empty
+mtvec      By the shared decoder, while a trap entry at the seal point waits
+           for its vector, and in every second cycle without an open record
 mstatus    Every cycle, by its own decoder for a 4-bit word
 =========  ====================================================================
 
-No commit can happen in a cycle in which the shared decoder takes mtvec, so
-the count is always decoded when it is incremented. The shared decoder's
+No record can be sealed in a cycle in which the shared decoder takes mtvec,
+so the count is always decoded when it is incremented. The shared decoder's
 select comes from registers only. An error in mtvec is found at the latest
-when the next trap entry reaches the head of the queue or the queue empties.
+when the next trap entry reaches the seal point or no record is open.
 The mstatus decoder treats its 28 unstored data bits as zero and never
 corrects them, so a syndrome that names one of them is reported as
 uncorrectable. Single and double errors are handled as in a full word.
@@ -1198,10 +1209,10 @@ missed.
 Write queue and SRAM port
 -------------------------
 
-Committed SRAM writes pass through a write queue of 4 entries that takes up to
-three entries per cycle and writes one per cycle. A commit waits at the head of
-the record queue until the write queue has room for all its writes, counting an
-entry leaving in the same cycle. ``wq_high_o`` is registered and is high in the
+Sealed SRAM writes pass through a write queue of 4 entries that takes up to
+three entries per cycle and writes one per cycle. A sealed record waits at the
+head of the record queue until the write queue has room for all its writes,
+counting an entry leaving in the same cycle. ``wq_high_o`` is registered and is high in the
 cycle after the write queue's next fill reaches 2 entries, after the record
 queue's next fill reaches 2 records, and during the reset fill. The gate
 withholds instruction read data toward core 0 in every cycle in which
@@ -1209,10 +1220,11 @@ withholds instruction read data toward core 0 in every cycle in which
 
 A store never waits for its write to be accepted, because a conforming core
 retires it no earlier than the cycle after acceptance. A record therefore
-waits only for its confirming record, for a trap entry's vector (one cycle),
-for room in the write queue and, during replay, for the log to take a
-re-executed store. A trap entry's three writes need a write queue with at
-most one entry left, counting the one written in that cycle.
+waits for its seal only for its confirming record, for a trap entry's vector
+(one cycle) and, during replay, for the log to take a re-executed store. A
+sealed record waits at the head for room in the write queue. A trap entry's
+three writes need a write queue with at most one entry left, counting the one
+written in that cycle.
 
 The SRAM port serves one user per cycle in the order of the following table.
 
@@ -1237,14 +1249,14 @@ so a read issued in cycle k is available in cycle k+2.
 Queue depths
 ------------
 
-The write queue cannot overflow, because a commit waits for room in it. Its 4
+The write queue cannot overflow, because a sealed record waits for room in it. Its 4
 entries take the largest commit, a trap entry with three writes, while one
 earlier write is still waiting, so a trap entry waits at most one cycle for
 room behind any single commit. Its watermark only slows the cores, because
 the record queue holds every record that can arrive after either watermark.
 
-The record queue is sized for a commit that is held for as long as records
-arrive, as during replay when a store waits for the log. Records then arrive
+The record queue counts a sealed record until its writes leave the head. It
+is sized for sealing that is held for as long as records arrive, as during replay when a store waits for the log. Records then arrive
 until the retire-after-fetch rule of the core contract stops the cores. The
 terms of the bound are listed in the table below, counted from the first cycle
 *s* in which ``wq_high_o`` is high because the record queue holds 2 records.
@@ -1299,11 +1311,43 @@ own confirmation and only one pc is read per commit.
 
 A checked record that arrives while the record queue holds 9 records raises
 the write-queue overflow source (5) with information word 0. The record is
-dropped, and commit stops as for an unchecked record: neither the queued
-records nor later ones commit, and the shadow state keeps the last committed
-record. The queue is emptied when ``commit_enable_i`` goes low, and commit
-resumes after it rises again, so a rollback or restore restarts the cores from
-the last committed record.
+dropped, and sealing stops as for an unchecked record. Neither the open
+records nor later ones are sealed, the sealed records are still written, and
+the shadow state ends at the last sealed record. The open records are dropped
+when ``commit_enable_i`` goes low, and sealing resumes after it rises again,
+so a rollback or restore restarts the cores from the last sealed record.
+
+Log entries held by a conforming core
+-------------------------------------
+
+The I/O log frees an entry when ``commit_mem_count_o`` passes its sequence
+number, which happens at the seal. The log entries that a conforming core can
+hold at once are the logged accesses that are released and not yet sealed,
+counted in the table below. The depth of the I/O log must follow the sum, plus
+any cycles that the log itself takes to free an entry.
+
+==========================================  =======
+Term                                        Entries
+==========================================  =======
+Requests accepted and not retired, by the   4
+core contract
+Records retired by core 0 in the three      3
+cycles before they reach the unit
+Confirmation, the last record waits for     1
+the record after it
+Trap entry ahead, one more cycle at the     1
+seal point for its vector
+Store waiting for acceptance                0
+Sum                                         9
+==========================================  =======
+
+A store that waits for acceptance adds no term, because a device read is
+released only after every older hold-buffer entry is released, so no logged
+access is younger than an unaccepted store. The replay wait of a store adds no
+entry either, because the accesses at or after the replay entry are already
+in the log. The trap term counts one trap entry. Each further trap entry
+that core 0 retires back to back with logged accesses, without a cycle
+without a retire in between, adds one entry.
 
 Scrub
 -----
@@ -1368,8 +1412,8 @@ Restore read-out
 ----------------
 
 ``rs_start_i`` starts the read-out, or restarts it if one is running. The unit
-first waits until the write queue is empty and no injection is between its
-read and its write, then streams 41 items on consecutive cycles with
+first waits until no sealed record is left in the record queue, the write
+queue is empty and no injection is between its read and its write, then streams 41 items on consecutive cycles with
 ``rs_valid_o``, in the order below. Data is corrected on the fly. An item with
 an uncorrectable error is still sent, with ``rs_ue_o`` high in the same cycle.
 

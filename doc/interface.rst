@@ -259,19 +259,23 @@ equal, or it is computed: for a trap entry from ``mtvec`` or
 ``NMI_VECTOR``, and for ``wfi`` (``0x1050_0073``) as its pc plus 4. A halt
 record confirms the record before it and is not an instruction. A store
 commits only once its write has been accepted into the hold buffer. Commit
-stops at the first compared difference and resumes after the next restore.
-Commit can lag confirmation while the shadow state's write queue is full, and
-a record that has not committed when the first difference is seen runs again
+stops at the first compared difference and resumes after the next restore. A
+record that has not committed when the first difference is seen runs again
 after the rollback.
 
-The shadow state holds up to 13 checked records that have not committed. A
-checked record that finds them full raises source 5, is dropped, and stops
-commit as a compared difference does, so nothing more commits until the next
-rollback (restore in the triple build) restarts the cores from the last
-committed record. With its reset reaction, fail-safe, source 5 instead holds
-the block in fail-safe until ``rst_n``. A core that keeps the contract and
-takes every instruction beat in the cycle it is shown never fills the 13
-records.
+Commit does not wait for the shadow state's SRAM. The SRAM writes of a
+committed record can follow later, also after a difference or a freeze, and
+every one of them is written before the restore reads the shadow state. The
+committed memory count therefore reaches a record's sequence number as soon
+as it commits.
+
+The shadow state holds up to 9 checked records, committed or not, whose SRAM
+writes have not all been made. A checked record that finds them full raises
+source 5, is dropped, and stops commit as a compared difference does, so
+nothing more commits until the next rollback (restore in the triple build)
+restarts the cores from the last committed record. With its reset reaction,
+fail-safe, source 5 instead holds the block in fail-safe until ``rst_n``. A
+core that keeps the contract never fills the 9 records.
 
 Compare and Mismatch Codes
 ==========================
