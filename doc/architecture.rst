@@ -1288,17 +1288,23 @@ high, so the core takes the beat in *s-1*.
 
 A queued record keeps the fields listed below, 109 bits in all. A record with
 a register and a CSR write keeps both values in its one entry, because split
-records would need twice the entries behind the watermark.
+records would need twice the entries behind the watermark. The seal point
+reads the pc, next-equal, kind and CSR fields and the cause. The head reads
+every field except the pc and next-equal fields, so a trap entry keeps its
+own pc (for mepc) in fields that it does not otherwise use.
 
 ============  ====  ========================================================
 Field         Bits  Content
 ============  ====  ========================================================
-pc            32    The record's own pc for a trap entry or ``wfi``,
-                    otherwise the pc of the next record
+pc            32    The record's own pc for ``wfi``, otherwise the pc of the
+                    next record. Not used for a trap entry.
 Next equal    1     The next record's pc field compared equal in both copies
-rd            5     Destination register, x0 when none and for a trap or halt
-rd data       32    Register value, or the cause of a trap entry
-CSR code      4     Table index 0 to 8, 14 for an unshadowed CSR, 15 for none
+rd            5     Destination register, x0 when none and for a halt, pc
+                    bits 7 to 3 of a trap entry
+rd data       32    Register value, or the cause in bits 7 to 0 and pc bits
+                    31 to 8 of a trap entry
+CSR code      4     Table index 0 to 8, 14 for an unshadowed CSR, 15 for none,
+                    8 plus pc bits 2 to 0 for a trap entry
 CSR data      32    New CSR value, the address of an unshadowed CSR, or the
                     mtval of a trap entry
 Kind          3     Instruction, load, store, ``wfi``, ``mret``, trap entry
@@ -1306,8 +1312,8 @@ Kind          3     Instruction, load, store, ``wfi``, ``mret``, trap entry
 ============  ====  ========================================================
 
 The pc field and the next-equal bit of a record that does not confirm itself
-are written when the next record arrives, so the head of the queue holds its
-own confirmation and only one pc is read per commit.
+are written when the next record arrives, so the record at the seal point
+holds its own confirmation and only one pc is read per seal.
 
 A checked record that arrives while the record queue holds 9 records raises
 the write-queue overflow source (5) with information word 0. The record is

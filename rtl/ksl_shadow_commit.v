@@ -188,11 +188,14 @@ module ksl_shadow_commit #(
   end
 
   wire rec_csr_unsh = ~rec_trap & rec_csr_we & ~rec_csr_hit;
-  wire [3:0] rec_csr_code = (rec_trap | ~rec_csr_we) ? CSR_NONE :
+  wire [3:0] rec_csr_code = rec_entry ? {1'b1, rec_pc[2:0]} :
+                            (rec_trap | ~rec_csr_we) ? CSR_NONE :
                             rec_csr_hit ? rec_csr_idx : CSR_UNSH;
 
-  // A trap or halt record never writes a register, so rd is kept as x0.
-  wire [`KSL_REG_ADDR_W-1:0] rec_rd_store = rec_trap ? {`KSL_REG_ADDR_W{1'b0}} : rec_rd;
+  // A trap or halt record never writes a register. A trap entry keeps pc
+  // bits 7 to 3 in the rd field, and a halt record keeps x0.
+  wire [`KSL_REG_ADDR_W-1:0] rec_rd_store = rec_entry ? rec_pc[7:3] :
+                                            rec_trap ? {`KSL_REG_ADDR_W{1'b0}} : rec_rd;
 
   // The gate counts these against its write entries, commit or not.
   assign store_checked_o = rec_valid_i & rec_checked_i & rec_store;
@@ -213,11 +216,12 @@ module ksl_shadow_commit #(
   // gate to accept its write. A record is sealed at the seal pointer and
   // written to the SRAM from the head, so sealed records sit between the
   // head and the seal pointer. Payloads carry no reset.
-  // A trap entry keeps its cause in the register-data field and an
+  // A trap entry keeps its own pc for mepc in the rd, register-data and CSR
+  // code fields, around its cause, so the head never reads the pc field. An
   // unshadowed CSR write keeps the CSR address in the CSR-data field.
-  // The pc field of a trap entry or wfi holds its own pc, and that of any
-  // other record the pc of the record after it, written when that record
-  // arrives. The seal pointer then needs one pc read, not two.
+  // The pc field of a wfi holds its own pc, and that of any other record
+  // the pc of the record after it, written when that record arrives. The
+  // seal pointer then needs one pc read, not two.
   wire [`KSL_ADDR_W-1:0] q_pc[0:RQ_DEPTH-1];
   wire [`KSL_REG_ADDR_W-1:0] q_rd[0:RQ_DEPTH-1];
   wire [DATA_W-1:0] q_rd_data[0:RQ_DEPTH-1];
@@ -283,13 +287,15 @@ module ksl_shadow_commit #(
   // ---------------------------------------------------------------------------
   wire drain_valid = (rq_sealed_reg != {RQ_CNT_W{1'b0}});
   wire [KIND_W-1:0] head_kind = q_kind[rq_head_reg];
-  wire [`KSL_ADDR_W-1:0] head_pc_field = q_pc[rq_head_reg];
   wire [`KSL_REG_ADDR_W-1:0] head_rd = q_rd[rq_head_reg];
   wire [DATA_W-1:0] head_rd_data = q_rd_data[rq_head_reg];
   wire [3:0] head_csr_code = q_csr_code[rq_head_reg];
   wire [DATA_W-1:0] head_csr_data = q_csr_data[rq_head_reg];
   wire [`KSL_CAUSE_W-1:0] head_cause = head_rd_data[`KSL_CAUSE_W-1:0];
   wire head_trap = (head_kind == KIND_TRAP);
+  wire [`KSL_ADDR_W-1:0] head_mepc = {
+    head_rd_data[DATA_W-1:`KSL_CAUSE_W], head_rd, head_csr_code[2:0]
+  };
 
   // ---------------------------------------------------------------------------
   // Protected registers
@@ -401,8 +407,8 @@ module ksl_shadow_commit #(
   wire store_logged = replay_active_reg & ~ksl_seq_older(mem_count_reg, replay_seq_reg);
   wire store_ready = store_taken & ~store_logged;
 
-  wire seal_csr_we = (seal_csr_code <= CSR_LAST_IDX);
-  wire seal_csr_unsh = (seal_csr_code == CSR_UNSH);
+  wire seal_csr_we = ~seal_trap & (seal_csr_code <= CSR_LAST_IDX);
+  wire seal_csr_unsh = ~seal_trap & (seal_csr_code == CSR_UNSH);
   wire [3:0] seal_csr_idx = seal_csr_code;
 
   wire self_confirms = seal_trap | seal_wfi;
@@ -429,8 +435,8 @@ module ksl_shadow_commit #(
   // ---------------------------------------------------------------------------
   // Head write
   // ---------------------------------------------------------------------------
-  wire head_rd_we = (head_rd != {`KSL_REG_ADDR_W{1'b0}});
-  wire head_csr_we = (head_csr_code <= CSR_LAST_IDX);
+  wire head_rd_we = ~head_trap & (head_rd != {`KSL_REG_ADDR_W{1'b0}});
+  wire head_csr_we = ~head_trap & (head_csr_code <= CSR_LAST_IDX);
   wire [3:0] head_csr_idx = head_csr_code;
 
   wire [1:0] head_need = head_trap ? 2'd3 : ({1'b0, head_rd_we} + {1'b0, head_csr_we});
@@ -515,7 +521,7 @@ module ksl_shadow_commit #(
       if (head_trap) begin
         push_count = 2'd3;
         push_addr0 = WORD_MEPC;
-        push_data0 = head_pc_field;
+        push_data0 = head_mepc;
         push_addr1 = WORD_MCAUSE;
         push_data1 = mcause_new;
       end else if (head_rd_we) begin
@@ -636,7 +642,7 @@ module ksl_shadow_commit #(
   end
 
   // Record payload, one clock gate per entry
-  wire [DATA_W-1:0] rec_data_store = rec_entry ? {{(DATA_W - `KSL_CAUSE_W) {1'b0}}, rec_cause} :
+  wire [DATA_W-1:0] rec_data_store = rec_entry ? {rec_pc[DATA_W-1:`KSL_CAUSE_W], rec_cause} :
                                      rec_rd_data;
   wire [DATA_W-1:0] rec_csr_store = rec_csr_unsh ?
                                     {{(DATA_W - `KSL_CSR_ADDR_W) {1'b0}}, rec_csr_addr} :
@@ -669,7 +675,7 @@ module ksl_shadow_commit #(
 
       // pc field, from the record itself or from the next one
       wire pc_clk;
-      wire pc_own = (rq_tail_reg == g[RQ_IDX_W-1:0]) && rec_self;
+      wire pc_own = (rq_tail_reg == g[RQ_IDX_W-1:0]) && rec_wfi;
       wire pc_next = (last_idx == g[RQ_IDX_W-1:0]) && !rq_last_self_reg;
 
       ksl_clock_gate u_pc_gate (
