@@ -196,8 +196,12 @@ The findings are listed in the table below.
        reaches the core and RETIRE_AHEAD (4), 9 records in all. The core
        contract keeps the instruction port's RREADY high, so no beat shown
        before the throttle is taken after it. The checker asserts that a
-       conforming core never overflows it.
-     - ``shadow_r18_retire_ahead``, ``shadow_r18_overflow``
+       conforming core never overflows it. A record commits when it is
+       sealed, without waiting for the write queue, and its SRAM writes
+       follow from the head of the queue, also after a difference, so no
+       confirmed record is dropped for want of write-queue room.
+     - ``shadow_r18_retire_ahead``, ``shadow_r18_overflow``,
+       ``shadow_sealed_at_mismatch``
    * - R19
      - The alarm network with two-entry output stages in all 43 routers and
        two pending bits per leaf measures 8,892 cells, about twice its
