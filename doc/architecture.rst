@@ -1351,9 +1351,9 @@ A store that waits for acceptance adds no term, because a device read is
 released only after every older hold-buffer entry is released, so no logged
 access is younger than an unaccepted store. The replay wait of a store adds no
 entry either, because the accesses at or after the replay entry are already
-in the log. The trap term counts one trap entry. Each further trap entry
-that core 0 retires back to back with logged accesses, without a cycle
-without a retire in between, adds one entry.
+in the log. The trap term counts one trap entry. Further trap entries that
+core 0 retires back to back with logged accesses, with no cycle free of
+retires in between, add one entry each.
 
 Scrub
 -----
