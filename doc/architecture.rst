@@ -921,52 +921,21 @@ Record seen by the shadow state             *t+3*         Data Path Timing
 Record held in the record queue             from *t+4*
 ==========================================  ============  ======================
 
-Let the occupancy be read in cycle *T*. Every counted entry belongs to an
-access accepted by *T-5*. Its instruction either had not retired by the end
-of *T-5*, or it had, and then its record has waited in the shadow state's
-record queue since *T-1* at the latest without committing before *T-1*. The
-two terms are bounded as listed in the table below.
+The entries that a conforming core can leave in the log are the released
+logged accesses whose records are not yet sealed. The shadow state counts
+them in its section, Log entries held by a conforming core, and finds 9.
+The log frees an entry one cycle after the sealed count passes its sequence
+number, which adds one entry, so ``KSL_LOG_DEPTH`` is 10. A record waits for
+the seal only for its next pc, a store's acceptance and a trap entry's vector,
+never for room in the shadow state's write queue, so a stalled SRAM port does
+not hold log entries. The count is conservative, because its first two terms
+overlap. A tighter count would lower the depth.
 
-=============================================  =======  ==============================
-Term                                           Entries  Bound by
-=============================================  =======  ==============================
-Requests accepted and not retired in *T-5*     4        Core contract, data requests
-Retired records waiting in the record queue    6        Record-queue depth of the
-                                                        shadow state
-Total, ``KSL_LOG_DEPTH``                       10
-=============================================  =======  ==============================
-
-The second term depends on how long commit lags confirmation. The cases that
-set it are listed in the table below.
-
-================================================  ==============  ===========
-Case                                              Logged records  Occupancy
-                                                  in the queue    bound
-================================================  ==============  ===========
-Each record confirmed by the next one a cycle     1               5
-later, no stall (the youngest waits for its
-next pc)
-A load-access-fault trap entry, which waits one   2               6
-cycle at the head for its vector, followed by a
-logged device read
-Commit stalled by a full write queue, for         up to 6         10
-example behind a run of CSR writes that also
-write rd, with logged loads retiring behind it
-================================================  ==============  ===========
-
-A stalled commit holds every younger record, so logged loads that retire
-during the stall stay in the log until the stall has drained. The record
-queue holds at most six records, and a seventh is an overflow that raises
-source 5, so six is the limit of the second term. The depth therefore follows
-the record-queue depth of the shadow state, and must be raised with it.
-
-The testbench stand-ins never issue a data request past a CSR instruction
-and retire a device load only after its answer, so no stall holds a logged
-record and the top-level tests reach an occupancy of 5 (``make test``,
+The testbench stand-ins retire a device load only after its answer, so the
+top-level tests reach an occupancy of 5 (``make test``,
 ``top_model_log_full`` and ``top_outstanding_rollback_time``).
 
-The bound holds when the cores keep the core contract and the record queue
-never overflows. The checker asserts it (``a_depth_bound``): a push request
+The bound holds when the cores keep the core contract. The checker asserts it (``a_depth_bound``): a push request
 never meets a full log unless the head leaves in the same cycle. A core
 outside the contract can fill the log, and the release then waits for
 ``ready_o``. That wait cannot deadlock, because every entry older than the

@@ -232,9 +232,10 @@ The findings are listed in the table below.
        needs.
      - medium
      - The core contract allows at most four data requests accepted and not
-       retired, whatever the answer order, and a retired record waits
-       uncommitted only in the shadow state's six-entry record queue. The log
-       holds their sum, ten entries, and the checker asserts that a push
+       retired, whatever the answer order. A retired record is sealed once
+       its next pc is confirmed, whatever the shadow state's SRAM port is
+       doing, and the log frees its entry at the seal. The log holds the
+       resulting bound, ten entries, and the checker asserts that a push
        request never meets a full log. The release still waits for a free
        entry, for a core outside the contract.
      - ``log_fifo`` (the derived depth and one push past it) and
