@@ -2,20 +2,24 @@
 # ksl_log_once.sby : logged accesses replayed once, I/O log
 # =============================================================================
 [tasks]
-bmc
+prove
+cover
 
 [options]
-mode bmc
-# bounded, two steps per clock cycle: 8 cycles
-depth 17
-multiclock on
+prove: mode prove
+cover: mode cover
+# one step per clock cycle
+prove: depth 8
+cover: depth 16
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
-read_slang -I . ksl_clock_gate.v ksl_io_log.v ksl_log_once.sv
+read_slang -D KSL_FORMAL_SMALL -I . ksl_clock_gate.v ksl_io_log.v ksl_log_once.sv
 prep -top ksl_log_once
+flatten
+formalff -declockgate
 
 [files]
 ../rtl/include/ksl_defs.vh

@@ -4,6 +4,7 @@
 `include "ksl_defs.vh"
 
 module ksl_log_once (
+    input logic                      clk,
     input logic                      rst_n,
     input logic                      pick_i,
     input logic                      push_i,
@@ -35,6 +36,10 @@ module ksl_log_once (
   localparam int DEPTH = `KSL_LOG_DEPTH;
   localparam int IDX_W = `KSL_LOG_PTR_W;
   localparam int SEQ_W = `KSL_SEQ_W;
+  localparam int CNT_W = `KSL_LOG_IDX_W + 1;
+
+  // sequence numbers in flight lie within this distance of the count
+  localparam logic [SEQ_W-1:0] SPAN = SEQ_W'(1 << (SEQ_W - 2));
 
   function automatic logic older(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
     logic [SEQ_W-1:0] delta;
@@ -45,12 +50,11 @@ module ksl_log_once (
   // ---------------------------------------------------------------------------
   // Clock
   // ---------------------------------------------------------------------------
-  // The log loads its entries through gated clocks, so the proof runs in
-  // multiclock mode with the design clock made from the solver's time step.
-  (* gclk *) logic formal_step;
-  logic clk = 1'b0;
-
-  always @(posedge formal_step) clk <= !clk;
+  // The task turns every clock gate into an enable on clk, so one solver step
+  // is one clock cycle. The enable is the gate latch's input while clk is
+  // low, which is the value it holds at the rising edge, so clk is kept low
+  // between the steps.
+  always_comb assume (!clk);
 
   // ---------------------------------------------------------------------------
   // Unit under proof
@@ -195,11 +199,12 @@ module ksl_log_once (
         track_size_reg  <= size_i;
         track_strb_reg  <= strb_i;
         track_data_reg  <= data_i;
+        track_arrived_reg <= 1'b0;
       end else if (track_live_reg && track_committed) begin
         track_live_reg <= 1'b0;
       end
 
-      if (track_live_reg && resp_valid_i && (resp_idx_i == track_idx_reg)) begin
+      if (!track_push && track_live_reg && resp_valid_i && (resp_idx_i == track_idx_reg)) begin
         track_arrived_reg <= 1'b1;
         track_rdata_reg   <= resp_data_i;
         track_rresp_reg   <= resp_resp_i;
@@ -229,12 +234,6 @@ module ksl_log_once (
   // Assumptions
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    // The log only compares addresses and data for equality, so two values
-    // of each are enough to show a match and a difference.
-    assume (addr_i[`KSL_ADDR_W-1:1] == '0 && rq_addr_i[`KSL_ADDR_W-1:1] == '0);
-    assume (data_i[`KSL_DATA_W-1:1] == '0 && rq_data_i[`KSL_DATA_W-1:1] == '0);
-    assume (resp_data_i[`KSL_DATA_W-1:1] == '0);
-
     // reset in the first cycle only
     assume (rst_n == !first_reg);
 
@@ -244,11 +243,10 @@ module ksl_log_once (
     // the gate logs in sequence order and only what has not committed
     assume (!push_i || occupancy_o == '0 || older(last_seq_reg, seq_i));
     assume (!push_i || !older(seq_i, commit_mem_count_i));
-    assume (!push_i || ((seq_i - commit_mem_count_i) < SEQ_W'(64)));
+    assume (!push_i || ((seq_i - commit_mem_count_i) < SPAN));
 
     // requests in flight lie in the same window
-    assume (!rq_valid_i || ((rq_seq_i - commit_mem_count_i) < SEQ_W'(64)));
-    assume (!nr_valid_i || ((nr_seq_i - commit_mem_count_i) < SEQ_W'(64)));
+    assume (!rq_valid_i || ((rq_seq_i - commit_mem_count_i) < SPAN));
 
     // a response names a live read entry that has no response yet
     assume (!resp_valid_i || (resp_live && !entry_write_reg[resp_idx_i] &&
@@ -295,6 +293,98 @@ module ksl_log_once (
       // or flagged as a departure
       a_departure :
       assert (!depart_due_reg || departure_o || departed_reg);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+  // The cover task shows that a tracked read is answered from the log after
+  // a rollback and that a differing re-execution departs.
+  always_ff @(posedge clk) begin
+    if (rst_n && !first_reg) begin
+      c_read_replayed : cover (rq_take_i && rq_at_track && !track_write && track_arrived_reg);
+      c_write_replayed : cover (rq_take_i && rq_at_track && track_write);
+      c_departure : cover (depart_due_reg && departure_o);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Invariants for the induction
+  // ---------------------------------------------------------------------------
+  // These tie the harness to the log's pointers and entries, so that a state
+  // that no reset reaches fails here and not in the properties above.
+  logic [IDX_W-1:0] track_offset;
+  logic [IDX_W-1:0] entry_offset[DEPTH];
+  logic [DEPTH-1:0] entry_live;
+
+  assign track_offset = track_idx_reg - u_log.head_reg;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      entry_offset[i] = IDX_W'(i) - u_log.head_reg;
+      entry_live[i]   = {1'b0, entry_offset[i]} < u_log.count_reg;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !first_reg) begin
+      // pointers and replay window
+      i_count : assert (u_log.count_reg <= CNT_W'(DEPTH));
+      i_tail : assert (u_log.tail_reg == u_log.head_reg + u_log.count_reg[IDX_W-1:0]);
+      i_replay_window :
+      assert (u_log.replay_reg ?
+              (u_log.replay_at_reg < u_log.replay_end_reg &&
+               u_log.replay_end_reg <= u_log.count_reg) :
+              (u_log.replay_at_reg == '0 && u_log.replay_end_reg == '0));
+      i_departed :
+      assert (departed_reg ? u_log.departed_reg : (!u_log.departed_reg || departure_o));
+      i_departure : assert (!departure_o || u_log.departed_reg);
+
+      // live entries: order, commit window, bookkeeping
+      for (int i = 0; i < DEPTH; i++) begin
+        if (entry_live[i]) begin
+          assert (!older(u_log.entry_seq[i], commit_prev_reg));
+          assert ((u_log.entry_seq[i] - commit_prev_reg) < SPAN);
+          assert (entry_write_reg[i] == (u_log.entry_kind[i] == `KSL_KIND_WRITE));
+          assert (entry_answered_reg[i] == u_log.arrived_reg[i]);
+          assert (!entry_write_reg[i] || !entry_answered_reg[i]);
+          for (int j = 0; j < DEPTH; j++) begin
+            if (entry_live[j] && entry_offset[i] < entry_offset[j]) begin
+              assert (older(u_log.entry_seq[i], u_log.entry_seq[j]));
+            end
+          end
+          if (entry_offset[i] == u_log.count_reg[IDX_W-1:0] - 1'b1) begin
+            assert (last_seq_reg == u_log.entry_seq[i]);
+          end
+        end
+      end
+
+      // the tracked entry stays in the log with its fields until it commits
+      i_track_valid : assert (!track_live_reg || track_valid_reg);
+      i_due_live : assert (!replay_due_reg || track_live_reg);
+      if (track_live_reg) begin
+        i_track_in_log : assert ({1'b0, track_offset} < u_log.count_reg);
+        i_track_seq : assert (u_log.entry_seq[track_idx_reg] == track_seq_reg);
+        i_track_kind : assert (u_log.entry_kind[track_idx_reg] == track_kind_reg);
+        i_track_addr : assert (u_log.entry_addr[track_idx_reg] == track_addr_reg);
+        i_track_size : assert (u_log.entry_size[track_idx_reg] == track_size_reg);
+        i_track_strb : assert (u_log.entry_strb[track_idx_reg] == track_strb_reg);
+        i_track_data :
+        assert (!track_write || u_log.entry_data[track_idx_reg] == track_data_reg);
+        i_track_arrived : assert (u_log.arrived_reg[track_idx_reg] == track_arrived_reg);
+        i_track_answer :
+        assert (!track_arrived_reg ||
+                (!track_write && u_log.entry_data[track_idx_reg] == track_rdata_reg &&
+                 u_log.entry_rresp[track_idx_reg] == track_rresp_reg));
+      end
+
+      // the replay entry of a due tracked entry is at or before it
+      if (replay_due_reg) begin
+        i_due_window :
+        assert (u_log.replay_reg && u_log.replay_at_reg <= {1'b0, track_offset} &&
+                {1'b0, track_offset} < u_log.replay_end_reg);
+      end
     end
   end
 

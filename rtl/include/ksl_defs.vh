@@ -389,4 +389,32 @@
 `define KSL_ST_IDLE_RETIRE    4
 `define KSL_ST_IDLE_RESTORE   5
 
+// -----------------------------------------------------------------------------
+// Reduced sizes for the formal tasks
+// -----------------------------------------------------------------------------
+// Set only by the SymbiYosys tasks. Addresses keep 32 bits, because the
+// window test reads bits 31 to 12.
+`ifdef KSL_FORMAL_SMALL
+`undef KSL_DATA_W
+`undef KSL_STRB_W
+`undef KSL_ID_W
+`undef KSL_OUTSTANDING
+`undef KSL_HOLD_DEPTH
+`undef KSL_HOLD_IDX_W
+`undef KSL_LOG_DEPTH
+`undef KSL_LOG_IDX_W
+`undef KSL_SEQ_W
+`undef KSL_WIN_N
+`define KSL_DATA_W          8
+`define KSL_STRB_W          1
+`define KSL_ID_W            1
+`define KSL_OUTSTANDING     2
+`define KSL_HOLD_DEPTH      2
+`define KSL_HOLD_IDX_W      1
+`define KSL_LOG_DEPTH       2
+`define KSL_LOG_IDX_W       1
+`define KSL_SEQ_W           5
+`define KSL_WIN_N           1
+`endif
+
 `endif
