@@ -2,20 +2,21 @@
 # ksl_gate_release.sby : release only after agreement, commit gate
 # =============================================================================
 [tasks]
-bmc
+prove
 
 [options]
-mode bmc
-# bounded, two steps per clock cycle: 10 cycles
-depth 21
-multiclock on
+mode prove
+# one step per clock cycle
+depth 12
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
-read_slang -I . ksl_clock_gate.v ksl_gate_fifo.v ksl_gate_fetch.v ksl_gate_hold.v ksl_gate_reads.v ksl_commit_gate.v ksl_gate_release.sv
+read_slang -D KSL_FORMAL_SMALL -I . ksl_clock_gate.v ksl_gate_fifo.v ksl_gate_fetch.v ksl_gate_hold.v ksl_gate_reads.v ksl_commit_gate.v ksl_gate_release.sv
 prep -top ksl_gate_release
+flatten
+formalff -declockgate
 
 [files]
 ../rtl/include/ksl_defs.vh

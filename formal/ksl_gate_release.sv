@@ -4,6 +4,7 @@
 `include "ksl_defs.vh"
 
 module ksl_gate_release (
+    input logic                      clk,
     input logic                      rst_n,
     input logic                      s_instr_arvalid,
     input logic      [`KSL_ID_W-1:0] s_instr_arid,
@@ -79,7 +80,14 @@ module ksl_gate_release (
 );
 
   localparam int SEQ_W = `KSL_SEQ_W;
-  localparam int ORD_W = 5;
+  localparam int DEPTH = `KSL_HOLD_DEPTH;
+  localparam int IDX_W = `KSL_HOLD_IDX_W;
+
+  // requests in flight lie within this distance of the committed count
+  localparam logic [SEQ_W-1:0] SPAN = SEQ_W'(1 << (SEQ_W - 2));
+
+  // writes accepted and not yet checked
+  localparam logic [2:0] UNCHECKED_MAX = 3'd6;
 
   function automatic logic older(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
     logic [SEQ_W-1:0] delta;
@@ -90,12 +98,11 @@ module ksl_gate_release (
   // ---------------------------------------------------------------------------
   // Clock
   // ---------------------------------------------------------------------------
-  // The gate's FIFOs and hold entries load through gated clocks, so the proof
-  // runs in multiclock mode with the design clock made from the time step.
-  (* gclk *) logic formal_step;
-  logic clk = 1'b0;
-
-  always @(posedge formal_step) clk <= !clk;
+  // The task turns every clock gate into an enable on clk, so one solver step
+  // is one clock cycle. The enable is the gate latch's input while clk is
+  // low, which is the value it holds at the rising edge, so clk is kept low
+  // between the steps.
+  always_comb assume (!clk);
 
   // ---------------------------------------------------------------------------
   // Free constants
@@ -107,7 +114,7 @@ module ksl_gate_release (
   logic [   `KSL_ADDR_W-1:0] marker_addr;
   logic [   `KSL_DATA_W-1:0] marker_data;
 
-  always @(posedge formal_step) begin
+  always_ff @(posedge clk) begin
     win_base_i  <= win_base_i;
     win_mask_i  <= win_mask_i;
     marker_addr <= marker_addr;
@@ -396,11 +403,14 @@ module ksl_gate_release (
   // ---------------------------------------------------------------------------
   logic             first_reg = 1'b1;
   logic [SEQ_W-1:0] accept_seq_reg;
+  logic [SEQ_W-1:0] accept_history_reg[3];
   logic [SEQ_W-1:0] commit_prev_reg;
-  logic [ORD_W-1:0] write_count_reg;
-  logic [ORD_W-1:0] check_count_reg;
+  logic [      2:0] unchecked_reg;
   logic [      2:0] freeze_history_reg;
   logic             resume_prev_reg;
+  logic             replay_prev_reg;
+  logic [SEQ_W-1:0] replay_seq_prev_reg;
+  logic             take_prev_reg;
   logic             frozen_reg;
   logic             freeze_start;
   logic             frozen;
@@ -411,16 +421,23 @@ module ksl_gate_release (
   always_ff @(posedge clk) begin
     first_reg       <= 1'b0;
     commit_prev_reg <= commit_mem_count_i;
+    replay_seq_prev_reg <= replay_seq_i;
+    take_prev_reg   <= rq_take_o;
     if (!rst_n) begin
       accept_seq_reg     <= '0;
-      write_count_reg    <= '0;
-      check_count_reg    <= '0;
+      accept_history_reg <= '{default: '0};
+      unchecked_reg      <= '0;
       freeze_history_reg <= '0;
       resume_prev_reg    <= 1'b0;
+      replay_prev_reg    <= 1'b0;
       frozen_reg         <= 1'b0;
     end else begin
-      freeze_history_reg <= {freeze_history_reg[1:0], freeze_i};
-      resume_prev_reg    <= resume_i;
+      replay_prev_reg       <= replay_active_i;
+      freeze_history_reg    <= {freeze_history_reg[1:0], frozen};
+      resume_prev_reg       <= resume_i;
+      accept_history_reg[0] <= accept_seq_reg;
+      accept_history_reg[1] <= accept_history_reg[0];
+      accept_history_reg[2] <= accept_history_reg[1];
 
       if (freeze_start) begin
         frozen_reg <= 1'b1;
@@ -429,19 +446,13 @@ module ksl_gate_release (
       end
 
       if (resume_i) begin
-        accept_seq_reg  <= commit_mem_count_i;
-        write_count_reg <= '0;
-        check_count_reg <= '0;
+        accept_seq_reg <= commit_mem_count_i;
+        unchecked_reg  <= '0;
       end else begin
         if (s_ar_hs || s_aw_hs) begin
           accept_seq_reg <= accept_seq_reg + 1'b1;
         end
-        if (s_aw_hs) begin
-          write_count_reg <= write_count_reg + 1'b1;
-        end
-        if (store_checked_i) begin
-          check_count_reg <= check_count_reg + 1'b1;
-        end
+        unchecked_reg <= unchecked_reg + 3'(s_aw_hs) - 3'(store_checked_i);
       end
     end
   end
@@ -454,7 +465,7 @@ module ksl_gate_release (
   logic             write_taken_reg;
   logic             write_live_reg;
   logic [SEQ_W-1:0] write_seq_reg;
-  logic [ORD_W-1:0] write_order_reg;
+  logic [      2:0] write_ahead_reg;
   logic [      2:0] write_pipe_reg;
   logic             write_equal_reg;
   logic             write_checked_reg;
@@ -472,21 +483,22 @@ module ksl_gate_release (
 
   logic             write_track;
   logic             read_track;
-  logic             write_checked;
+  logic             write_check_now;
   logic             write_agreed;
   logic             read_agreed;
 
-  assign write_track   = s_aw_hs && (s_data_awaddr == marker_addr) && !write_taken_reg;
-  assign read_track    = s_ar_hs && (s_data_araddr == marker_addr) && !read_taken_reg;
-  assign write_checked = write_checked_reg ||
-      (write_live_reg && (check_count_reg > write_order_reg));
-  assign write_agreed  = write_taken_reg && write_equal_reg && write_checked;
-  assign read_agreed   = read_taken_reg && read_equal_reg;
+  assign write_track     = s_aw_hs && (s_data_awaddr == marker_addr) && !write_taken_reg;
+  assign read_track      = s_ar_hs && (s_data_araddr == marker_addr) && !read_taken_reg;
+  assign write_check_now = write_live_reg && store_checked_i && write_ahead_reg == '0 &&
+      !resume_i;
+  assign write_agreed    = write_taken_reg && write_equal_reg && write_checked_reg;
+  assign read_agreed     = read_taken_reg && read_equal_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_taken_reg     <= 1'b0;
       write_live_reg      <= 1'b0;
+      write_ahead_reg     <= '0;
       write_pipe_reg      <= '0;
       write_equal_reg     <= 1'b0;
       write_checked_reg   <= 1'b0;
@@ -510,15 +522,18 @@ module ksl_gate_release (
         read_equal_reg <= cmp_eq_data_ar_i;
       end
 
+      // store checks come in write order, older writes first
       if (write_track) begin
         write_taken_reg <= 1'b1;
         write_live_reg  <= 1'b1;
         write_seq_reg   <= accept_seq_reg;
-        write_order_reg <= write_count_reg;
+        write_ahead_reg <= unchecked_reg - 3'(store_checked_i);
       end else if (resume_i) begin
         write_live_reg <= 1'b0;
+      end else if (write_live_reg && store_checked_i && write_ahead_reg != '0) begin
+        write_ahead_reg <= write_ahead_reg - 1'b1;
       end
-      if (write_live_reg && check_count_reg > write_order_reg) begin
+      if (write_check_now) begin
         write_checked_reg <= 1'b1;
       end
       if (write_live_reg && older(write_seq_reg, commit_mem_count_i)) begin
@@ -541,7 +556,7 @@ module ksl_gate_release (
       if (read_live_reg && older(read_seq_reg, commit_mem_count_i)) begin
         read_committed_reg <= 1'b1;
       end
-      if (m_ar_hs && m_data_araddr == marker_addr) begin
+      if (m_ar_hs && m_data_araddr == marker_addr && marker_device) begin
         read_sent_reg <= 1'b1;
       end
     end
@@ -584,7 +599,6 @@ module ksl_gate_release (
             s_data_awaddr[11:4] == marker_addr[11:4]);
     assume (s_data_araddr[`KSL_ADDR_W-1:13] == marker_addr[`KSL_ADDR_W-1:13] &&
             s_data_araddr[11:4] == marker_addr[11:4]);
-    assume (s_data_wdata[`KSL_DATA_W-1:2] == '0 && marker_data[`KSL_DATA_W-1:2] == '0);
 
     // one tracked write and one tracked read
     assume (!write_track || s_data_wdata == marker_data);
@@ -603,22 +617,45 @@ module ksl_gate_release (
             s_data_arprot == '0);
     assume (s_data_awburst == '0 && s_data_awlock == 1'b0 && s_data_awcache == '0 &&
             s_data_awprot == '0);
-    assume (win_base_i[`KSL_WIN_N*32-1:32] == '0);
+
+    // the core keeps few requests in flight
+    assume (!(s_ar_hs || s_aw_hs) || (accept_seq_reg - commit_mem_count_i) < SPAN);
+    assume (!s_aw_hs || unchecked_reg < UNCHECKED_MAX);
+
+    // The system takes and answers a held access before SPAN younger requests
+    // are accepted, so that sequence numbers in the hold buffer keep their order.
+    assume (!(s_ar_hs || s_aw_hs) || u_gate.u_hold.count_reg == '0 ||
+            (accept_seq_reg - u_gate.u_hold.entry_seq[u_gate.u_hold.head_reg]) < SPAN);
 
     // store records are checked in program order after their acceptance
-    assume (!store_checked_i || check_count_reg < write_count_reg);
+    assume (!store_checked_i || unchecked_reg != '0);
 
-    // the shadow state commits at most one memory instruction per cycle,
-    // only an accepted one, and only one that both copies agreed on
+    // The shadow state commits at most one memory instruction per cycle, only
+    // an accepted one, none accepted in the last three cycles (its record is
+    // checked after its compare), and only one that both copies agreed on.
     assume (first_reg ? commit_mem_count_i == '0 :
             (commit_mem_count_i == commit_prev_reg ||
              commit_mem_count_i == commit_prev_reg + 1'b1));
     assume (!older(accept_seq_reg, commit_mem_count_i));
+    assume (!older(accept_history_reg[2], commit_mem_count_i));
     assume (!(write_live_reg && !write_agreed) || !older(write_seq_reg, commit_mem_count_i));
+
+    // a load retires only with its data, so a read still held is not committed
+    for (int k = 0; k < DEPTH; k++) begin
+      assume (!(u_gate.u_hold.valid_reg[k] && !u_gate.u_hold.write_reg[k] &&
+                !u_gate.u_hold.released_reg[k]) ||
+              !older(u_gate.u_hold.entry_seq[k], commit_mem_count_i));
+    end
     assume (!(read_live_reg && !read_agreed) || !older(read_seq_reg, commit_mem_count_i));
 
-    // the sequencer resumes a drained gate after a freeze of some cycles
-    assume (!resume_i || (drain_done_o && freeze_history_reg == 3'b111 && !resume_prev_reg));
+    // The log answers only for its replay entry, which stays until it is
+    // taken, and moves only after a take or a resume.
+    assume (!rq_hit_i || (replay_active_i && rq_valid_o && rq_seq_o == replay_seq_i));
+    assume (!(replay_prev_reg && !take_prev_reg && !resume_prev_reg) ||
+            (replay_active_i && replay_seq_i == replay_seq_prev_reg));
+
+    // the sequencer resumes a drained gate once, after a freeze of some cycles
+    assume (!resume_i || (drain_done_o && frozen_reg && freeze_history_reg == 3'b111));
 
     // the system answers only what it was sent, with single beats
     assume (!m_data_bvalid || (aw_open_reg != '0 && w_open_reg != '0));
@@ -652,6 +689,339 @@ module ksl_gate_release (
       assert (!(u_gate.u_hold.rel_ar_o && frozen && read_live_reg &&
                 u_gate.u_hold.cand_seq == read_seq_reg && marker_device) ||
               read_committed_reg);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tracked entries inside the gate
+  // ---------------------------------------------------------------------------
+  logic [IDX_W-1:0] write_slot_reg;
+  logic             write_held_reg;
+  logic [IDX_W-1:0] read_slot_reg;
+  logic             read_held_reg;
+  logic             read_queued_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_held_reg  <= 1'b0;
+      read_held_reg   <= 1'b0;
+      read_queued_reg <= 1'b0;
+    end else begin
+      if (write_track) begin
+        write_slot_reg <= u_gate.u_hold.tail_reg;
+        write_held_reg <= 1'b1;
+      end else if (u_gate.u_hold.pop && u_gate.u_hold.head_reg == write_slot_reg) begin
+        write_held_reg <= 1'b0;
+      end
+
+      if (read_track) begin
+        read_slot_reg <= u_gate.u_hold.tail_reg;
+        read_held_reg <= u_gate.hold_alloc;
+      end else if (u_gate.u_hold.pop && u_gate.u_hold.head_reg == read_slot_reg) begin
+        read_held_reg <= 1'b0;
+      end
+
+      if (u_gate.u_hold.rel_ar_o && read_held_reg && marker_device &&
+          u_gate.u_hold.release_reg == read_slot_reg) begin
+        read_queued_reg <= 1'b1;
+      end else if (m_ar_hs && m_data_araddr == marker_addr) begin
+        read_queued_reg <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Invariants for the induction
+  // ---------------------------------------------------------------------------
+  // These tie the harness to the hold buffer, its write queues and the read
+  // queue, so that a state that no reset reaches fails here first.
+  logic [IDX_W-1:0] hold_offset[DEPTH];
+  logic [IDX_W-1:0] release_offset;
+  logic [IDX_W-1:0] aw_queue_idx[2];
+  logic [IDX_W-1:0] w_queue_idx[2];
+  logic [      2:0] open_writes;
+  logic [      3:0] younger_writes[DEPTH];
+  logic [      2:0] open_rank[DEPTH];
+  logic [IDX_W-1:0] pipe_idx[3];
+  logic [`KSL_ADDR_W-1:0] ar_queue_addr[2];
+  logic [1:0] ar_queue_marker;
+  logic [`KSL_ID_W-1:0] ar_queue_id[2];
+  logic [2:0] reads_waiting[1<<`KSL_ID_W];
+  logic [2:0] reads_expected[1<<`KSL_ID_W];
+  logic [`KSL_HOLD_IDX_W-1:0] reads_offset[`KSL_OUTSTANDING];
+
+  always_comb begin
+    open_writes = '0;
+    for (int k = 0; k < DEPTH; k++) begin
+      hold_offset[k] = IDX_W'(k) - u_gate.u_hold.head_reg;
+      open_writes = open_writes + 3'(u_gate.u_hold.write_open[k]);
+    end
+    release_offset = u_gate.u_hold.release_reg - u_gate.u_hold.head_reg;
+    for (int k = 0; k < DEPTH; k++) begin
+      open_rank[k] = '0;
+      for (int j = 0; j < DEPTH; j++) begin
+        if (u_gate.u_hold.write_open[j] && hold_offset[j] < hold_offset[k]) begin
+          open_rank[k] = open_rank[k] + 1'b1;
+        end
+      end
+    end
+    for (int k = 0; k < DEPTH; k++) begin
+      younger_writes[k] = '0;
+      for (int j = 0; j < DEPTH; j++) begin
+        if (u_gate.u_hold.valid_reg[j] && u_gate.u_hold.write_reg[j] &&
+            hold_offset[j] >= hold_offset[k]) begin
+          younger_writes[k] = younger_writes[k] + 1'b1;
+        end
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      aw_queue_idx[p] = u_gate.u_hold.u_aw_fifo.entry[u_gate.u_hold.u_aw_fifo.read_ptr_reg + 1'(p)];
+      w_queue_idx[p]  = u_gate.u_hold.u_w_fifo.entry[u_gate.u_hold.u_w_fifo.read_ptr_reg + 1'(p)];
+      ar_queue_addr[p] =
+          u_gate.u_reads.u_ar_fifo.entry[u_gate.u_reads.u_ar_fifo.read_ptr_reg + 1'(p)][`KSL_ADDR_W-1:0];
+      ar_queue_marker[p] = (2'(p) < u_gate.u_reads.u_ar_fifo.count_reg) &&
+          ar_queue_addr[p] == marker_addr;
+    end
+    for (int j = 0; j < 3; j++) begin
+      pipe_idx[j] = u_gate.u_hold.pipe_idx_reg[IDX_W*j+:IDX_W];
+    end
+
+    // reads issued to the system and not answered, by ID
+    for (int p = 0; p < 2; p++) begin
+      ar_queue_id[p] = u_gate.u_reads.u_ar_fifo.entry[u_gate.u_reads.u_ar_fifo.read_ptr_reg +
+          1'(p)][u_gate.u_reads.AR_W-1-:`KSL_ID_W];
+    end
+    for (int i = 0; i < (1 << `KSL_ID_W); i++) begin
+      reads_waiting[i]  = '0;
+      reads_expected[i] = ar_open_reg[i];
+      for (int k = 0; k < `KSL_OUTSTANDING; k++) begin
+        if (u_gate.u_reads.valid_reg[k] && u_gate.u_reads.issued_reg[k] &&
+            !u_gate.u_reads.arrived_reg[k] && u_gate.u_reads.slot_id[k] == i) begin
+          reads_waiting[i] = reads_waiting[i] + 1'b1;
+        end
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (2'(p) < u_gate.u_reads.u_ar_fifo.count_reg && ar_queue_id[p] == i) begin
+          reads_expected[i] = reads_expected[i] + 1'b1;
+        end
+      end
+    end
+    for (int k = 0; k < `KSL_OUTSTANDING; k++) begin
+      reads_offset[k] = `KSL_HOLD_IDX_W'(k) - u_gate.u_reads.head_reg;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !first_reg) begin
+      // gate state mirrored here
+      assert (u_gate.frozen_reg == frozen_reg);
+      assert (u_gate.resume_d1_reg == resume_prev_reg);
+      assert (!u_gate.settled_reg || u_gate.frozen_reg);
+
+      assert (u_gate.next_seq_reg == accept_seq_reg);
+      assert (!older(accept_seq_reg, commit_prev_reg));
+      assert ((accept_seq_reg - commit_prev_reg) <= SPAN);
+
+      // hold buffer pointers and entry flags
+      assert (u_gate.u_hold.count_reg <= (IDX_W + 1)'(DEPTH));
+      assert (u_gate.u_hold.tail_reg == u_gate.u_hold.head_reg + u_gate.u_hold.count_reg[IDX_W-1:0]);
+      assert (3'(u_gate.u_hold.write_count_reg - u_gate.u_hold.check_count_reg) == unchecked_reg);
+      assert (u_gate.u_hold.write_count_reg - u_gate.u_hold.check_count_reg <= 4'(UNCHECKED_MAX));
+      if (u_gate.u_hold.count_reg < (IDX_W + 1)'(DEPTH)) begin
+        assert ({1'b0, release_offset} <= u_gate.u_hold.count_reg);
+      end
+      for (int k = 0; k < DEPTH; k++) begin
+        assert (u_gate.u_hold.valid_reg[k] == ({1'b0, hold_offset[k]} < u_gate.u_hold.count_reg));
+        if (u_gate.u_hold.valid_reg[k] && !u_gate.u_hold.released_reg[k]) begin
+          assert (hold_offset[k] >= release_offset);
+        end
+        if (u_gate.u_hold.valid_reg[k]) begin
+          assert (older(u_gate.u_hold.entry_seq[k], accept_seq_reg));
+          assert ((accept_seq_reg - u_gate.u_hold.entry_seq[k]) <= SPAN);
+          assert (u_gate.u_hold.committed_reg[k] ==
+                  older(u_gate.u_hold.entry_seq[k], commit_prev_reg));
+          for (int j = 0; j < DEPTH; j++) begin
+            if (u_gate.u_hold.valid_reg[j] && hold_offset[k] < hold_offset[j]) begin
+              assert (older(u_gate.u_hold.entry_seq[k], u_gate.u_hold.entry_seq[j]));
+            end
+          end
+        end
+        // a held read owns a read slot that waits for its answer
+        if (u_gate.u_hold.valid_reg[k] && !u_gate.u_hold.write_reg[k] &&
+            !u_gate.u_hold.released_reg[k]) begin
+          assert (u_gate.u_reads.valid_reg[u_gate.u_hold.entry_slot[k]]);
+          assert (!u_gate.u_reads.issued_reg[u_gate.u_hold.entry_slot[k]]);
+          assert (!u_gate.u_reads.arrived_reg[u_gate.u_hold.entry_slot[k]]);
+          assert (u_gate.u_reads.slot_id[u_gate.u_hold.entry_slot[k]] == u_gate.u_hold.entry_id[k]);
+          for (int j = 0; j < DEPTH; j++) begin
+            if (j != k && u_gate.u_hold.valid_reg[j] && !u_gate.u_hold.write_reg[j] &&
+                !u_gate.u_hold.released_reg[j]) begin
+              assert (u_gate.u_hold.entry_slot[j] != u_gate.u_hold.entry_slot[k]);
+            end
+          end
+        end
+        if (u_gate.u_hold.valid_reg[k] && u_gate.u_hold.done_reg[k]) begin
+          assert (u_gate.u_hold.released_reg[k]);
+        end
+        // entries leave in order, so an open entry is older than every held one
+        if (u_gate.u_hold.valid_reg[k] && u_gate.u_hold.released_reg[k] &&
+            !u_gate.u_hold.done_reg[k]) begin
+          for (int j = 0; j < DEPTH; j++) begin
+            if (u_gate.u_hold.valid_reg[j] && !u_gate.u_hold.released_reg[j]) begin
+              assert (hold_offset[k] < hold_offset[j]);
+            end
+          end
+        end
+        if (u_gate.u_hold.valid_reg[k] && u_gate.u_hold.write_reg[k]) begin
+          assert (u_gate.u_hold.write_count_reg - u_gate.u_hold.entry_order[k] == younger_writes[k]);
+        end
+        if (u_gate.u_hold.write_open[k]) begin
+          assert (!u_gate.u_hold.illegal_reg[k]);
+        end
+        if (u_gate.u_hold.valid_reg[k] && u_gate.u_hold.released_reg[k] &&
+            !u_gate.u_hold.write_reg[k]) begin
+          assert (u_gate.u_hold.done_reg[k]);
+        end
+        // only the tracked write carries the marker address or data
+        if (u_gate.u_hold.valid_reg[k] && u_gate.u_hold.write_reg[k] &&
+            !(write_held_reg && write_slot_reg == IDX_W'(k))) begin
+          assert (u_gate.u_hold.entry_addr[k] != marker_addr);
+          assert (u_gate.u_hold.entry_data[k] != marker_data);
+        end
+        if (u_gate.u_hold.valid_reg[k] && !u_gate.u_hold.write_reg[k] &&
+            !(read_held_reg && read_slot_reg == IDX_W'(k))) begin
+          assert (u_gate.u_hold.entry_addr[k] != marker_addr);
+        end
+      end
+
+      // compare delay line
+      for (int j = 0; j < 3; j++) begin
+        if (u_gate.u_hold.pipe_valid_reg[j]) begin
+          assert (u_gate.u_hold.valid_reg[pipe_idx[j]]);
+          assert (u_gate.u_hold.entry_seq[pipe_idx[j]] == accept_history_reg[j]);
+          assert (u_gate.u_hold.pipe_write_reg[j] == u_gate.u_hold.write_reg[pipe_idx[j]]);
+          if (write_held_reg && pipe_idx[j] == write_slot_reg) begin
+            assert (write_pipe_reg[j]);
+          end
+          if (read_held_reg && pipe_idx[j] == read_slot_reg) begin
+            assert (read_pipe_reg[j]);
+          end
+        end
+      end
+
+      // write queues name open writes
+      assert (u_gate.u_hold.u_aw_fifo.count_reg <= 2'd2);
+      assert (u_gate.u_hold.u_w_fifo.count_reg <= 2'd2);
+      assert (u_gate.u_hold.u_aw_fifo.write_ptr_reg ==
+              u_gate.u_hold.u_aw_fifo.read_ptr_reg + u_gate.u_hold.u_aw_fifo.count_reg[0]);
+      assert (u_gate.u_hold.u_w_fifo.write_ptr_reg ==
+              u_gate.u_hold.u_w_fifo.read_ptr_reg + u_gate.u_hold.u_w_fifo.count_reg[0]);
+      assert (open_writes == aw_open_reg + 3'(u_gate.u_hold.u_aw_fifo.count_reg));
+      assert (open_writes == w_open_reg + 3'(u_gate.u_hold.u_w_fifo.count_reg));
+      for (int p = 0; p < 2; p++) begin
+        if (2'(p) < u_gate.u_hold.u_aw_fifo.count_reg) begin
+          assert (u_gate.u_hold.write_open[aw_queue_idx[p]]);
+          assert (open_rank[aw_queue_idx[p]] == aw_open_reg + 3'(p));
+        end
+        if (2'(p) < u_gate.u_hold.u_w_fifo.count_reg) begin
+          assert (u_gate.u_hold.write_open[w_queue_idx[p]]);
+          assert (open_rank[w_queue_idx[p]] == w_open_reg + 3'(p));
+        end
+      end
+      if (u_gate.u_hold.u_aw_fifo.count_reg == 2'd2) begin
+        assert (aw_queue_idx[0] != aw_queue_idx[1]);
+      end
+      if (u_gate.u_hold.u_w_fifo.count_reg == 2'd2) begin
+        assert (w_queue_idx[0] != w_queue_idx[1]);
+      end
+
+      // nothing tracked before the first tracked request
+      assert (write_taken_reg || (!write_live_reg && !write_held_reg && !write_checked_reg &&
+              !write_equal_reg && write_pipe_reg == '0 && !write_aw_sent_reg &&
+              !write_w_sent_reg && !write_committed_reg));
+      assert (read_taken_reg || (!read_live_reg && !read_held_reg && !read_queued_reg &&
+              !read_equal_reg && read_pipe_reg == '0 && !read_sent_reg && !read_committed_reg));
+      assert (unchecked_reg <= UNCHECKED_MAX);
+      assert (!(write_live_reg && !write_checked_reg) || write_ahead_reg < unchecked_reg);
+      assert (!write_pipe_reg[0] || write_held_reg);
+      assert (!write_pipe_reg[1] || write_held_reg);
+      assert (!write_pipe_reg[2] || write_held_reg);
+
+      // the tracked write in the hold buffer
+      assert (!write_held_reg || write_live_reg);
+      if (write_held_reg) begin
+        assert (u_gate.u_hold.valid_reg[write_slot_reg] && u_gate.u_hold.write_reg[write_slot_reg]);
+        assert (u_gate.u_hold.entry_addr[write_slot_reg] == marker_addr);
+        assert (u_gate.u_hold.entry_data[write_slot_reg] == marker_data);
+        assert (u_gate.u_hold.entry_seq[write_slot_reg] == write_seq_reg);
+        assert (!u_gate.u_hold.cmp_ok_reg[write_slot_reg] || write_equal_reg);
+        assert (!u_gate.u_hold.checked_reg[write_slot_reg] || write_checked_reg);
+        assert (!u_gate.u_hold.committed_reg[write_slot_reg] || write_agreed);
+        assert (!write_checked_reg ||
+                !(u_gate.u_hold.check_count_reg - u_gate.u_hold.entry_order[write_slot_reg] -
+                  1'b1 >= 4'd8));
+        if (!write_checked_reg) begin
+          assert (!u_gate.u_hold.checked_reg[write_slot_reg]);
+          assert (3'(u_gate.u_hold.entry_order[write_slot_reg] - u_gate.u_hold.check_count_reg) ==
+                  write_ahead_reg);
+          assert (u_gate.u_hold.entry_order[write_slot_reg] - u_gate.u_hold.check_count_reg <
+                  4'(UNCHECKED_MAX));
+        end
+        if (u_gate.u_hold.write_open[write_slot_reg]) begin
+          assert (write_agreed);
+        end
+      end
+      assert (!write_aw_sent_reg || !write_held_reg || u_gate.u_hold.released_reg[write_slot_reg]);
+      assert (!write_w_sent_reg || !write_held_reg || u_gate.u_hold.released_reg[write_slot_reg]);
+      for (int p = 0; p < 2; p++) begin
+        if (2'(p) < u_gate.u_hold.u_aw_fifo.count_reg && write_held_reg &&
+            aw_queue_idx[p] == write_slot_reg) begin
+          assert (!write_aw_sent_reg);
+        end
+        if (2'(p) < u_gate.u_hold.u_w_fifo.count_reg && write_held_reg &&
+            w_queue_idx[p] == write_slot_reg) begin
+          assert (!write_w_sent_reg);
+        end
+      end
+
+      // the tracked device read in the hold buffer and the read queue
+      assert (!read_held_reg || read_live_reg);
+      assert (!read_queued_reg || (read_live_reg && read_agreed && !read_sent_reg && marker_device));
+      if (read_held_reg && !u_gate.u_hold.released_reg[read_slot_reg]) begin
+        assert (!read_sent_reg && !read_queued_reg);
+      end
+      if (read_held_reg) begin
+        assert (u_gate.u_hold.valid_reg[read_slot_reg] && !u_gate.u_hold.write_reg[read_slot_reg]);
+        assert (u_gate.u_hold.entry_addr[read_slot_reg] == marker_addr);
+        assert (u_gate.u_hold.entry_seq[read_slot_reg] == read_seq_reg);
+        assert (u_gate.u_hold.device_reg[read_slot_reg] == marker_device);
+        assert (!u_gate.u_hold.cmp_ok_reg[read_slot_reg] || read_equal_reg);
+        assert (!u_gate.u_hold.committed_reg[read_slot_reg] || read_agreed);
+        assert (!u_gate.u_hold.released_reg[read_slot_reg] || read_queued_reg || read_sent_reg ||
+                !marker_device || u_gate.u_hold.illegal_reg[read_slot_reg] ||
+                u_gate.u_hold.done_reg[read_slot_reg]);
+      end
+      assert (u_gate.u_reads.u_ar_fifo.count_reg <= 2'd2);
+      assert (u_gate.u_reads.count_reg <= (`KSL_HOLD_IDX_W + 1)'(`KSL_OUTSTANDING));
+      assert (u_gate.u_reads.tail_reg ==
+              u_gate.u_reads.head_reg + u_gate.u_reads.count_reg[`KSL_HOLD_IDX_W-1:0]);
+      for (int k = 0; k < `KSL_OUTSTANDING; k++) begin
+        assert (u_gate.u_reads.valid_reg[k] == ({1'b0, reads_offset[k]} < u_gate.u_reads.count_reg));
+      end
+      for (int i = 0; i < (1 << `KSL_ID_W); i++) begin
+        assert (ar_open_reg[i] <= 3'(`KSL_OUTSTANDING));
+        assert (reads_waiting[i] == reads_expected[i]);
+      end
+      assert (aw_open_reg <= 3'(DEPTH));
+      assert (w_open_reg <= 3'(DEPTH));
+      assert (!(ar_queue_marker[0] || ar_queue_marker[1]) || read_taken_reg);
+      assert (u_gate.u_reads.u_ar_fifo.write_ptr_reg ==
+              u_gate.u_reads.u_ar_fifo.read_ptr_reg + u_gate.u_reads.u_ar_fifo.count_reg[0]);
+      if (marker_device) begin
+        assert (!(ar_queue_marker[0] && ar_queue_marker[1]));
+        assert (!(ar_queue_marker[0] || ar_queue_marker[1]) || read_queued_reg);
+        assert (!read_queued_reg || ar_queue_marker[0] || ar_queue_marker[1]);
+      end
     end
   end
 
