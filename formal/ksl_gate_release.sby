@@ -3,11 +3,14 @@
 # =============================================================================
 [tasks]
 prove
+cover
 
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
 # one step per clock cycle
-depth 12
+prove: depth 12
+cover: depth 16
 
 [engines]
 smtbmc yices
