@@ -109,7 +109,13 @@ module ksl_commit_gate_sva (
     input wire                        cmp_eq_data_w_i,
     input wire                        cmp_eq_data_ar_i,
     input wire                        hold_alloc_write,
-    input wire [ `KSL_HOLD_DEPTH-1:0] hold_cmp_ok
+    input wire [ `KSL_HOLD_DEPTH-1:0] hold_cmp_ok,
+    // release after agreement, end to end
+    input wire                        store_checked_i,
+    input wire                        resume_i,
+    input wire                        rel_ar,
+    input wire [ `KSL_HOLD_IDX_W-1:0] release_idx,
+    input wire                        direct_issue
 );
 
   // a is older than b within the sequence window
@@ -440,6 +446,134 @@ module ksl_commit_gate_sva (
   c_replay_take :
   cover property (@(posedge clk) disable iff (!rst_n) replay_take);
 
+
+  // ===========================================================================
+  // Release after agreement, end to end
+  // ===========================================================================
+  // The checker derives its own compare result and store check for every
+  // hold entry from the ports, and checks each write and device read that
+  // leaves on the system side against them. The formal task proves the same
+  // rule at reduced size.
+  reg  [ `KSL_HOLD_DEPTH-1:0] agree_equal_reg;
+  reg  [ `KSL_HOLD_DEPTH-1:0] agree_checked_reg;
+  reg  [ `KSL_HOLD_DEPTH-1:0] agree_aw_sent_reg;
+  reg  [ `KSL_HOLD_DEPTH-1:0] agree_w_sent_reg;
+  reg  [               3:0] agree_ahead_reg     [0:`KSL_HOLD_DEPTH-1];
+  reg  [               3:0] agree_unchecked_reg;
+  reg  [               2:0] agree_pipe_valid_reg;
+  reg  [               2:0] agree_pipe_write_reg;
+  reg  [`KSL_HOLD_IDX_W-1:0] agree_pipe_idx_reg  [0:2];
+  reg  [               1:0] agree_ar_count_reg;
+  reg  [               1:0] agree_ar_device_reg;
+  reg  [               1:0] agree_ar_equal_reg;
+
+  wire                      agree_check;
+  wire                      agree_ar_push;
+  wire                      agree_ar_pop;
+  wire                      agree_ar_device;
+  wire [               1:0] agree_ar_slot;
+
+  assign agree_check     = store_checked_i && !resume_i && agree_unchecked_reg != 4'd0;
+  assign agree_ar_push   = rel_ar || direct_issue;
+  assign agree_ar_pop    = m_data_arvalid && m_data_arready;
+  assign agree_ar_device = rel_ar && cand_device;
+  assign agree_ar_slot   = agree_ar_count_reg - {1'b0, agree_ar_pop};
+
+  // compare result three cycles after acceptance
+  always @(posedge clk) begin
+    if (!rst_n || core_flush_i) begin
+      agree_pipe_valid_reg <= 3'd0;
+    end else begin
+      agree_pipe_valid_reg <= {agree_pipe_valid_reg[1:0], hold_alloc};
+    end
+    agree_pipe_write_reg  <= {agree_pipe_write_reg[1:0], hold_alloc_write};
+    agree_pipe_idx_reg[0] <= hold_tail;
+    agree_pipe_idx_reg[1] <= agree_pipe_idx_reg[0];
+    agree_pipe_idx_reg[2] <= agree_pipe_idx_reg[1];
+  end
+
+  // store checks in write order
+  always @(posedge clk) begin : agree_entries
+    integer k;
+    if (!rst_n) begin
+      agree_unchecked_reg <= 4'd0;
+      agree_equal_reg     <= {`KSL_HOLD_DEPTH{1'b0}};
+      agree_checked_reg   <= {`KSL_HOLD_DEPTH{1'b0}};
+      agree_aw_sent_reg   <= {`KSL_HOLD_DEPTH{1'b0}};
+      agree_w_sent_reg    <= {`KSL_HOLD_DEPTH{1'b0}};
+    end else begin
+      if (resume_i) begin
+        agree_unchecked_reg <= 4'd0;
+      end else begin
+        agree_unchecked_reg <= agree_unchecked_reg + {3'd0, s_aw_hs} - {3'd0, agree_check};
+      end
+
+      for (k = 0; k < `KSL_HOLD_DEPTH; k = k + 1) begin
+        if (agree_check && hold_valid[k] && hold_write[k] && !agree_checked_reg[k]) begin
+          if (agree_ahead_reg[k] == 4'd0) begin
+            agree_checked_reg[k] <= 1'b1;
+          end else begin
+            agree_ahead_reg[k] <= agree_ahead_reg[k] - 1'b1;
+          end
+        end
+      end
+
+      if (agree_pipe_valid_reg[2]) begin
+        agree_equal_reg[agree_pipe_idx_reg[2]] <= agree_pipe_write_reg[2] ?
+            (cmp_eq_data_aw_i && cmp_eq_data_w_i) : cmp_eq_data_ar_i;
+      end
+
+      if (m_data_awvalid && m_data_awready) begin
+        agree_aw_sent_reg[aw_queue_idx] <= 1'b1;
+      end
+      if (m_data_wvalid && m_data_wready) begin
+        agree_w_sent_reg[w_queue_idx] <= 1'b1;
+      end
+
+      if (hold_alloc) begin
+        agree_equal_reg[hold_tail]   <= 1'b0;
+        agree_checked_reg[hold_tail] <= 1'b0;
+        agree_aw_sent_reg[hold_tail] <= 1'b0;
+        agree_w_sent_reg[hold_tail]  <= 1'b0;
+        agree_ahead_reg[hold_tail]   <= agree_unchecked_reg - {3'd0, agree_check};
+      end
+    end
+  end
+
+  // device flag and compare result of each read in the system read queue
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      agree_ar_count_reg <= 2'd0;
+    end else begin
+      if (agree_ar_pop) begin
+        agree_ar_device_reg[0] <= agree_ar_device_reg[1];
+        agree_ar_equal_reg[0]  <= agree_ar_equal_reg[1];
+      end
+      if (agree_ar_push) begin
+        agree_ar_device_reg[agree_ar_slot[0]] <= agree_ar_device;
+        agree_ar_equal_reg[agree_ar_slot[0]]  <= agree_equal_reg[release_idx];
+      end
+      agree_ar_count_reg <= agree_ar_count_reg + {1'b0, agree_ar_push} - {1'b0, agree_ar_pop};
+    end
+  end
+
+  // a write leaves once, after AW and W compared equal and its record was checked
+  a_agree_write_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_data_awvalid && m_data_awready |-> agree_equal_reg[aw_queue_idx] &&
+      agree_checked_reg[aw_queue_idx] && !agree_aw_sent_reg[aw_queue_idx]);
+  a_agree_write_w :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_data_wvalid && m_data_wready |-> agree_equal_reg[w_queue_idx] &&
+      agree_checked_reg[w_queue_idx] && !agree_w_sent_reg[w_queue_idx]);
+
+  // a device read leaves once, after its AR compared equal
+  a_agree_read_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) agree_ar_pop |-> agree_ar_count_reg != 2'd0);
+  a_agree_device_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agree_ar_pop && agree_ar_device_reg[0] |-> agree_ar_equal_reg[0]);
+
 endmodule
 
 bind ksl_commit_gate ksl_commit_gate_sva u_sva (
@@ -476,5 +610,8 @@ bind ksl_commit_gate ksl_commit_gate_sva u_sva (
     .log_needed      (u_hold.log_needed),
     .answer_valid    (u_hold.answer_valid_o),
     .hold_alloc_write(u_hold.alloc_write_i),
-    .hold_cmp_ok     (u_hold.cmp_ok_reg)
+    .hold_cmp_ok     (u_hold.cmp_ok_reg),
+    .rel_ar          (u_hold.rel_ar_o),
+    .release_idx     (u_hold.release_reg),
+    .direct_issue    (u_reads.issue_direct)
 );

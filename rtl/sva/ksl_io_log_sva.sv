@@ -31,7 +31,14 @@ module ksl_io_log_sva (
     input logic [`KSL_LOG_PTR_W-1:0] head_reg,
     input logic [  `KSL_LOG_IDX_W:0] count_reg,
     input logic [  `KSL_LOG_IDX_W:0] replay_at_reg,
-    input logic [  `KSL_LOG_IDX_W:0] replay_end_reg
+    input logic [  `KSL_LOG_IDX_W:0] replay_end_reg,
+    // logged accesses replayed once
+    input logic [`KSL_LOG_IDX_W-1:0] push_idx_o,
+    input logic [   `KSL_KIND_W-1:0] kind_i,
+    input logic [   `KSL_DATA_W-1:0] resp_data_i,
+    input logic [   `KSL_RESP_W-1:0] resp_resp_i,
+    input logic [   `KSL_DATA_W-1:0] rq_rdata_o,
+    input logic [   `KSL_RESP_W-1:0] rq_rresp_o
 );
 
   localparam int DEPTH = `KSL_LOG_DEPTH;
@@ -151,6 +158,65 @@ module ksl_io_log_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
                    replay_active_o && !replay_arm_i && rq_valid_i && older(replay_seq_o, rq_seq_i)
                    |=> departure_o || departed);
+
+
+  // ===========================================================================
+  // Logged accesses replayed once
+  // ===========================================================================
+  // Every logged access that has not committed at a resume must keep the
+  // replay at or before its own number until it is taken, so the gate never
+  // sends it again, and a taken read gets the response that was logged. The
+  // formal task proves the same rule at reduced size.
+  logic [        DEPTH-1:0] once_live;
+  logic [        DEPTH-1:0] once_due;
+  logic [        DEPTH-1:0] once_write;
+  logic [        DEPTH-1:0] once_answered;
+  logic [        SEQ_W-1:0] once_seq    [DEPTH];
+  logic [  `KSL_DATA_W-1:0] once_rdata  [DEPTH];
+  logic [  `KSL_RESP_W-1:0] once_rresp  [DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      once_live <= '0;
+      once_due  <= '0;
+    end else begin
+      for (int k = 0; k < DEPTH; k++) begin
+        if (replay_arm_i) begin
+          once_due[k] <= once_live[k] && !older(once_seq[k], commit_mem_count_i);
+        end else if ((rq_take_i && replay_seq_o == once_seq[k]) ||
+                     older(once_seq[k], commit_mem_count_i)) begin
+          once_due[k] <= 1'b0;
+        end
+        if (pop && head_reg == `KSL_LOG_IDX_W'(k)) begin
+          once_live[k] <= 1'b0;
+        end
+        if (resp_valid_i && resp_idx_i == `KSL_LOG_IDX_W'(k)) begin
+          once_answered[k] <= 1'b1;
+          once_rdata[k]    <= resp_data_i;
+          once_rresp[k]    <= resp_resp_i;
+        end
+        if (push_i && ready_o && push_idx_o == `KSL_LOG_IDX_W'(k)) begin
+          once_live[k]     <= 1'b1;
+          once_due[k]      <= 1'b0;
+          once_seq[k]      <= seq_i;
+          once_write[k]    <= (kind_i == `KSL_KIND_WRITE);
+          once_answered[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar k = 0; k < DEPTH; k++) begin : g_once
+    a_once_replay_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     once_due[k] |-> replay_active_o && !older(once_seq[k], replay_seq_o));
+
+    a_once_logged_answer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rq_take_i && once_live[k] && replay_seq_o == once_seq[k] && !once_write[k]
+                     |-> once_answered[k] && rq_rdata_o == once_rdata[k] &&
+                     rq_rresp_o == once_rresp[k]);
+  end
 
 endmodule
 
