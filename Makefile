@@ -60,7 +60,8 @@ test-top:
 # Formal proofs of the gate and the log
 # -----------------------------------------------------------------------------
 # SymbiYosys exits non-zero on a failed, errored or undecided task, and a
-# task past FORMAL_TIMEOUT seconds is stopped and fails.
+# task past FORMAL_TIMEOUT seconds is stopped and fails. Every task of every
+# file runs (the proof and its cover check).
 FORMAL_SBY     := $(wildcard formal/*.sby)
 FORMAL_TIMEOUT ?= 300
 
@@ -69,9 +70,13 @@ formal:
 	@mkdir -p $(BUILD_ABS)/formal; fail=0; \
 	for f in $(FORMAL_SBY); do \
 	  n=$$(basename $$f .sby); \
-	  if (cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD_ABS)/formal/$$n $$n.sby) > $(BUILD_ABS)/formal/$$n.log 2>&1; \
-	  then echo "PASS $$n"; else echo "FAIL $$n (see $(BUILD_ABS)/formal/$$n.log)"; fail=1; fi; \
-	  grep -E "summary: (Elapsed clock|engine_)" $(BUILD_ABS)/formal/$$n.log; \
+	  tasks=$$(cd formal && sby --dumptasks $$n.sby); \
+	  test -n "$$tasks" || { echo "FAIL $$n (no tasks)"; fail=1; }; \
+	  for t in $$tasks; do \
+	    if (cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD_ABS)/formal/$${n}_$$t $$n.sby $$t) > $(BUILD_ABS)/formal/$${n}_$$t.log 2>&1; \
+	    then echo "PASS $$n $$t"; else echo "FAIL $$n $$t (see $(BUILD_ABS)/formal/$${n}_$$t.log)"; fail=1; fi; \
+	    grep -E "summary: (Elapsed clock|engine_|successful)" $(BUILD_ABS)/formal/$${n}_$$t.log; \
+	  done; \
 	done; \
 	[ $$fail -eq 0 ]
 
