@@ -9,7 +9,7 @@ cover
 prove: mode prove
 cover: mode cover
 # one step per clock cycle
-prove: depth 8
+prove: depth 10
 cover: depth 16
 
 [engines]
