@@ -2869,33 +2869,65 @@ cycles) to a restarted rollback.
 Formal Proofs
 =============
 
-Two SymbiYosys tasks in ``formal/`` check the system-side properties of the
-commit gate and the I/O log, and ``make formal`` runs both. The target fails
-when a task fails, errors, times out or ends undecided. Each harness drives
-every input of its unit freely, except where an assumption listed below
-follows the core interface contract or a documented input rule, and asserts
-the property on the unit's outputs.
+Two SymbiYosys tasks in ``formal/`` prove the system-side properties of the
+commit gate and the I/O log, and ``make formal`` runs both. Each task file
+holds a proof and a cover check, and the target fails when either fails,
+errors, times out (``FORMAL_TIMEOUT``, 300 s) or ends undecided. Each harness
+drives every input of its unit freely, except where an assumption listed
+below follows the core interface contract, a rule of a neighbouring unit or a
+reduction, and asserts the property on the unit's outputs.
 
-Both units load payload registers through the clock-gate wrapper, so the
-tasks run in multiclock mode with the latch model of the wrapper. One clock
-cycle is two solver steps. The RTL sizes are fixed by defines, so the proofs
-run at full size (four hold entries, ten log entries, 8-bit sequence
-numbers). No unbounded proof was obtained. PDR on the log harness needed
-about four minutes to reach five cycles, and k-induction would need
-invariants that tie the harness state to the hold buffer and the log, which
-are not written. Both tasks are therefore bounded model checks with
-``abc bmc3``. The
-tasks are listed in the table below, with run times measured by
-``make formal`` on one core.
+Both proofs are unbounded. They run ``mode prove`` with the ``smtbmc yices``
+engine, which is k-induction with the base case checked to the same depth.
+Induction needs the state of the harness tied to the unit's own state, so
+each harness also asserts strengthening invariants (pointer and count
+relations, entry order, the tracked entry's fields and flags), and the proof
+covers them too. The cover check shows that the tracked requests do reach
+the events on which the properties fire.
 
-================  ====================  ======================  ==========  ========
-Task              Unit                  Property                Depth       Time
-================  ====================  ======================  ==========  ========
-ksl_gate_release  ``ksl_commit_gate``   Release after           21 steps,   233 s
-                                        agreement               10 cycles
-ksl_log_once      ``ksl_io_log``        Logged access sent      17 steps,   133 s
-                                        once                    8 cycles
-================  ====================  ======================  ==========  ========
+Reduced sizes
+-------------
+
+The tasks read the RTL with ``KSL_FORMAL_SMALL`` defined, which replaces the
+sizes listed in the table below. Addresses keep 32 bits, because the window
+test reads bits 31 to 12. The sizes are reduced to keep each task within
+the time limit.
+
+=====================  =====
+Define                 Value
+=====================  =====
+``KSL_HOLD_DEPTH``     2
+``KSL_OUTSTANDING``    2
+``KSL_LOG_DEPTH``      2
+``KSL_SEQ_W``          5
+``KSL_DATA_W``         8
+``KSL_STRB_W``         1
+``KSL_ID_W``           1
+``KSL_WIN_N``          1
+=====================  =====
+
+The payload registers load through the clock-gate wrapper. The tasks run
+``formalff -declockgate``, which turns every gated register into a register
+on ``clk`` with the gate's enable, so one solver step is one clock cycle. The
+enable is the latch input while ``clk`` is low, so the harness holds ``clk``
+low between steps.
+
+The tasks are listed in the table below, with run times measured by
+``make formal`` on a shared machine.
+
+================  ===================  ======================  =====  ======
+Task              Unit                 Property                Depth  Time
+================  ===================  ======================  =====  ======
+ksl_gate_release  ``ksl_commit_gate``  Release after           10     75 s
+                                       agreement
+ksl_log_once      ``ksl_io_log``       Logged access sent      8      5 s
+                                       once
+================  ===================  ======================  =====  ======
+
+The depth is the induction length in cycles. The bound checkers
+``ksl_commit_gate_sva`` and ``ksl_io_log_sva`` state both properties again as
+concurrent assertions (``a_agree_*`` and ``a_once_*``) at full size, and they
+are on in every top-level test.
 
 Release after agreement
 -----------------------
@@ -2905,9 +2937,8 @@ which carries a free constant data word that no other write carries, and one
 read, the first accepted at that address. The write's compare result is the
 AND of ``cmp_eq_data_aw_i`` and ``cmp_eq_data_w_i`` three cycles after its
 acceptance, and the read's is ``cmp_eq_data_ar_i`` at the same offset. The
-write is checked once the number of ``store_checked_i`` pulses since the last
-resume exceeds the number of writes accepted before it since that resume.
-The assertions are:
+write is checked by the store check that follows the checks of every write
+accepted before it since the last resume. The assertions are:
 
 * an AW or W handshake of the tracked write happens only after both its
   compare results were equal and its store record was checked, at most once
@@ -2920,37 +2951,48 @@ The assertions are:
 
 The assumptions are listed below.
 
-==============================  ==========================================
-Assumption                      Reason
-==============================  ==========================================
-Reset in the first cycle only   Reset in mid-traffic is outside the task
-Store checks in order, never    Retire order rule of the core contract
-more than accepted writes
-Commit count steps by 0 or 1,   The shadow state commits one record per
-never passes the next sequence  cycle, only accepted requests, and only
-number, and passes a tracked    records whose compare was equal
-request only once agreed
-Resume only with drain done,    Sequencer rule
-after three cycles of freeze
-B only for sent writes, R only  AXI4 slave rules, single-beat reads
+================================  ==========================================
+Assumption                        Reason
+================================  ==========================================
+Reset in the first cycle only     Reset in mid-traffic is outside the task
+Store checks in order, only for   Retire order and data request rules of the
+accepted writes, at most six      core contract
+writes unchecked
+At most eight requests accepted   Sequence window at the reduced width
+and not committed
+A held access is answered before  Sequence window at the reduced width, see
+eight younger requests are        below
+accepted
+Commit count starts at 0, steps   The shadow state commits one record per
+by 0 or 1, never passes the next  cycle and only accepted requests
+sequence number
+Commit never passes a request     A record is checked only after its
+accepted in the last three        compare, which comes three cycles after
+cycles                            the request
+Commit passes a tracked request   Only records whose compare was equal
+only once agreed, and a held      commit, and a load retires only with its
+read not at all                   data
+The log answers only for its      Replay rules of the I/O log, proved by
+replay entry, which moves only    the second task
+after a take or a resume
+Resume once, with drain done,     Sequencer rule
+after three frozen cycles
+B only for sent writes, R only    AXI4 subordinate rules, single-beat reads
 for sent reads with RLAST
-Windows constant, window 0      Reduction, configuration is static
-only
-No fetches                      The instruction port is outside the task
-Read data, burst, lock, cache   Fields only carried, never decided on
+Windows constant                  Configuration is static
+No fetches                        The instruction port is outside the task
+Read data, burst, lock, cache     Fields only carried, never decided on
 and prot held at 0, lengths 0
 or 1, address bits 12 and 3:0
-and data bits 1:0 free
-==============================  ==========================================
+free
+================================  ==========================================
 
-The task leaves out the instruction port, reset in mid-traffic, two writes to
-the tracked address, and every trace longer than ten cycles. A freeze,
-drain, resume and re-execution of the tracked request does not fit in that
-depth, so the assertions after a resume are only checked for traces in which
-the resume comes early. The compare flags of the hold buffer are linked to
-the ports here only. The bound checker ``ksl_commit_gate_sva`` states the
-same rule on the registered flags (release only after compare and store
-check, only committed entries while frozen).
+The task leaves out the instruction port, reset in mid-traffic and two
+writes to the tracked address. The gate compares sequence numbers modulo
+the window, so an entry keeps its order only while fewer than half the
+window of younger requests have been accepted. At full size a held access
+must therefore be taken and answered by the system before 128 younger
+requests are accepted.
 
 Logged access sent once
 -----------------------
@@ -2977,9 +3019,11 @@ The assumptions are listed below.
 Assumption                      Reason
 ==============================  ==========================================
 Reset in the first cycle only   Reset in mid-traffic is outside the task
-Push requests in sequence       Log record rules of the gate
-order, only for numbers not
-committed and within 64 of the
+Push only while ready, in       Log record rules of the gate
+sequence order, only numbers
+not committed and within eight
+of the count
+Requests within eight of the    Sequence window at the reduced width
 count
 Response only for a live read   The tracker keeps the index of a logged
 entry without one               read and returns one beat
@@ -2991,14 +3035,8 @@ the arm cycle
 Commit count starts at 0,       Commit rules of the shadow state
 steps by 0 or 1, never passes
 the replay entry
-Addresses and data bits 31:1    Reduction, they are only compared for
-at 0                            equality
 ==============================  ==========================================
 
-The task leaves out reset in mid-traffic and every trace longer than eight
-cycles. Two rollbacks fit in that depth only with few accesses between them.
-It does not show that the gate presents the request or takes the answer
-(the bound checker ``ksl_commit_gate_sva`` covers the gate's side). The
-bound checker ``ksl_io_log_sva`` states the same rules as concurrent
-assertions: the replay entry stays until it is taken or commits, and a
-request that differs from it or passes it departs.
+The task leaves out reset in mid-traffic. It does not show that the gate
+presents the request or takes the answer, which the first task and the
+bound checker ``ksl_commit_gate_sva`` cover on the gate's side.
