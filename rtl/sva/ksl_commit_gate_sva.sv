@@ -453,31 +453,42 @@ module ksl_commit_gate_sva (
   // The checker derives its own compare result and store check for every
   // hold entry from the ports, and checks each write and device read that
   // leaves on the system side against them. The formal task proves the same
-  // rule at reduced size.
-  reg  [ `KSL_HOLD_DEPTH-1:0] agree_equal_reg;
-  reg  [ `KSL_HOLD_DEPTH-1:0] agree_checked_reg;
-  reg  [ `KSL_HOLD_DEPTH-1:0] agree_aw_sent_reg;
-  reg  [ `KSL_HOLD_DEPTH-1:0] agree_w_sent_reg;
-  reg  [               3:0] agree_ahead_reg     [0:`KSL_HOLD_DEPTH-1];
-  reg  [               3:0] agree_unchecked_reg;
-  reg  [               2:0] agree_pipe_valid_reg;
-  reg  [               2:0] agree_pipe_write_reg;
+  // rule at reduced size. The n-th store check since a resume belongs to the
+  // n-th write accepted since then. In the triple build a check can come
+  // before its write is accepted, so both are counted modulo 16.
+  reg  [  `KSL_HOLD_DEPTH-1:0] agree_equal_reg;
+  reg  [  `KSL_HOLD_DEPTH-1:0] agree_checked_reg;
+  reg  [  `KSL_HOLD_DEPTH-1:0] agree_aw_sent_reg;
+  reg  [  `KSL_HOLD_DEPTH-1:0] agree_w_sent_reg;
+  reg  [                  3:0] agree_order_reg     [0:`KSL_HOLD_DEPTH-1];
+  reg  [                  3:0] agree_writes_reg;
+  reg  [                  3:0] agree_checks_reg;
+  reg  [                  2:0] agree_pipe_valid_reg;
+  reg  [                  2:0] agree_pipe_write_reg;
   reg  [`KSL_HOLD_IDX_W-1:0] agree_pipe_idx_reg  [0:2];
-  reg  [               1:0] agree_ar_count_reg;
-  reg  [               1:0] agree_ar_device_reg;
-  reg  [               1:0] agree_ar_equal_reg;
+  reg  [                  1:0] agree_ar_count_reg;
+  reg  [                  1:0] agree_ar_device_reg;
+  reg  [                  1:0] agree_ar_equal_reg;
+  reg  [  `KSL_HOLD_DEPTH-1:0] agree_checked;
 
-  wire                      agree_check;
-  wire                      agree_ar_push;
-  wire                      agree_ar_pop;
-  wire                      agree_ar_device;
-  wire [               1:0] agree_ar_slot;
+  wire                         agree_ar_push;
+  wire                         agree_ar_pop;
+  wire                         agree_ar_device;
+  wire [                  1:0] agree_ar_slot;
 
-  assign agree_check     = store_checked_i && !resume_i && agree_unchecked_reg != 4'd0;
   assign agree_ar_push   = rel_ar || direct_issue;
   assign agree_ar_pop    = m_data_arvalid && m_data_arready;
   assign agree_ar_device = rel_ar && cand_device;
   assign agree_ar_slot   = agree_ar_count_reg - {1'b0, agree_ar_pop};
+
+  always @(*) begin : agree_check_credit
+    integer k;
+    reg [3:0] distance;
+    for (k = 0; k < `KSL_HOLD_DEPTH; k = k + 1) begin
+      distance         = agree_checks_reg - agree_order_reg[k] - 1'b1;
+      agree_checked[k] = !distance[3];
+    end
+  end
 
   // compare result three cycles after acceptance
   always @(posedge clk) begin
@@ -492,31 +503,25 @@ module ksl_commit_gate_sva (
     agree_pipe_idx_reg[2] <= agree_pipe_idx_reg[1];
   end
 
-  // store checks in write order
-  always @(posedge clk) begin : agree_entries
-    integer k;
+  // entry flags and write order
+  always @(posedge clk) begin
     if (!rst_n) begin
-      agree_unchecked_reg <= 4'd0;
-      agree_equal_reg     <= {`KSL_HOLD_DEPTH{1'b0}};
-      agree_checked_reg   <= {`KSL_HOLD_DEPTH{1'b0}};
-      agree_aw_sent_reg   <= {`KSL_HOLD_DEPTH{1'b0}};
-      agree_w_sent_reg    <= {`KSL_HOLD_DEPTH{1'b0}};
+      agree_writes_reg  <= 4'd0;
+      agree_checks_reg  <= 4'd0;
+      agree_equal_reg   <= {`KSL_HOLD_DEPTH{1'b0}};
+      agree_checked_reg <= {`KSL_HOLD_DEPTH{1'b0}};
+      agree_aw_sent_reg <= {`KSL_HOLD_DEPTH{1'b0}};
+      agree_w_sent_reg  <= {`KSL_HOLD_DEPTH{1'b0}};
     end else begin
+      agree_writes_reg <= agree_writes_reg + {3'd0, s_aw_hs};
       if (resume_i) begin
-        agree_unchecked_reg <= 4'd0;
+        agree_checks_reg <= agree_writes_reg;
       end else begin
-        agree_unchecked_reg <= agree_unchecked_reg + {3'd0, s_aw_hs} - {3'd0, agree_check};
+        agree_checks_reg <= agree_checks_reg + {3'd0, store_checked_i};
       end
 
-      for (k = 0; k < `KSL_HOLD_DEPTH; k = k + 1) begin
-        if (agree_check && hold_valid[k] && hold_write[k] && !agree_checked_reg[k]) begin
-          if (agree_ahead_reg[k] == 4'd0) begin
-            agree_checked_reg[k] <= 1'b1;
-          end else begin
-            agree_ahead_reg[k] <= agree_ahead_reg[k] - 1'b1;
-          end
-        end
-      end
+      // a check stays once counted, also when the count wraps later
+      agree_checked_reg <= agree_checked_reg | agree_checked;
 
       if (agree_pipe_valid_reg[2]) begin
         agree_equal_reg[agree_pipe_idx_reg[2]] <= agree_pipe_write_reg[2] ?
@@ -535,7 +540,7 @@ module ksl_commit_gate_sva (
         agree_checked_reg[hold_tail] <= 1'b0;
         agree_aw_sent_reg[hold_tail] <= 1'b0;
         agree_w_sent_reg[hold_tail]  <= 1'b0;
-        agree_ahead_reg[hold_tail]   <= agree_unchecked_reg - {3'd0, agree_check};
+        agree_order_reg[hold_tail]   <= agree_writes_reg;
       end
     end
   end
@@ -561,11 +566,13 @@ module ksl_commit_gate_sva (
   a_agree_write_aw :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_data_awvalid && m_data_awready |-> agree_equal_reg[aw_queue_idx] &&
-      agree_checked_reg[aw_queue_idx] && !agree_aw_sent_reg[aw_queue_idx]);
+      (agree_checked_reg[aw_queue_idx] || agree_checked[aw_queue_idx]) &&
+      !agree_aw_sent_reg[aw_queue_idx]);
   a_agree_write_w :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_data_wvalid && m_data_wready |-> agree_equal_reg[w_queue_idx] &&
-      agree_checked_reg[w_queue_idx] && !agree_w_sent_reg[w_queue_idx]);
+      (agree_checked_reg[w_queue_idx] || agree_checked[w_queue_idx]) &&
+      !agree_w_sent_reg[w_queue_idx]);
 
   // a device read leaves once, after its AR compared equal
   a_agree_read_queued :
