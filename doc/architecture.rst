@@ -2918,13 +2918,15 @@ The tasks are listed in the table below, with run times measured by
 ================  ===================  ======================  =====  ======
 Task              Unit                 Property                Depth  Time
 ================  ===================  ======================  =====  ======
-ksl_gate_release  ``ksl_commit_gate``  Release after           10     75 s
+ksl_gate_release  ``ksl_commit_gate``  Release after           10     13 s
                                        agreement
-ksl_log_once      ``ksl_io_log``       Logged access sent      8      5 s
+ksl_log_once      ``ksl_io_log``       Logged access sent      8      2 s
                                        once
 ================  ===================  ======================  =====  ======
 
-The depth is the induction length in cycles. The bound checkers
+The depth is the induction length in cycles, and the time is that of the
+proof alone. The cover checks add 6 s and 1 s. On a loaded machine the gate
+proof took up to 75 s. The bound checkers
 ``ksl_commit_gate_sva`` and ``ksl_io_log_sva`` state both properties again as
 concurrent assertions (``a_agree_*`` and ``a_once_*``) at full size, and they
 are on in every top-level test.
