@@ -3,20 +3,25 @@
 # =============================================================================
 [tasks]
 prove
+full
 cover
 
 [options]
 prove: mode prove
+full: mode prove
 cover: mode cover
 # one step per clock cycle
 prove: depth 8
+full: depth 8
 cover: depth 16
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D KSL_FORMAL_SMALL -I . ksl_clock_gate.v ksl_io_log.v ksl_log_once.sv
+prove: read_slang -D KSL_FORMAL_SMALL -I . ksl_clock_gate.v ksl_io_log.v ksl_log_once.sv
+cover: read_slang -D KSL_FORMAL_SMALL -I . ksl_clock_gate.v ksl_io_log.v ksl_log_once.sv
+full: read_slang -I . ksl_clock_gate.v ksl_io_log.v ksl_log_once.sv
 prep -top ksl_log_once
 flatten
 formalff -declockgate
