@@ -3,20 +3,27 @@
 # =============================================================================
 [tasks]
 prove
+full
 cover
 
 [options]
 prove: mode prove
+full: mode prove
 cover: mode cover
 # one step per clock cycle
 prove: depth 10
+full: depth 10
 cover: depth 16
 
 [engines]
-smtbmc yices
+prove: smtbmc yices
+cover: smtbmc yices
+full: smtbmc bitwuzla
 
 [script]
-read_slang -D KSL_FORMAL_SMALL -I . ksl_clock_gate.v ksl_gate_fifo.v ksl_gate_fetch.v ksl_gate_hold.v ksl_gate_reads.v ksl_commit_gate.v ksl_gate_release.sv
+prove: read_slang -D KSL_FORMAL_SMALL -I . ksl_clock_gate.v ksl_gate_fifo.v ksl_gate_fetch.v ksl_gate_hold.v ksl_gate_reads.v ksl_commit_gate.v ksl_gate_release.sv
+cover: read_slang -D KSL_FORMAL_SMALL -I . ksl_clock_gate.v ksl_gate_fifo.v ksl_gate_fetch.v ksl_gate_hold.v ksl_gate_reads.v ksl_commit_gate.v ksl_gate_release.sv
+full: read_slang -I . ksl_clock_gate.v ksl_gate_fifo.v ksl_gate_fetch.v ksl_gate_hold.v ksl_gate_reads.v ksl_commit_gate.v ksl_gate_release.sv
 prep -top ksl_gate_release
 flatten
 formalff -declockgate
