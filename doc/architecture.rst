@@ -2898,7 +2898,7 @@ Define                 Value
 =====================  =====
 ``KSL_HOLD_DEPTH``     2
 ``KSL_OUTSTANDING``    2
-``KSL_LOG_DEPTH``      2
+``KSL_LOG_DEPTH``      3
 ``KSL_SEQ_W``          5
 ``KSL_DATA_W``         8
 ``KSL_STRB_W``         1

@@ -314,16 +314,23 @@ module ksl_log_once (
   // ---------------------------------------------------------------------------
   // These tie the harness to the log's pointers and entries, so that a state
   // that no reset reaches fails here and not in the properties above.
-  logic [IDX_W-1:0] track_offset;
-  logic [IDX_W-1:0] entry_offset[DEPTH];
+  logic [  IDX_W:0] track_offset;
+  logic [  IDX_W:0] entry_offset[DEPTH];
   logic [DEPTH-1:0] entry_live;
 
-  assign track_offset = track_idx_reg - u_log.head_reg;
+  // distance of an index from the head, modulo the depth
+  function automatic logic [IDX_W:0] from_head(input logic [IDX_W-1:0] index);
+    logic [IDX_W:0] ahead;
+    ahead = {1'b0, index} + (IDX_W + 1)'(DEPTH) - {1'b0, u_log.head_reg};
+    return (ahead >= (IDX_W + 1)'(DEPTH)) ? ahead - (IDX_W + 1)'(DEPTH) : ahead;
+  endfunction
+
+  assign track_offset = from_head(track_idx_reg);
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      entry_offset[i] = IDX_W'(i) - u_log.head_reg;
-      entry_live[i]   = {1'b0, entry_offset[i]} < u_log.count_reg;
+      entry_offset[i] = from_head(IDX_W'(i));
+      entry_live[i]   = entry_offset[i] < (IDX_W + 1)'(u_log.count_reg);
     end
   end
 
@@ -331,7 +338,11 @@ module ksl_log_once (
     if (rst_n && !first_reg) begin
       // pointers and replay window
       i_count : assert (u_log.count_reg <= CNT_W'(DEPTH));
-      i_tail : assert (u_log.tail_reg == u_log.head_reg + u_log.count_reg[IDX_W-1:0]);
+      i_head : assert (u_log.head_reg < IDX_W'(DEPTH));
+      i_tail : assert (u_log.tail_reg < IDX_W'(DEPTH));
+      i_tail_count :
+      assert (from_head(u_log.tail_reg) ==
+              ((u_log.count_reg == CNT_W'(DEPTH)) ? '0 : (IDX_W + 1)'(u_log.count_reg)));
       i_replay_window :
       assert (u_log.replay_reg ?
               (u_log.replay_at_reg < u_log.replay_end_reg &&
@@ -354,7 +365,7 @@ module ksl_log_once (
               assert (older(u_log.entry_seq[i], u_log.entry_seq[j]));
             end
           end
-          if (entry_offset[i] == u_log.count_reg[IDX_W-1:0] - 1'b1) begin
+          if (entry_offset[i] == (IDX_W + 1)'(u_log.count_reg) - 1'b1) begin
             assert (last_seq_reg == u_log.entry_seq[i]);
           end
         end
@@ -364,7 +375,8 @@ module ksl_log_once (
       i_track_valid : assert (!track_live_reg || track_valid_reg);
       i_due_live : assert (!replay_due_reg || track_live_reg);
       if (track_live_reg) begin
-        i_track_in_log : assert ({1'b0, track_offset} < u_log.count_reg);
+        i_track_index : assert (track_idx_reg < IDX_W'(DEPTH));
+        i_track_in_log : assert (track_offset < (IDX_W + 1)'(u_log.count_reg));
         i_track_seq : assert (u_log.entry_seq[track_idx_reg] == track_seq_reg);
         i_track_kind : assert (u_log.entry_kind[track_idx_reg] == track_kind_reg);
         i_track_addr : assert (u_log.entry_addr[track_idx_reg] == track_addr_reg);
@@ -382,8 +394,8 @@ module ksl_log_once (
       // the replay entry of a due tracked entry is at or before it
       if (replay_due_reg) begin
         i_due_window :
-        assert (u_log.replay_reg && u_log.replay_at_reg <= {1'b0, track_offset} &&
-                {1'b0, track_offset} < u_log.replay_end_reg);
+        assert (u_log.replay_reg && (IDX_W + 1)'(u_log.replay_at_reg) <= track_offset &&
+                track_offset < (IDX_W + 1)'(u_log.replay_end_reg));
       end
     end
   end

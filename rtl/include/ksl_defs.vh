@@ -402,6 +402,7 @@
 `undef KSL_HOLD_DEPTH
 `undef KSL_HOLD_IDX_W
 `undef KSL_LOG_DEPTH
+`undef KSL_LOG_PTR_W
 `undef KSL_LOG_IDX_W
 `undef KSL_SEQ_W
 `undef KSL_WIN_N
@@ -411,7 +412,8 @@
 `define KSL_OUTSTANDING     2
 `define KSL_HOLD_DEPTH      2
 `define KSL_HOLD_IDX_W      1
-`define KSL_LOG_DEPTH       2
+`define KSL_LOG_DEPTH       3
+`define KSL_LOG_PTR_W       2
 `define KSL_LOG_IDX_W       1
 `define KSL_SEQ_W           5
 `define KSL_WIN_N           1

@@ -33,7 +33,7 @@ module ksl_io_log_sva (
     input logic [  `KSL_LOG_IDX_W:0] replay_at_reg,
     input logic [  `KSL_LOG_IDX_W:0] replay_end_reg,
     // logged accesses replayed once
-    input logic [`KSL_LOG_IDX_W-1:0] push_idx_o,
+    input logic [`KSL_LOG_PTR_W-1:0] push_idx_o,
     input logic [   `KSL_KIND_W-1:0] kind_i,
     input logic [   `KSL_DATA_W-1:0] resp_data_i,
     input logic [   `KSL_RESP_W-1:0] resp_resp_i,
@@ -187,15 +187,15 @@ module ksl_io_log_sva (
                      older(once_seq[k], commit_mem_count_i)) begin
           once_due[k] <= 1'b0;
         end
-        if (pop && head_reg == `KSL_LOG_IDX_W'(k)) begin
+        if (pop && head_reg == `KSL_LOG_PTR_W'(k)) begin
           once_live[k] <= 1'b0;
         end
-        if (resp_valid_i && resp_idx_i == `KSL_LOG_IDX_W'(k)) begin
+        if (resp_valid_i && resp_idx_i == `KSL_LOG_PTR_W'(k)) begin
           once_answered[k] <= 1'b1;
           once_rdata[k]    <= resp_data_i;
           once_rresp[k]    <= resp_resp_i;
         end
-        if (push_i && ready_o && push_idx_o == `KSL_LOG_IDX_W'(k)) begin
+        if (push_i && ready_o && push_idx_o == `KSL_LOG_PTR_W'(k)) begin
           once_live[k]     <= 1'b1;
           once_due[k]      <= 1'b0;
           once_seq[k]      <= seq_i;
