@@ -16,7 +16,9 @@ full: depth 8
 cover: depth 16
 
 [engines]
-smtbmc yices
+prove: smtbmc yices
+cover: smtbmc yices
+full: smtbmc bitwuzla
 
 [script]
 prove: read_slang -D KSL_FORMAL_SMALL -I . ksl_clock_gate.v ksl_io_log.v ksl_log_once.sv
