@@ -1611,7 +1611,7 @@ memory that answers within 32 cycles.
 Resume comes one cycle after the pc write or one to two cycles after
 ``drain_done_i`` rises, whichever is later. With a short drain, resume comes
 at cycle 58. The specification's limit from detection to resume is 200
-cycles.
+cycles, and for a cover check the longest trace.
 
 From the cycle after ``resume_o``, ``rb_last_dur_o`` holds the number of
 cycles from the trigger to ``resume_o`` of that rollback, restarts included. In the sequence above it
@@ -2869,29 +2869,31 @@ cycles) to a restarted rollback.
 Formal Proofs
 =============
 
-Two SymbiYosys tasks in ``formal/`` prove the system-side properties of the
-commit gate and the I/O log, and ``make formal`` runs both. Each task file
-holds a proof and a cover check, and the target fails when either fails,
-errors, times out (``FORMAL_TIMEOUT``, 300 s) or ends undecided. Each harness
-drives every input of its unit freely, except where an assumption listed
-below follows the core interface contract, a rule of a neighbouring unit or a
+Two SymbiYosys files in ``formal/`` prove the system-side properties of the
+commit gate and the I/O log, and ``make formal`` runs every task of both.
+Each file holds a proof at reduced sizes, the same proof at full size and a
+cover check at reduced sizes. The target fails when a task fails, errors,
+times out (``FORMAL_TIMEOUT``, 300 s) or ends undecided. Each harness drives
+every input of its unit freely, except where an assumption listed below
+follows the core interface contract, a rule of a neighbouring unit or a
 reduction, and asserts the property on the unit's outputs.
 
-Both proofs are unbounded. They run ``mode prove`` with the ``smtbmc yices``
-engine, which is k-induction with the base case checked to the same depth.
-Induction needs the state of the harness tied to the unit's own state, so
-each harness also asserts strengthening invariants (pointer and count
-relations, entry order, the tracked entry's fields and flags), and the proof
-covers them too. The cover check shows that the tracked requests do reach
-the events on which the properties fire.
+Both properties are proved unbounded. The proofs run ``mode prove`` with the
+``smtbmc`` engine, which is k-induction with the base case checked to the
+same depth. Induction needs the state of the harness tied to the unit's own
+state, so each harness also asserts strengthening invariants (pointer and
+count relations, entry order, the tracked entry's fields and flags), and the
+proof covers them too. The cover check shows that the tracked requests do
+reach the events on which the properties fire.
 
 Reduced sizes
 -------------
 
-The tasks read the RTL with ``KSL_FORMAL_SMALL`` defined, which replaces the
-sizes listed in the table below. Addresses keep 32 bits, because the window
-test reads bits 31 to 12. The sizes are reduced to keep each task within
-the time limit.
+With ``KSL_FORMAL_SMALL`` defined, the sizes listed in the table below
+replace those of the product. The reduced tasks are the quick check, and
+the log's three entries keep the explicit index wrap of a depth that is not
+a power of two. Addresses keep 32 bits, because the window test reads bits
+31 to 12.
 
 =====================  =====
 Define                 Value
@@ -2912,24 +2914,28 @@ on ``clk`` with the gate's enable, so one solver step is one clock cycle. The
 enable is the latch input while ``clk`` is low, so the harness holds ``clk``
 low between steps.
 
+Tasks
+-----
+
 The tasks are listed in the table below, with run times measured by
-``make formal`` on a shared machine.
+``make formal`` on a shared machine. The depth is the induction length in
+cycles, and for a cover check the longest trace.
 
-================  ===================  ======================  =====  ======
-Task              Unit                 Property                Depth  Time
-================  ===================  ======================  =====  ======
-ksl_gate_release  ``ksl_commit_gate``  Release after           10     13 s
-                                       agreement
-ksl_log_once      ``ksl_io_log``       Logged access sent      8      2 s
-                                       once
-================  ===================  ======================  =====  ======
+================  =====  =======  =========  =====  ======
+File              Task   Sizes    Solver     Depth  Time
+================  =====  =======  =========  =====  ======
+ksl_gate_release  prove  Reduced  yices      10     17 s
+ksl_gate_release  full   Full     bitwuzla   10     98 s
+ksl_gate_release  cover  Reduced  yices      16     6 s
+ksl_log_once      prove  Reduced  yices      8      3 s
+ksl_log_once      full   Full     bitwuzla   8      63 s
+ksl_log_once      cover  Reduced  yices      16     1 s
+================  =====  =======  =========  =====  ======
 
-The depth is the induction length in cycles, and the time is that of the
-proof alone. The cover checks add 6 s and 1 s. On a loaded machine the gate
-proof took up to 75 s. The bound checkers
-``ksl_commit_gate_sva`` and ``ksl_io_log_sva`` state both properties again as
-concurrent assertions (``a_agree_*`` and ``a_once_*``) at full size, and they
-are on in every top-level test.
+The full-size tasks take most of the time and are the ones closest to the
+limit on a loaded machine. The bound checkers ``ksl_commit_gate_sva`` and
+``ksl_io_log_sva`` state both properties again as concurrent assertions
+(``a_agree_*`` and ``a_once_*``), and they are on in every top-level test.
 
 Release after agreement
 -----------------------
@@ -2960,11 +2966,14 @@ Reset in the first cycle only     Reset in mid-traffic is outside the task
 Store checks in order, only for   Retire order and data request rules of the
 accepted writes, at most six      core contract
 writes unchecked
-At most eight requests accepted   Sequence window at the reduced width
-and not committed
-A held access is answered before  Sequence window at the reduced width, see
-eight younger requests are        below
-accepted
+Fewer than a quarter of the       Sequence window
+sequence numbers (8, or 64 at
+full size) accepted and not
+committed
+A held access is answered before  Sequence window, see below
+a quarter of the sequence
+numbers (8, or 64 at full size)
+of younger requests are accepted
 Commit count starts at 0, steps   The shadow state commits one record per
 by 0 or 1, never passes the next  cycle and only accepted requests
 sequence number
@@ -2992,9 +3001,10 @@ free
 The task leaves out the instruction port, reset in mid-traffic and two
 writes to the tracked address. The gate compares sequence numbers modulo
 the window, so an entry keeps its order only while fewer than half the
-window of younger requests have been accepted. At full size a held access
-must therefore be taken and answered by the system before 128 younger
-requests are accepted.
+window of younger requests have been accepted. A held access must therefore
+be taken and answered by the system before that many younger requests are
+accepted, 16 at the reduced width and 128 at full size, and the task assumes
+a quarter of the sequence numbers.
 
 Logged access sent once
 -----------------------
@@ -3021,11 +3031,13 @@ The assumptions are listed below.
 Assumption                      Reason
 ==============================  ==========================================
 Reset in the first cycle only   Reset in mid-traffic is outside the task
-Push only while ready, in       Log record rules of the gate
-sequence order, only numbers
-not committed and within eight
-of the count
-Requests within eight of the    Sequence window at the reduced width
+Push requests in sequence       Log record rules of the gate
+order, only numbers not
+committed and within a quarter
+of the sequence numbers of the
+count
+Requests within a quarter of    Sequence window
+the sequence numbers of the
 count
 Response only for a live read   The tracker keeps the index of a logged
 entry without one               read and returns one beat
