@@ -1611,7 +1611,7 @@ memory that answers within 32 cycles.
 Resume comes one cycle after the pc write or one to two cycles after
 ``drain_done_i`` rises, whichever is later. With a short drain, resume comes
 at cycle 58. The specification's limit from detection to resume is 200
-cycles, and for a cover check the longest trace.
+cycles.
 
 From the cycle after ``resume_o``, ``rb_last_dur_o`` holds the number of
 cycles from the trigger to ``resume_o`` of that rollback, restarts included. In the sequence above it
