@@ -2,11 +2,13 @@
 # =============================================================================
 # mutants.sh : draw mutant lines and faults into the table
 # =============================================================================
-# Usage: scripts/mutants.sh UNIT...   (units: gate log shadow compare fanout rollback collector config
-#                                      alarm selftest voter)
-#        scripts/mutants.sh --relocate (follow rows whose line moved, text unchanged and unique)
-#        scripts/mutants.sh --prune    (drop rows whose line is gone)
+# Usage: scripts/mutants.sh UNIT...             (units: gate log shadow compare fanout rollback
+#                                                 collector config alarm selftest voter)
+#        scripts/mutants.sh --relocate [UNIT...] (follow rows whose line moved, text unchanged and unique)
+#        scripts/mutants.sh --prune [UNIT...]    (drop rows whose line is gone)
+#        scripts/mutants.sh --update UNIT...     (relocate, prune, then draw those units)
 # Rows are only added, up to each unit's share; existing rows are never changed.
+# Survivor entries follow their row when a pruned row renumbers the table.
 set -euo pipefail
 
 ROOT=$(cd "$(dirname "$0")/.." && pwd)
@@ -25,7 +27,7 @@ declare -A FILES=(
     [rollback]="rtl/ksl_rollback.v"
     [collector]="rtl/ksl_fault_collector.v"
     [config]="rtl/ksl_config.v rtl/ksl_config_regs.v"
-    [alarm]="rtl/ksl_alarm_router.v"
+    [alarm]="rtl/ksl_alarm_leaf.v rtl/ksl_alarm_router.v rtl/ksl_alarm_tree.v"
     [selftest]="rtl/ksl_selftest.v"
     [voter]="rtl/ksl_voter.v"
 )
@@ -36,21 +38,25 @@ declare -A TESTS=(
     [compare]="compare_basic;compare_r9_inject;compare_flush"
     [fanout]="fanout_delay"
     [rollback]="rollback_sequence;rollback_restart;rollback_escalation;rollback_restore_timeout"
-    [collector]="collector_reactions;collector_capture;collector_watchdog;collector_failsafe"
-    [config]="config_regs;config_key;config_integrity;config_injection"
-    [alarm]="router_level1_saturate;router_level1_random;router_level1_throughput;router_level1_reset;router_level1_parity;router_level1_heartbeat;router_upper_saturate;router_upper_random;router_upper_throughput;router_upper_reset"
+    [collector]="collector_reactions;collector_capture;collector_disabled_and_repeat;collector_watchdog;collector_failsafe"
+    [config]="config_regs;config_key;config_integrity;config_injection;config_map_changes"
+    [alarm]="router_level1_saturate;router_level1_random;router_level1_reset;router_level1_heartbeat;router_through_saturate;router_through_random;router_through_reset;router_buffered_saturate;router_buffered_random;router_buffered_reset;router_root_saturate;router_root_random;router_root_reset"
     [selftest]="selftest_round;selftest_period;selftest_faults;selftest_abort;selftest_idle;selftest_reset"
     [voter]="voter_vote;voter_nomajority;voter_record;voter_selftest;voter_once;voter_restore;voter_reset"
+)
+# Files whose lines only another bench reaches
+declare -A FILE_TESTS=(
+    [rtl/ksl_alarm_leaf.v]="tree_alarm_sources;tree_heartbeat;tree_loopback"
+    [rtl/ksl_alarm_tree.v]="tree_alarm_sources;tree_heartbeat;tree_loopback"
 )
 declare -A TOP=(
     [gate]=ksl_commit_gate [log]=ksl_io_log [shadow]=ksl_shadow [compare]=ksl_compare
     [fanout]=ksl_fanout [rollback]=ksl_rollback [collector]=ksl_fault_collector [config]=ksl_config
-    [alarm]=ksl_alarm_router [selftest]=ksl_selftest [voter]=ksl_voter
+    [alarm]=ksl_alarm_tree [selftest]=ksl_selftest [voter]=ksl_voter
 )
 ORDER="gate log shadow compare fanout rollback collector config alarm selftest voter"
 # Parameter sets a drawn fault must elaborate with, one per line (the tested builds).
 declare -A ELAB_PARAMS=(
-    [alarm]=$'-GLEVEL1=0 -GIN_W=10\n-GLEVEL1=1 -GIN_W=3'
     [selftest]=$'-GCOPIES=2\n-GCOPIES=3'
 )
 
@@ -307,10 +313,19 @@ elaborates() {
 # -----------------------------------------------------------------------------
 # Draw
 # -----------------------------------------------------------------------------
-if [ "${1:-}" = "--relocate" ]; then
-    python3 - "$TABLE" "$ROOT" <<'PYEOF'
+# Files of the named units, or none for every row.
+unit_files() {
+    local unit
+    for unit in "$@"; do
+        [ -n "${FILES[$unit]:-}" ] || { echo "unknown unit $unit" >&2; exit 2; }
+        printf '%s ' ${FILES[$unit]}
+    done
+}
+
+relocate() {
+    python3 - "$TABLE" "$ROOT" "$1" <<'PYEOF'
 import csv, io, sys
-table, root = sys.argv[1], sys.argv[2]
+table, root, only = sys.argv[1], sys.argv[2], sys.argv[3].split()
 lines = open(table).read().splitlines(keepends=True)
 out = []
 for line in lines:
@@ -318,6 +333,9 @@ for line in lines:
         out.append(line)
         continue
     row = next(csv.reader([line]))
+    if only and row[0] not in only:
+        out.append(line)
+        continue
     source = open(f"{root}/{row[0]}").read().splitlines()
     number = int(row[1])
     if number <= len(source) and source[number - 1] == row[2]:
@@ -335,29 +353,57 @@ for line in lines:
         out.append(line)
 open(table, 'w').write(''.join(out))
 PYEOF
-    exit 0
-fi
+}
 
-if [ "${1:-}" = "--prune" ]; then
-    python3 - "$TABLE" "$ROOT" <<'PYEOF'
-import csv, sys
-table, root = sys.argv[1], sys.argv[2]
+# Survivor entries name data rows by number, so they are renumbered with the
+# table and an entry of a pruned row leaves with it.
+prune() {
+    python3 - "$TABLE" "$ROOT" "$1" "$ROOT/dv/mutants/survivors.txt" <<'PYEOF'
+import csv, os, re, sys
+table, root, only, survivors = sys.argv[1], sys.argv[2], sys.argv[3].split(), sys.argv[4]
 lines = open(table).read().splitlines(keepends=True)
 keep = [l for l in lines if l.startswith('#')]
 body = [l for l in lines if not l.startswith('#')]
 keep.append(body[0])
-for line in body[1:]:
+renumber = {}
+for index, line in enumerate(body[1:]):
     row = next(csv.reader([line]))
-    source = open(f"{root}/{row[0]}").read().splitlines()
+    source = open(f"{root}/{row[0]}").read().splitlines() if os.path.exists(f"{root}/{row[0]}") else []
     number = int(row[1])
-    if number <= len(source) and source[number - 1] == row[2]:
+    if (only and row[0] not in only) or (number <= len(source) and source[number - 1] == row[2]):
+        renumber[index] = sum(1 for l in keep if not l.startswith('#')) - 1
         keep.append(line)
     else:
-        print(f"dropped {row[0]}:{row[1]}, its line is gone")
+        print(f"dropped row {index} {row[0]}:{row[1]}, its line is gone")
 open(table, 'w').write(''.join(keep))
+if os.path.exists(survivors):
+    out = []
+    for line in open(survivors).read().splitlines(keepends=True):
+        m = re.match(r'(\d+)( .*)', line, re.S)
+        if not m:
+            out.append(line)
+        elif int(m.group(1)) in renumber:
+            out.append(f"{renumber[int(m.group(1))]}{m.group(2)}")
+        else:
+            print(f"dropped survivor entry of row {m.group(1)}")
+    open(survivors, 'w').write(''.join(out))
 PYEOF
-    exit 0
-fi
+}
+
+case "${1:-}" in --relocate | --prune | --update)
+    for unit in "${@:2}"; do
+        [ -n "${FILES[$unit]:-}" ] || { echo "unknown unit $unit" >&2; exit 2; }
+    done ;;
+esac
+case "${1:-}" in
+    --relocate) shift; relocate "$(unit_files "$@")"; exit 0 ;;
+    --prune)    shift; prune "$(unit_files "$@")"; exit 0 ;;
+    --update)
+        shift
+        [ $# -gt 0 ] || { echo "--update needs units" >&2; exit 2; }
+        relocate "$(unit_files "$@")"
+        prune "$(unit_files "$@")" ;;
+esac
 
 if [ $# -eq 0 ]; then
     for unit in $ORDER; do
@@ -390,7 +436,7 @@ for unit in "$@"; do
             result=$(mutate "$old" "$(echo $order)") || continue
             new=$(printf '%s\n' "$result" | tail -n +2)
             elaborates "$unit" "$file" "$line" "$new" || continue
-            echo "$file,$line,$(csv_quote "$old"),$(csv_quote "$new"),${TESTS[$unit]}" >> "$TABLE"
+            echo "$file,$line,$(csv_quote "$old"),$(csv_quote "$new"),${FILE_TESTS[$file]:-${TESTS[$unit]}}" >> "$TABLE"
             got=$((got + 1))
         done < <(printf '%s\n' "$pool" | awk -F'\t' -v k="$kind" '$3 == k' |
                  shuf --random-source=<(random_source "$unit $kind"))
