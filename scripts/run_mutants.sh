@@ -59,13 +59,15 @@ run_test() {
     echo "ERROR (exit $rc, no result line)"
 }
 
+selected=${ROWS:-$(seq 0 $((rows - 1)))}
+
 # -----------------------------------------------------------------------------
-# Baseline: every test named in the table must pass on the unmutated design
+# Baseline: every test of the selected rows must pass on the unmutated design
 # -----------------------------------------------------------------------------
 declare -A BASELINE
 baseline_copy=$BUILD/baseline
 make_copy "$baseline_copy"
-for ((i = 0; i < rows; i++)); do
+for i in $selected; do
     IFS=';' read -ra tests <<< "$(field "$i" 4)"
     for test in "${tests[@]}"; do
         [ -n "${BASELINE[$test]:-}" ] && continue
@@ -78,7 +80,6 @@ done
 # Mutants
 # -----------------------------------------------------------------------------
 killed=0; survived=0; broken=0; stale=0
-selected=${ROWS:-$(seq 0 $((rows - 1)))}
 for i in $selected; do
     file=$(field "$i" 0); line=$(field "$i" 1); old=$(field "$i" 2); new=$(field "$i" 3)
     copy=$BUILD/m$i

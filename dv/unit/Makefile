@@ -15,7 +15,7 @@ COMMON     := $(abspath common)
 # Units, tops and tests
 # -----------------------------------------------------------------------------
 UNITS            := compare gate log shadow collector config fanout rollback \
-                    router_level1 router_through router_buffered router_root selftest selftest3 voter
+                    router_level1 router_through router_buffered router_root tree selftest selftest3 voter
 ROUTER_UNITS     := router_level1 router_through router_buffered router_root
 
 TOP_compare      := ksl_compare
@@ -29,6 +29,7 @@ TOP_rollback     := ksl_rollback
 TOP_selftest     := ksl_selftest
 TOP_selftest3    := ksl_selftest
 TOP_voter        := ksl_voter
+TOP_tree         := ksl_alarm_tree
 
 TESTS_compare    := compare_basic compare_r9_inject compare_flush
 TESTS_gate       := gate_release_rules gate_r4_w_after_aw gate_ld_st_order gate_forwarding \
@@ -50,6 +51,7 @@ TESTS_router_level1 := router_level1_saturate router_level1_random router_level1
 TESTS_router_through := router_through_saturate router_through_random router_through_reset
 TESTS_router_buffered := router_buffered_saturate router_buffered_random router_buffered_reset
 TESTS_router_root := router_root_saturate router_root_random router_root_reset
+TESTS_tree       := tree_alarm_sources tree_heartbeat tree_loopback
 TESTS_selftest   := selftest_round selftest_period selftest_faults selftest_abort selftest_idle \
                     selftest_reset selftest_wait_bound
 TESTS_selftest3  := selftest3_round selftest3_faults selftest3_wait_bound
@@ -65,6 +67,7 @@ EXTRA_shadow     := shadow/ksl_shadow_upset.sv
 BENCH_selftest3  := selftest/tb_selftest.cpp
 PARAMS_selftest3 := -GCOPIES=3 -CFLAGS -DKSL_ST_COPIES=3
 RTL_voter        := $(ROOT_ABS)/rtl/ksl_voter.v
+SVA_tree         := $(ROOT_ABS)/rtl/sva/ksl_alarm_sva.sv
 
 # -----------------------------------------------------------------------------
 # Design sources, taken from the file lists of the dual build
@@ -86,10 +89,10 @@ build: $(addprefix build-,$(UNITS))
 define unit_build
 build-$(1): $(BUILD_ABS)/$(1)/tb_$(1)
 
-$(BUILD_ABS)/$(1)/tb_$(1): $(or $(BENCH_$(1)),$(1)/tb_$(1).cpp) $(COMMON)/ksl_unit.h $(RTL_FILES) $(RTL_$(1)) $(ROOT_ABS)/rtl/sva/$(TOP_$(1))_sva.sv $(EXTRA_$(1))
+$(BUILD_ABS)/$(1)/tb_$(1): $(or $(BENCH_$(1)),$(1)/tb_$(1).cpp) $(COMMON)/ksl_unit.h $(RTL_FILES) $(RTL_$(1)) $(or $(SVA_$(1)),$(ROOT_ABS)/rtl/sva/$(TOP_$(1))_sva.sv) $(EXTRA_$(1))
 	@mkdir -p $(BUILD_ABS)/$(1)
 	$(VERILATOR) $(VFLAGS) $(PARAMS_$(1)) --top-module $(TOP_$(1)) -Mdir $(BUILD_ABS)/$(1)/obj \
-	  -o $(BUILD_ABS)/$(1)/tb_$(1) $(RTL_FILES) $(RTL_$(1)) $(ROOT_ABS)/rtl/sva/$(TOP_$(1))_sva.sv \
+	  -o $(BUILD_ABS)/$(1)/tb_$(1) $(RTL_FILES) $(RTL_$(1)) $(or $(SVA_$(1)),$(ROOT_ABS)/rtl/sva/$(TOP_$(1))_sva.sv) \
 	  $(abspath $(EXTRA_$(1))) $(abspath $(or $(BENCH_$(1)),$(1)/tb_$(1).cpp))
 endef
 $(foreach u,$(filter-out $(ROUTER_UNITS),$(UNITS)),$(eval $(call unit_build,$(u))))
