@@ -416,6 +416,8 @@ for unit in "$@"; do
     [ -n "${FILES[$unit]:-}" ] || { echo "unknown unit $unit" >&2; exit 2; }
     pool=$(for f in ${FILES[$unit]}; do candidates "$f"; done)
     existing=$(unit_rows "$unit")
+    # a unit that holds its share already draws nothing, whatever the kinds
+    room=$((SHARE[$unit] - $(printf '%s' "$existing" | grep -c . || true)))
     for kind in control other; do
         want=${CONTROL[$unit]}
         [ "$kind" = other ] && want=$((SHARE[$unit] - CONTROL[$unit]))
@@ -427,6 +429,8 @@ for unit in "$@"; do
             [ "${class:-other}" = "$kind" ] && have=$((have + 1))
         done <<< "$existing"
         want=$((want - have))
+        ((want > room)) && want=$room
+        ((want > 0)) && room=$((room - want))
         got=0
         while IFS=$'\t' read -r file line class; do
             [ "$got" -ge "$want" ] && break

@@ -2,7 +2,8 @@
 # =============================================================================
 # run_mutants.sh : run every mutant row against its tests
 # =============================================================================
-# Usage: scripts/run_mutants.sh [BUILD_DIR]   (ROWS="3 10" runs only those data rows)
+# Usage: scripts/run_mutants.sh [BUILD_DIR]   (ROWS="3 10" runs only those data rows,
+#                                              JOBS=2 runs two rows at a time)
 # Each row of dv/mutants/table.csv is applied to a copy of rtl/ under BUILD_DIR.
 # A mutant is killed only when a testbench reports FAIL (a check, its cycle
 # watchdog or a bound assertion). A build error or a wall-clock time-out is
@@ -60,18 +61,36 @@ run_test() {
 }
 
 selected=${ROWS:-$(seq 0 $((rows - 1)))}
+JOBS=${JOBS:-$((($(nproc) + 1) / 2))}
 
 # -----------------------------------------------------------------------------
 # Baseline: every test of the selected rows must pass on the unmutated design
 # -----------------------------------------------------------------------------
-declare -A BASELINE
+# Units build in their own folders, so they run JOBS at a time and the tests
+# of one unit in turn.
+declare -A BASELINE UNIT_TESTS
 baseline_copy=$BUILD/baseline
 make_copy "$baseline_copy"
 for i in $selected; do
     IFS=';' read -ra tests <<< "$(field "$i" 4)"
     for test in "${tests[@]}"; do
-        [ -n "${BASELINE[$test]:-}" ] && continue
-        BASELINE[$test]=$(run_test "$baseline_copy" "$test")
+        unit=${UNIT_OF[$test]:-none}
+        [[ " ${UNIT_TESTS[$unit]:-} " == *" $test "* ]] || UNIT_TESTS[$unit]+=" $test"
+    done
+done
+for unit in "${!UNIT_TESTS[@]}"; do
+    while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
+    (
+        for test in ${UNIT_TESTS[$unit]}; do
+            echo "$test $(run_test "$baseline_copy" "$test")"
+        done > "$BUILD/baseline.$unit"
+    ) &
+done
+wait
+for unit in "${!UNIT_TESTS[@]}"; do
+    for test in ${UNIT_TESTS[$unit]}; do
+        BASELINE[$test]=$(awk -v t="$test" '$1 == t { $1 = ""; sub(/^ /, ""); print }' "$BUILD/baseline.$unit" 2>/dev/null)
+        [ -n "${BASELINE[$test]}" ] || BASELINE[$test]="ERROR (no baseline result)"
         echo "baseline $test: ${BASELINE[$test]}"
     done
 done
@@ -79,15 +98,16 @@ done
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
-killed=0; survived=0; broken=0; stale=0
-for i in $selected; do
+# One row in its own copy; the verdict goes to the row's result file.
+run_row() {
+    local i=$1 file line old new copy result test verdict alone
     file=$(field "$i" 0); line=$(field "$i" 1); old=$(field "$i" 2); new=$(field "$i" 3)
     copy=$BUILD/m$i
     make_copy "$copy"
     if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
-        echo "mutant $i $file:$line STALE (line changed, the row leaves the table)"
-        stale=$((stale + 1))
-        continue
+        echo "mutant $i $file:$line STALE (line changed, the row leaves the table)" > "$BUILD/m$i.result"
+        rm -rf "$copy"
+        return
     fi
     NEW="$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { print }' "$ROOT/$file" > "$copy/$file"
 
@@ -114,13 +134,28 @@ for i in $selected; do
             *) result="ERROR in $test: $verdict (no kill)"; break ;;
         esac
     done
+    echo "mutant $i $file:$line $result" > "$BUILD/m$i.result"
+    rm -rf "$copy"
+}
+
+# Rows run JOBS at a time, each unit build with two threads.
+for i in $selected; do
+    rm -f "$BUILD/m$i.result"
+    while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
+    run_row "$i" &
+done
+wait
+
+killed=0; survived=0; broken=0; stale=0
+for i in $selected; do
+    result=$(cat "$BUILD/m$i.result" 2>/dev/null || echo "mutant $i ERROR (no result, no kill)")
+    echo "$result"
     case "$result" in
-        KILLED*) killed=$((killed + 1)) ;;
-        SURVIVED) survived=$((survived + 1)); survivor_rows+=" $i" ;;
+        *" KILLED by "*) killed=$((killed + 1)) ;;
+        *" SURVIVED") survived=$((survived + 1)); survivor_rows+=" $i" ;;
+        *" STALE "*) stale=$((stale + 1)) ;;
         *) broken=$((broken + 1)) ;;
     esac
-    echo "mutant $i $file:$line $result"
-    rm -rf "$copy"
 done
 
 echo "$(wc -w <<< "$selected") mutants: $killed killed, $survived survived, $broken not run to a verdict, $stale stale"
