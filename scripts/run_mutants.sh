@@ -192,4 +192,8 @@ for i in $survivor_rows; do
         listed_fail=1
     fi
 done
-[ "$broken" -eq 0 ] && [ "$listed_fail" -eq 0 ]
+# A stale row was not run, so the table must follow the design first.
+if [ "$stale" -gt 0 ]; then
+    echo "FAIL $stale stale rows, run scripts/mutants.sh --relocate and --prune for their units"
+fi
+[ "$broken" -eq 0 ] && [ "$stale" -eq 0 ] && [ "$listed_fail" -eq 0 ]
