@@ -238,7 +238,10 @@ void CoreStandIn::clock(const CoreInputs& in, uint64_t cycle) {
   max_fetch_in_flight_ = std::max(max_fetch_in_flight_, fetch_outstanding_);
   max_data_in_flight_ = std::max(max_data_in_flight_, static_cast<int>(requests_.size()));
 
-  out_.irready = random_below(100) < config_.ready_percent;
+  // Instruction RREADY is high by contract. The draw stays so that the other
+  // random choices keep their sequence.
+  (void)random_below(100);
+  out_.irready = true;
   out_.rready = random_below(100) < config_.ready_percent;
   out_.bready = random_below(100) < config_.ready_percent;
   if (rready_low_ > 0) {

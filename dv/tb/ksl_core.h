@@ -13,7 +13,7 @@
 #include "ksl_trace.h"
 
 namespace ksl {
-constexpr int RETIRE_AHEAD = 8;   // records after the last accepted instruction-read beat
+constexpr int RETIRE_AHEAD = 4;   // records after the last accepted instruction-read beat
 constexpr int DATA_AHEAD   = 4;   // data requests accepted and not yet retired
 }  // namespace ksl
 
@@ -102,7 +102,7 @@ struct CoreConfig {
   int         lookahead = 4;            // entries fetched ahead
   int         buffer_words = 8;         // fetched words kept beyond the lookahead
   int         max_delay = 2;            // extra cycles per instruction
-  int         ready_percent = 85;       // RREADY and BREADY
+  int         ready_percent = 85;       // data RREADY and BREADY
   int         split_write_percent = 25; // AW and W presented in different cycles
   int         early_load_percent = 50;  // next load sent while a store waits for acceptance
 
