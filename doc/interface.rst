@@ -195,7 +195,9 @@ Fetch ahead        A core retires at most 4 records (``RETIRE_AHEAD``) after
                    the last instruction-read beat that it accepted, counting
                    instructions, trap entries and halt entries. A core with a
                    larger fetch buffer or an instruction cache must refetch
-                   to keep this rule.
+                   to keep this rule. A record presented in the cycle of a
+                   beat counts against the beat before it, and the count
+                   starts again when the core leaves reset.
 Writes             AW and W may be presented in either order or together. The
                    response is posted by Kaslo-DCLS, so a store may retire
                    before or after it.
