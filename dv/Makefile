@@ -83,6 +83,19 @@ VERILATOR_FLAGS = --cc --exe --build -j 2 --assert --x-assign unique --x-initial
                   --top-module ksl_dual_top -GNMI_VECTOR=32\'h80000100 -GRESET_VECTOR=32\'h80000000 \
                   -CFLAGS "-O2 -std=c++17 -I$(abspath $(TB_DIR))" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1"
 
+# Coverage of lines, branches and cover points, shared with the tests: the
+# models are built instrumented, and a run writes its data only when
+# COVERAGE_DIR is set (COV_RUN, with the folder of one step).
+COVERAGE     ?= 0
+COVERAGE_DIR ?=
+ifeq ($(COVERAGE),1)
+VERILATOR_FLAGS += --coverage-line --coverage-user
+TB_SV           += $(abspath $(TB_DIR))/ksl_coverage_dump.sv
+TB_SOURCES      += $(abspath $(TB_DIR))/ksl_coverage.cc
+COV_OBJECTS     := ksl_coverage.o
+endif
+COV_RUN = $(if $(COVERAGE_DIR),mkdir -p $(COVERAGE_DIR)/$(1) && KSL_COVERAGE_DIR=$(COVERAGE_DIR)/$(1))
+
 .PHONY: top test-top
 top: $(TOP_BIN)
 
@@ -93,7 +106,7 @@ $(TOP_BIN): $(TB_SOURCES) $(TB_HEADERS) $(TB_SV) $(wildcard $(ROOT)/rtl/*.v $(RO
 
 # Every run is seeded, including the random initial state of the design.
 test-top: $(TOP_BIN) progs
-	$(TOP_BIN) --progs=$(abspath $(PROG_OUT)) --list=$(TEST_LIST) +verilator+rand+reset+2 +verilator+seed+$(TEST_SEED) \
+	$(call COV_RUN,test-top) $(TOP_BIN) --progs=$(abspath $(PROG_OUT)) --list=$(TEST_LIST) +verilator+rand+reset+2 +verilator+seed+$(TEST_SEED) \
 	    | tee $(abspath $(BUILD))/test-top.log; test $${PIPESTATUS[0]} -eq 0
 
 

@@ -18,6 +18,11 @@ mkdir -p "$logs"
 : > "$logs/results"
 runner_error=0
 
+# Builds are instrumented once for the tests and for make coverage, which
+# reads the data that this run leaves here.
+coverage="$build/coverage"
+rm -rf "$coverage"
+
 # -----------------------------------------------------------------------------
 # Steps
 # -----------------------------------------------------------------------------
@@ -26,7 +31,7 @@ runner_error=0
 run_step() {
   local step=$1 expected=$2
   shift 2
-  make --no-print-directory -C "$root/dv" "$@" BUILD="$build" > "$logs/$step.log" 2>&1
+  make --no-print-directory -C "$root/dv" "$@" BUILD="$build" COVERAGE=1 COVERAGE_DIR="$coverage" > "$logs/$step.log" 2>&1
   local status=$?
   grep -E '^(PASS|FAIL) ' "$logs/$step.log" > "$logs/$step.results"
   for name in $expected; do

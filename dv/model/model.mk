@@ -86,7 +86,7 @@ MODEL_TOP_FLAGS := $(MODEL_CXXFLAGS) -Wno-unused-parameter -faligned-new -I$(TOP
                    -isystem $(VERILATOR_ROOT)/include/vltstd -DVM_COVERAGE=0 -DVM_SC=0 -DVM_TRACE=0 -DVM_TRACE_FST=0 \
                    -DVM_TRACE_VCD=0
 MODEL_TOP_LINK  := $(addprefix $(TOP_DIR)/,ksl_harness.o ksl_core.o ksl_trace.o ksl_system.o ksl_probe.o \
-                   verilated.o verilated_dpi.o verilated_threads.o Vksl_dual_top__ALL.a) -lpthread -latomic
+                   verilated.o verilated_dpi.o verilated_threads.o $(COV_OBJECTS) Vksl_dual_top__ALL.a) -lpthread -latomic
 MODEL_RANDOM    := $(MODEL_BUILD)/ksl_top_random
 MODEL_CAMPAIGN  := $(MODEL_BUILD)/ksl_top_upset_campaign
 UPSETS          ?= 10000
@@ -105,7 +105,7 @@ $(MODEL_BUILD)/ksl_top_%: $(MODEL_BUILD)/ksl_top_%.o $(MODEL_BUILD)/ksl_bench.o 
 
 .PHONY: top-random top-upset-campaign
 top-random: $(MODEL_RANDOM) $(foreach p,$(RANDOM_PROGS),$(p).elf $(p).sym $(p).log)
-	$(MODEL_RANDOM) --progs=$(MODEL_PROGS) --seeds=$(words $(RANDOM_SEEDS)) --first-seed=$(firstword $(RANDOM_SEEDS)) \
+	$(call COV_RUN,top-random) $(MODEL_RANDOM) --progs=$(MODEL_PROGS) --seeds=$(words $(RANDOM_SEEDS)) --first-seed=$(firstword $(RANDOM_SEEDS)) \
 	    +verilator+rand+reset+2 | tee $(abspath $(MODEL_BUILD))/top-random.log; test $${PIPESTATUS[0]} -eq 0
 
 top-upset-campaign: $(MODEL_CAMPAIGN) $(foreach p,$(CAMPAIGN_PROGS),$(p).elf $(p).sym $(p).log)

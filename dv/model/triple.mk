@@ -9,6 +9,10 @@ TRIPLE_BIN      := $(TRIPLE_DIR)/Vksl_triple_top
 TRIPLE_TB       := $(addprefix $(abspath $(TB_DIR))/,ksl_triple_tests.cc ksl_triple_harness.cc ksl_triple_probe.cc \
                    ksl_core.cc ksl_trace.cc ksl_system.cc)
 TRIPLE_SV       := $(abspath $(TB_DIR))/ksl_collector_probe.sv $(sort $(wildcard $(abspath faults/triple)/*.sv))
+ifeq ($(COVERAGE),1)
+TRIPLE_TB       += $(abspath $(TB_DIR))/ksl_coverage.cc
+TRIPLE_SV       += $(abspath $(TB_DIR))/ksl_coverage_dump.sv
+endif
 TRIPLE_LIST     ?= $(TB_DIR)/triple_tests.list
 TRIPLE_FLAGS     = $(subst --top-module ksl_dual_top,--top-module ksl_triple_top,$(VERILATOR_FLAGS))
 
@@ -24,7 +28,7 @@ $(TRIPLE_BIN): $(TRIPLE_TB) $(TB_HEADERS) $(TRIPLE_SV) $(wildcard $(ROOT)/rtl/*.
 	    -o Vksl_triple_top $(TRIPLE_TB) > $(TRIPLE_DIR)/verilator.log 2>&1 || (tail -n 40 $(TRIPLE_DIR)/verilator.log; exit 1)
 
 test-triple: $(TRIPLE_BIN) progs
-	$(TRIPLE_BIN) --progs=$(abspath $(PROG_OUT)) --list=$(TRIPLE_LIST) +verilator+rand+reset+2 +verilator+seed+$(TEST_SEED) \
+	$(call COV_RUN,test-triple) $(TRIPLE_BIN) --progs=$(abspath $(PROG_OUT)) --list=$(TRIPLE_LIST) +verilator+rand+reset+2 +verilator+seed+$(TEST_SEED) \
 	    | tee $(abspath $(BUILD))/test-triple.log; test $${PIPESTATUS[0]} -eq 0
 
 # -----------------------------------------------------------------------------
@@ -40,7 +44,7 @@ TRIPLE_UPSETS          ?= 10000
 TRIPLE_UPSET_JOBS      ?= $(shell nproc)
 TRIPLE_MODEL_FLAGS     := $(subst -I$(TOP_DIR),-I$(TRIPLE_DIR),$(MODEL_TOP_FLAGS)) -I$(abspath $(TB_DIR))
 TRIPLE_LINK            := $(addprefix $(TRIPLE_DIR)/,ksl_triple_harness.o ksl_triple_probe.o ksl_core.o ksl_trace.o \
-                          ksl_system.o verilated.o verilated_dpi.o verilated_threads.o Vksl_triple_top__ALL.a) -lpthread -latomic
+                          ksl_system.o verilated.o verilated_dpi.o verilated_threads.o $(COV_OBJECTS) Vksl_triple_top__ALL.a) -lpthread -latomic
 
 $(MODEL_PROGS)/tcamp_%.S: $(MODEL_BUILD)/ksl_random_program
 	@mkdir -p $(@D)
@@ -58,7 +62,7 @@ $(MODEL_BUILD)/ksl_triple_upset_campaign: $(MODEL_BUILD)/ksl_triple_upset_campai
 
 .PHONY: triple-random triple-upset-campaign
 triple-random: $(MODEL_BUILD)/ksl_triple_random $(foreach p,$(TRIPLE_RANDOM_PROGS),$(p).elf $(p).sym $(p).log)
-	$(MODEL_BUILD)/ksl_triple_random --progs=$(MODEL_PROGS) $(notdir $(TRIPLE_RANDOM_PROGS)) +verilator+rand+reset+2 \
+	$(call COV_RUN,triple-random) $(MODEL_BUILD)/ksl_triple_random --progs=$(MODEL_PROGS) $(notdir $(TRIPLE_RANDOM_PROGS)) +verilator+rand+reset+2 \
 	    | tee $(abspath $(MODEL_BUILD))/triple-random.log; test $${PIPESTATUS[0]} -eq 0
 
 triple-upset-campaign: $(MODEL_BUILD)/ksl_triple_upset_campaign $(foreach p,$(TRIPLE_CAMPAIGN_PROGS),$(p).elf $(p).sym $(p).log)

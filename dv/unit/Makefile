@@ -79,6 +79,16 @@ VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique 
           +incdir+$(ROOT_ABS)/rtl/include -CFLAGS -I$(COMMON) -CFLAGS -std=c++17 \
           -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
 
+# Coverage of lines, branches and cover points. A test writes its data only
+# when COVERAGE_DIR is set.
+COVERAGE     ?= 0
+COVERAGE_DIR ?=
+ifeq ($(COVERAGE),1)
+VFLAGS       += --coverage-line --coverage-user
+COV_SOURCES  := $(ROOT_ABS)/rtl/sva/ksl_cover_sva.sv $(ROOT_ABS)/dv/tb/ksl_coverage_dump.sv \
+                $(ROOT_ABS)/dv/tb/ksl_coverage.cc
+endif
+
 .PHONY: unit build one clean $(addprefix build-,$(UNITS))
 
 # -----------------------------------------------------------------------------
@@ -89,11 +99,11 @@ build: $(addprefix build-,$(UNITS))
 define unit_build
 build-$(1): $(BUILD_ABS)/$(1)/tb_$(1)
 
-$(BUILD_ABS)/$(1)/tb_$(1): $(or $(BENCH_$(1)),$(1)/tb_$(1).cpp) $(COMMON)/ksl_unit.h $(RTL_FILES) $(RTL_$(1)) $(or $(SVA_$(1)),$(ROOT_ABS)/rtl/sva/$(TOP_$(1))_sva.sv) $(EXTRA_$(1))
+$(BUILD_ABS)/$(1)/tb_$(1): $(or $(BENCH_$(1)),$(1)/tb_$(1).cpp) $(COMMON)/ksl_unit.h $(RTL_FILES) $(RTL_$(1)) $(or $(SVA_$(1)),$(ROOT_ABS)/rtl/sva/$(TOP_$(1))_sva.sv) $(EXTRA_$(1)) $(COV_SOURCES)
 	@mkdir -p $(BUILD_ABS)/$(1)
 	$(VERILATOR) $(VFLAGS) $(PARAMS_$(1)) --top-module $(TOP_$(1)) -Mdir $(BUILD_ABS)/$(1)/obj \
 	  -o $(BUILD_ABS)/$(1)/tb_$(1) $(RTL_FILES) $(RTL_$(1)) $(or $(SVA_$(1)),$(ROOT_ABS)/rtl/sva/$(TOP_$(1))_sva.sv) \
-	  $(abspath $(EXTRA_$(1))) $(abspath $(or $(BENCH_$(1)),$(1)/tb_$(1).cpp))
+	  $(abspath $(EXTRA_$(1))) $(COV_SOURCES) $(abspath $(or $(BENCH_$(1)),$(1)/tb_$(1).cpp))
 endef
 $(foreach u,$(filter-out $(ROUTER_UNITS),$(UNITS)),$(eval $(call unit_build,$(u))))
 
@@ -139,10 +149,10 @@ PARAMS_router_root     := $(call router_params,root)
 define router_build
 build-$(1): $(BUILD_ABS)/$(1)/tb_$(1)
 
-$(BUILD_ABS)/$(1)/tb_$(1): alarm_router/tb_alarm_router.cpp $(COMMON)/ksl_unit.h $(ROUTER_RTL) $(ROUTER_SVA)
+$(BUILD_ABS)/$(1)/tb_$(1): alarm_router/tb_alarm_router.cpp $(COMMON)/ksl_unit.h $(ROUTER_RTL) $(ROUTER_SVA) $(COV_SOURCES)
 	@mkdir -p $(BUILD_ABS)/$(1)
 	$(VERILATOR) $(VFLAGS) $(PARAMS_$(1)) --top-module ksl_alarm_router -Mdir $(BUILD_ABS)/$(1)/obj \
-	  -o $(BUILD_ABS)/$(1)/tb_$(1) $(ROUTER_RTL) $(ROUTER_SVA) $(abspath alarm_router/tb_alarm_router.cpp)
+	  -o $(BUILD_ABS)/$(1)/tb_$(1) $(ROUTER_RTL) $(ROUTER_SVA) $(COV_SOURCES) $(abspath alarm_router/tb_alarm_router.cpp)
 endef
 $(foreach u,$(ROUTER_UNITS),$(eval $(call router_build,$(u))))
 
@@ -158,7 +168,8 @@ unit:
 	done; \
 	for entry in $(ALL_TESTS); do \
 	  u=$${entry%%:*}; t=$${entry#*:}; bin=$(BUILD_ABS)/$$u/tb_$$u; \
-	  if [ -x $$bin ] && timeout $(TIMEOUT) $$bin +test=$$t +seed=$(SEED) \
+	  $(if $(COVERAGE_DIR),mkdir -p $(COVERAGE_DIR)/unit/$$t;) \
+	  if [ -x $$bin ] && $(if $(COVERAGE_DIR),KSL_COVERAGE_DIR=$(COVERAGE_DIR)/unit/$$t) timeout $(TIMEOUT) $$bin +test=$$t +seed=$(SEED) \
 	       +verilator+rand+reset+2 +verilator+seed+$(SEED) > $(BUILD_ABS)/$$t.log 2>&1; then \
 	    pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
 	  grep -E "^(PASS|FAIL) " $(BUILD_ABS)/$$t.log || echo "FAIL $$t (no result line, see $(BUILD_ABS)/$$t.log)"; \
