@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elab, model and synth
+# Makefile : lint, test, elab, coverage, model and synth
 # =============================================================================
 BUILD      ?= build
 BUILD_ABS  := $(abspath $(BUILD))
@@ -10,7 +10,7 @@ SVA3_F     := rtl/ksl_sva_triple.f
 SIM_F      := rtl/ksl_sim.f
 WAIVERS    := rtl/lint/ksl_waivers.vlt
 
-.PHONY: all lint elab test test-unit test-top mutants model formal synth clean
+.PHONY: all lint elab test test-unit test-top coverage mutants model formal synth clean
 
 all: lint elab test
 
@@ -46,6 +46,15 @@ test:
 
 test-unit:
 	$(MAKE) -C dv/unit unit BUILD=$(BUILD_ABS)/unit
+
+# -----------------------------------------------------------------------------
+# Coverage of the last make test
+# -----------------------------------------------------------------------------
+# Lines and branches of each build's design files and the cover points of the
+# test plan, from the instrumented runs of make test. Exclusions are in
+# dv/coverage_exclusions.txt.
+coverage:
+	scripts/coverage.sh $(BUILD_ABS)
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults applied to copies of the design

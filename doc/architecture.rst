@@ -3054,3 +3054,86 @@ the replay entry
 The task leaves out reset in mid-traffic. It does not show that the gate
 presents the request or takes the answer, which the first task and the
 bound checker ``ksl_commit_gate_sva`` cover on the gate's side.
+
+Test Plan
+=========
+
+The unit tests, the directed top-level tests of both builds and the random
+tests run on models built with Verilator line, branch and user coverage.
+``make test`` writes the data and ``make coverage`` reads it. The upset
+campaigns run on the same models but write no data. A unit test counts
+toward the build whose parameters it uses. Lines and branches are counted in
+the design files of each build's file list, and each build must reach 90% of
+both. Every excluded line or file is listed with its reason in
+``dv/coverage_exclusions.txt``, and ``make coverage`` fails when an exclusion
+no longer matches anything.
+
+The events that the tests must reach are listed below. Each is a cover
+property in ``rtl/sva/ksl_cover_sva.sv``, bound to the named module and counted
+over every run, and ``make coverage`` fails when one is never hit.
+
+=====================================  =======================================
+Event                                  Checker and cover point
+=====================================  =======================================
+Fetch in a window sent                 ``ksl_commit_gate_cover.c_fetch_window``
+Fetch outside every window sent        ``ksl_commit_gate_cover.c_fetch_device``
+Data read in a window sent             ``ksl_commit_gate_cover.c_read_window``
+Device read sent                       ``ksl_commit_gate_cover.c_read_device``
+Write in a window sent                 ``ksl_commit_gate_cover.c_write_window``
+Device write sent                      ``ksl_commit_gate_cover.c_write_device``
+Fetch of an illegal shape accepted     ``ksl_commit_gate_cover.c_illegal_fetch``
+Data read of an illegal shape          ``ksl_commit_gate_cover.c_illegal_read``
+accepted
+Data write of an illegal shape         ``ksl_commit_gate_cover.c_illegal_write``
+accepted
+Protocol source raised                 ``ksl_commit_gate_cover.c_protocol_source``
+Hold buffer full (4 entries)           ``ksl_commit_gate_cover.c_hold_full``
+Logged device read answered by the     ``ksl_commit_gate_cover.c_logged_response_frozen``
+system while the gate is frozen
+I/O log full                           ``ksl_io_log_cover.c_log_full``
+Replay of a read                       ``ksl_io_log_cover.c_replay_read``
+Replay of a write                      ``ksl_io_log_cover.c_replay_write``
+Departure                              ``ksl_io_log_cover.c_departure``
+Reaction code 0, source disabled       ``ksl_fault_collector_cover.c_react_disabled``
+Reaction interrupt                     ``ksl_fault_collector_cover.c_react_interrupt``
+Reaction NMI                           ``ksl_fault_collector_cover.c_react_nmi``
+Reaction rollback                      ``ksl_fault_collector_cover.c_react_rollback``
+Reaction reset request                 ``ksl_fault_collector_cover.c_react_reset``
+Reaction fail-safe                     ``ksl_fault_collector_cover.c_react_fail_safe``
+Escalation cause 1, three rollbacks    ``ksl_rollback_cover.c_escalate_window``,
+in the window                          ``ksl_voter_restore_cover.c_escalate_window``
+Escalation cause 2, uncorrectable      ``ksl_rollback_cover.c_escalate_restore_ue``,
+word in a restore                      ``ksl_voter_restore_cover.c_escalate_restore_ue``
+Escalation cause 3, drain time-out     ``ksl_rollback_cover.c_escalate_drain``,
+                                       ``ksl_voter_restore_cover.c_escalate_drain``
+Escalation cause 4, departure          ``ksl_rollback_cover.c_escalate_departure``
+Escalation cause 5, restore time-out   ``ksl_rollback_cover.c_escalate_restore_tmo``,
+                                       ``ksl_voter_restore_cover.c_escalate_restore_tmo``
+Drain time-out                         ``ksl_rollback_cover.c_drain_tmo``,
+                                       ``ksl_voter_restore_cover.c_drain_tmo``
+Halt time-out                          ``ksl_rollback_cover.c_halt_tmo``,
+                                       ``ksl_voter_restore_cover.c_halt_tmo``
+Restore time-out                       ``ksl_rollback_cover.c_restore_tmo``,
+                                       ``ksl_voter_restore_cover.c_restore_tmo``
+Second mismatch while both cores are   ``ksl_rollback_cover.c_mismatch_held``
+held in a rollback
+Disagreement while all three cores     ``ksl_voter_restore_cover.c_disagree_held``
+are held in a restore
+Difference at an interrupt entry       ``ksl_dual_top_cover.c_fault_at_irq_entry``,
+                                       ``ksl_triple_top_cover.c_fault_at_irq_entry``
+All 128 alarm pins high at once        ``ksl_alarm_tree_cover.c_all_alarms``
+Dead link                              ``ksl_alarm_tree_cover.c_dead_link``
+Alarm packet parity error              ``ksl_alarm_tree_cover.c_parity``
+Comparator check passes                ``ksl_selftest_cover.c_pass_comparator``
+ECC correction check passes            ``ksl_selftest_cover.c_pass_ecc_correction``
+ECC detection check passes             ``ksl_selftest_cover.c_pass_ecc_detection``
+Loopback check passes                  ``ksl_selftest_cover.c_pass_loopback``
+Comparator check fails                 ``ksl_selftest_cover.c_fail_comparator``
+ECC correction check fails             ``ksl_selftest_cover.c_fail_ecc_correction``
+ECC detection check fails              ``ksl_selftest_cover.c_fail_ecc_detection``
+Loopback check fails                   ``ksl_selftest_cover.c_fail_loopback``
+``rst_n`` low with a system            ``ksl_dual_top_cover.c_reset_mid_traffic``,
+transaction outstanding                ``ksl_triple_top_cover.c_reset_mid_traffic``
+Core reset of a rollback or restore    ``ksl_dual_top_cover.c_core_reset_mid_traffic``,
+with a system transaction outstanding  ``ksl_triple_top_cover.c_core_reset_mid_traffic``
+=====================================  =======================================

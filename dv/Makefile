@@ -92,7 +92,7 @@ ifeq ($(COVERAGE),1)
 VERILATOR_FLAGS += --coverage-line --coverage-user
 TB_SV           += $(abspath $(TB_DIR))/ksl_coverage_dump.sv
 TB_SOURCES      += $(abspath $(TB_DIR))/ksl_coverage.cc
-COV_OBJECTS     := ksl_coverage.o
+COV_OBJECTS     := ksl_coverage.o verilated_cov.o
 endif
 COV_RUN = $(if $(COVERAGE_DIR),mkdir -p $(COVERAGE_DIR)/$(1) && KSL_COVERAGE_DIR=$(COVERAGE_DIR)/$(1))
 

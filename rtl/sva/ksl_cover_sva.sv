@@ -192,21 +192,21 @@ module ksl_fault_collector_cover (
     input wire [                          1:0] fail_safe_o
 );
 
-  // An internal source that fires with reaction 0
-  function automatic fired_without_reaction(input integer unused);
+  // An internal source that fires with reaction code 0 (disabled)
+  function automatic fired_disabled(input integer unused);
     integer s;
     begin
-      fired_without_reaction = 1'b0;
+      fired_disabled = 1'b0;
       for (s = 0; s < `KSL_SRC_INT_N; s = s + 1) begin
         if (src_int_i[s] && react_i[s*`KSL_REACT_W+:`KSL_REACT_W] == 0) begin
-          fired_without_reaction = 1'b1;
+          fired_disabled = 1'b1;
         end
       end
     end
   endfunction
 
   // Reactions
-  c_react_none      : cover property (@(posedge clk) disable iff (!rst_n) fired_without_reaction(0));
+  c_react_disabled  : cover property (@(posedge clk) disable iff (!rst_n) fired_disabled(0));
   c_react_interrupt : cover property (@(posedge clk) disable iff (!rst_n) irq_fault_o);
   c_react_nmi       : cover property (@(posedge clk) disable iff (!rst_n) nmi_req_o);
   c_react_rollback  : cover property (@(posedge clk) disable iff (!rst_n) rollback_req_o);
