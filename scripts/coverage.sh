@@ -25,6 +25,25 @@ fail() {
   status=1
 }
 
+# A figure or cover point listed in dv/known_failures.txt is printed with its
+# reason and does not fail the target, as for the tests.
+declare -A known
+while read -r name text; do
+  case "$name" in cover.* | coverage.*) known[$name]=$text ;; esac
+done < <(grep -v '^#' dv/known_failures.txt 2>/dev/null)
+
+verdict() {
+  local pass=$1 name=$2 line=$3
+  if [ "$pass" = 1 ]; then
+    echo "PASS $name $line${known[$name]+ (listed as a known failure: ${known[$name]})}"
+  elif [ -n "${known[$name]+x}" ]; then
+    echo "FAIL $name $line (known: ${known[$name]})"
+  else
+    echo "FAIL $name $line"
+    status=1
+  fi
+}
+
 # -----------------------------------------------------------------------------
 # Data of every step
 # -----------------------------------------------------------------------------
@@ -55,6 +74,21 @@ for step in test-top top-random test-triple triple-random; do
 done
 [ $status -eq 0 ] || exit 1
 
+# Verilator keeps a point per instance and per parameter set of a module,
+# which lcov cannot merge when two of them share a line. The hierarchy key and
+# the parameter suffix of the module name are dropped from a copy of the data,
+# so that verilator_coverage sums them into one point per line, column and kind.
+points="$out/points"
+for file in "${dual_files[@]}" "${triple_files[@]}"; do
+  copy="$points/${file#"$data"/}"
+  [ -f "$copy" ] && continue
+  mkdir -p "$(dirname "$copy")"
+  sed -E $'s/\x01h\x02[^\x01\']*//; s/(\x01page\x02v_[a-z]+\\/[a-z0-9_]+)__[A-Za-z0-9_]*/\\1/' "$file" > "$copy" ||
+    { fail "cannot copy $file"; exit 1; }
+done
+dual_files=("${dual_files[@]/#"$data"/$points}")
+triple_files=("${triple_files[@]/#"$data"/$points}")
+
 # -----------------------------------------------------------------------------
 # Exclusions
 # -----------------------------------------------------------------------------
@@ -79,12 +113,15 @@ while read -r kind file pattern reason; do
 done < "$exclusions"
 [ $status -eq 0 ] || exit 1
 
-# lcov applies exclusion regions to C sources only, so the design files are
-# read as such for the function regions.
+# lcov applies exclusion regions, and line patterns in include files, only to
+# sources that it reads as C, so the design files are declared as such. The
+# end pattern also matches the end of every other function, which lcov
+# reports as a mismatch that is ignored here.
+language=(--rc c_file_extensions=v,vh --rc rtl_file_extensions=sv)
 region=()
 if [ ${#functions[@]} -gt 0 ]; then
   names=$(IFS='|'; echo "${functions[*]}")
-  region=(--filter region --rc c_file_extensions=v,vh --rc "lcov_excl_start=^\\s*function\\b.*\\b($names)\\s*;"
+  region=(--filter region --ignore-errors mismatch --rc "lcov_excl_start=^\\s*function\\b.*\\b($names)\\s*;"
           --rc "lcov_excl_stop=^\\s*endfunction\\b")
 fi
 
@@ -93,12 +130,12 @@ fi
 # -----------------------------------------------------------------------------
 # The top-level builds name files from the repository root and the unit builds
 # by absolute path, so both are made relative before they are merged.
-lcov_flags=(--quiet --branch-coverage --substitute "s#^$root/##")
+lcov_flags=(--quiet --branch-coverage)
 for build in dual triple; do
   if [ $build = dual ]; then files=("${dual_files[@]}"); else files=("${triple_files[@]}"); fi
   verilator_coverage --write-info "$out/$build.raw.info" "${files[@]}" > "$out/$build.log" 2>&1 ||
     { fail "verilator_coverage could not merge the $build data (see $out/$build.log)"; continue; }
-  lcov "${lcov_flags[@]}" -a "$out/$build.raw.info" -o "$out/$build.all.info" >> "$out/$build.log" 2>&1 ||
+  lcov "${lcov_flags[@]}" --substitute "s#^$root/##" -a "$out/$build.raw.info" -o "$out/$build.all.info" >> "$out/$build.log" 2>&1 ||
     { fail "lcov could not read the $build data (see $out/$build.log)"; continue; }
 done
 [ $status -eq 0 ] || exit 1
@@ -107,7 +144,7 @@ done
 lcov "${lcov_flags[@]}" -a "$out/dual.all.info" -a "$out/triple.all.info" -o "$out/union.info" > "$out/union.log" 2>&1 ||
   fail "lcov could not merge the builds (see $out/union.log)"
 if [ ${#omit[@]} -gt 0 ]; then
-  lcov "${lcov_flags[@]}" "${omit[@]}" -a "$out/union.info" -o "$out/union.omitted.info" >> "$out/union.log" 2>&1 ||
+  lcov "${lcov_flags[@]}" "${language[@]}" "${omit[@]}" -a "$out/union.info" -o "$out/union.omitted.info" >> "$out/union.log" 2>&1 ||
     fail "a lines exclusion matches nothing (see $out/union.log)"
 fi
 [ $status -eq 0 ] || exit 1
@@ -115,7 +152,7 @@ fi
 for build in dual triple; do
   list=$(grep -E '^rtl/.*\.v$' "rtl/ksl_$build.f")
   [ -n "$list" ] || { fail "rtl/ksl_$build.f lists no design file"; continue; }
-  lcov "${lcov_flags[@]}" --ignore-errors unused "${omit[@]}" "${region[@]}" -a "$out/$build.all.info" \
+  lcov "${lcov_flags[@]}" --ignore-errors unused "${language[@]}" "${omit[@]}" "${region[@]}" -a "$out/$build.all.info" \
     -o "$out/$build.omitted.info" >> "$out/$build.log" 2>&1 || { fail "lcov could not apply the exclusions to $build"; continue; }
   # shellcheck disable=SC2086
   lcov "${lcov_flags[@]}" --ignore-errors unused --extract "$out/$build.omitted.info" $list 'rtl/include/*' \
@@ -128,57 +165,66 @@ for build in dual triple; do
     { fail "lcov could not summarize $build"; continue; }
 
   # Only the summary lines below are expected, and both figures must be there.
-  found=$(awk -v build="$build" -v target=$target '
+  found=$(awk -v target=$target '
     /^Reading tracefile / || /^Summary coverage rate:/ || /^  source files: [0-9]+$/ ||
     /^  functions\.+: no data found$/ || /^Message summary:/ || /^  no messages were reported$/ { next }
     /^  (lines|branches)\.+: [0-9.]+% \([0-9]+ of [0-9]+ (lines?|branch(es)?)\)$/ {
       kind = ($1 ~ /^lines/) ? "lines" : "branches"
       hit = $3; sub(/^\(/, "", hit); total = $5
-      verdict = (total > 0 && hit * 100 >= target * total) ? "PASS" : "FAIL"
-      printf "%s coverage.%s.%s %s %d of %d (target %d%%)\n", verdict, build, kind, $2, hit, total, target
+      printf "%s %s %d %d %s\n", kind, (total > 0 && hit * 100 >= target * total) ? 1 : 0, hit, total, $2
       next
     }
-    { printf "FAIL coverage.%s cannot parse summary line: %s\n", build, $0 }
+    { print "UNPARSED " $0 }
   ' "$out/$build.summary")
-  echo "$found"
-  [ "$(grep -c '^PASS ' <<< "$found")" -eq 2 ] && ! grep -q '^FAIL ' <<< "$found" || status=1
+  if grep -q '^UNPARSED ' <<< "$found" || [ "$(grep -c '^lines \|^branches ' <<< "$found")" -ne 2 ]; then
+    fail "cannot parse the $build summary (see $out/$build.summary)"
+    continue
+  fi
+  while read -r kind pass hit total percent; do
+    verdict "$pass" "coverage.$build.$kind" "$percent, $hit of $total (target $target%)"
+  done <<< "$found"
 done
 
 # -----------------------------------------------------------------------------
 # Cover points
 # -----------------------------------------------------------------------------
-# Every cover property of the test plan's checker, summed over all runs. The
-# data file holds a header and one "C '<keys>' <count>" line per point.
+# Every cover property of the test plan's checker, summed over the unit runs
+# and over the top-level runs. The data file holds a header and one
+# "C '<keys>' <count>" line per point.
 cover_file=rtl/sva/ksl_cover_sva.sv
-verilator_coverage --write "$out/all.dat" "${dual_files[@]}" "${triple_files[@]}" > "$out/all.log" 2>&1 ||
-  { fail "verilator_coverage could not merge all data (see $out/all.log)"; exit 1; }
 awk '/^module / { module = $2 } /^ *c_[a-z0-9_]+ *:/ { sub(/:.*/, ""); print module "." $1 }' "$cover_file" |
   sed 's/ //g' | sort -u > "$out/cover.expected"
 [ -s "$out/cover.expected" ] || fail "no cover point found in $cover_file"
-tr '\001\002' '|=' < "$out/all.dat" | awk -v file="$cover_file" '
-  NR == 1 && /^# SystemC::Coverage-3$/ { next }
-  /^C '\''.*'\'' [0-9]+$/ {
-    if (index($0, "|f=" file "|") == 0 && index($0, "/" file "|") == 0) next
-    page = $0; sub(/.*\|page=v_user\//, "", page); sub(/\|.*/, "", page)
-    name = $0; sub(/.*\|o=/, "", name); sub(/\|.*/, "", name)
-    if (page == $0 || name == $0) { print "UNPARSED " $0; next }
-    hits[page "." name] += $NF
-    next
-  }
-  { print "UNPARSED " $0 }
-  END { for (point in hits) print point, hits[point] }
-' | sort > "$out/cover.seen"
-if grep -q '^UNPARSED ' "$out/cover.seen"; then
-  fail "cannot parse $(grep -c '^UNPARSED ' "$out/cover.seen") line(s) of the merged data"
-fi
-while read -r point; do
-  count=$(awk -v point="$point" '$1 == point { print $2 }' "$out/cover.seen")
-  if [ -n "$count" ] && [ "$count" -gt 0 ]; then
-    echo "PASS cover.$point ($count)"
-  else
-    echo "FAIL cover.$point (${count:-not built})"
-    status=1
+unit_points=("$points"/unit/*/*.dat)
+top_points=("$points"/test-top/*.dat "$points"/top-random/*.dat "$points"/test-triple/*.dat "$points"/triple-random/*.dat)
+for part in unit top; do
+  if [ $part = unit ]; then files=("${unit_points[@]}"); else files=("${top_points[@]}"); fi
+  verilator_coverage --write "$out/$part.dat" "${files[@]}" > "$out/$part.log" 2>&1 ||
+    { fail "verilator_coverage could not merge the $part data (see $out/$part.log)"; exit 1; }
+  tr '\001\002' '|=' < "$out/$part.dat" | awk -v file="$cover_file" '
+    NR == 1 && /^# SystemC::Coverage-3$/ { next }
+    /^C '\''.*'\'' [0-9]+$/ {
+      if (index($0, "|f=" file "|") == 0 && index($0, "/" file "|") == 0) next
+      if (index($0, "|t=user|") == 0) next
+      page = $0; sub(/.*\|page=v_user\//, "", page); sub(/\|.*/, "", page)
+      name = $0; sub(/.*\|o=/, "", name); sub(/\|.*/, "", name)
+      if (page == $0 || name == $0) { print "UNPARSED " $0; next }
+      hits[page "." name] += $NF
+      next
+    }
+    { print "UNPARSED " $0 }
+    END { for (point in hits) print point, hits[point] }
+  ' | sort > "$out/cover.$part"
+  if grep -q '^UNPARSED ' "$out/cover.$part"; then
+    fail "cannot parse $(grep -c '^UNPARSED ' "$out/cover.$part") line(s) of the merged $part data"
   fi
+done
+while read -r point; do
+  top=$(awk -v point="$point" '$1 == point { print $2 }' "$out/cover.top")
+  unit=$(awk -v point="$point" '$1 == point { print $2 }' "$out/cover.unit")
+  hit=0
+  [ "${top:-0}" -gt 0 ] || [ "${unit:-0}" -gt 0 ] && hit=1
+  verdict $hit "cover.$point" "(top level ${top:-not built}, unit tests ${unit:-not built})"
 done < "$out/cover.expected"
 
 exit $status
