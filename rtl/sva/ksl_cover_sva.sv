@@ -334,13 +334,17 @@ module ksl_dual_top_cover (
     input wire                           m_data_bready
 );
 
-  // System transactions outstanding
+  // System transactions outstanding. The reset cover waits for one cycle with
+  // rst_n high, because the count holds no value before the first reset.
   reg  [7:0] outstanding_reg;
   reg        c0_rst_n_reg;
+  reg        rst_n_reg;
   wire [7:0] issued = {7'd0, m_instr_arvalid && m_instr_arready} + {7'd0, m_data_arvalid && m_data_arready} +
                       {7'd0, m_data_awvalid && m_data_awready};
   wire [7:0] answered = {7'd0, m_instr_rvalid && m_instr_rready && m_instr_rlast} +
                         {7'd0, m_data_rvalid && m_data_rready} + {7'd0, m_data_bvalid && m_data_bready};
+
+  initial rst_n_reg = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -350,10 +354,11 @@ module ksl_dual_top_cover (
       outstanding_reg <= outstanding_reg + issued - answered;
       c0_rst_n_reg    <= c0_rst_n_o;
     end
+    rst_n_reg <= rst_n;
   end
 
   // Resets with the system side busy
-  c_reset_mid_traffic : cover property (@(posedge clk) !rst_n && outstanding_reg != 8'd0);
+  c_reset_mid_traffic : cover property (@(posedge clk) rst_n_reg && !rst_n && outstanding_reg != 8'd0);
   c_core_reset_mid_traffic : cover property (@(posedge clk) disable iff (!rst_n)
     c0_rst_n_reg && !c0_rst_n_o && outstanding_reg != 8'd0);
 
@@ -402,13 +407,17 @@ module ksl_triple_top_cover (
     input wire                           m_data_bready
 );
 
-  // System transactions outstanding
+  // System transactions outstanding. The reset cover waits for one cycle with
+  // rst_n high, because the count holds no value before the first reset.
   reg  [7:0] outstanding_reg;
   reg        c0_rst_n_reg;
+  reg        rst_n_reg;
   wire [7:0] issued = {7'd0, m_instr_arvalid && m_instr_arready} + {7'd0, m_data_arvalid && m_data_arready} +
                       {7'd0, m_data_awvalid && m_data_awready};
   wire [7:0] answered = {7'd0, m_instr_rvalid && m_instr_rready && m_instr_rlast} +
                         {7'd0, m_data_rvalid && m_data_rready} + {7'd0, m_data_bvalid && m_data_bready};
+
+  initial rst_n_reg = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -418,10 +427,11 @@ module ksl_triple_top_cover (
       outstanding_reg <= outstanding_reg + issued - answered;
       c0_rst_n_reg    <= c0_rst_n_o;
     end
+    rst_n_reg <= rst_n;
   end
 
   // Resets with the system side busy
-  c_reset_mid_traffic : cover property (@(posedge clk) !rst_n && outstanding_reg != 8'd0);
+  c_reset_mid_traffic : cover property (@(posedge clk) rst_n_reg && !rst_n && outstanding_reg != 8'd0);
   c_core_reset_mid_traffic : cover property (@(posedge clk) disable iff (!rst_n)
     c0_rst_n_reg && !c0_rst_n_o && outstanding_reg != 8'd0);
 
