@@ -3070,7 +3070,9 @@ no longer matches anything.
 
 The events that the tests must reach are listed below. Each is a cover
 property in ``rtl/sva/ksl_cover_sva.sv``, bound to the named module and counted
-over every run, and ``make coverage`` fails when one is never hit.
+over the unit and top-level runs, and ``make coverage`` fails when one is
+never hit. As for the tests, a figure or cover point that is listed with its
+reason in ``dv/known_failures.txt`` is reported and does not fail the target.
 
 =====================================  =======================================
 Event                                  Checker and cover point

@@ -73,7 +73,7 @@ run_step triple-upset-campaign "" triple-upset-campaign
 declare -A reason seen
 if [ -f "$known_file" ]; then
   while read -r name text; do
-    case "$name" in '' | '#'*) continue ;; esac
+    case "$name" in '' | '#'* | cover.* | coverage.*) continue ;; esac
     reason[$name]=$text
   done < "$known_file"
 fi
