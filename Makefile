@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elab, coverage, model and synth
+# Makefile : lint, test, elab, coverage, model, synth, layout, gate level
 # =============================================================================
 BUILD      ?= build
 BUILD_ABS  := $(abspath $(BUILD))
@@ -10,7 +10,7 @@ SVA3_F     := rtl/ksl_sva_triple.f
 SIM_F      := rtl/ksl_sim.f
 WAIVERS    := rtl/lint/ksl_waivers.vlt
 
-.PHONY: all lint elab test test-unit test-top coverage mutants model formal synth clean
+.PHONY: all lint elab test test-unit test-top coverage mutants model formal synth pnr pnr-check gls clean
 
 all: lint elab test
 
@@ -102,6 +102,66 @@ synth:
 	mkdir -p $(BUILD_ABS)/syn
 	BUILD=$(BUILD_ABS)/syn yosys -l $(BUILD_ABS)/syn/synth.log -c syn/synth.tcl
 	BUILD=$(BUILD_ABS)/syn sta -exit syn/sta.tcl | tee $(BUILD_ABS)/syn/sta.log
+
+# -----------------------------------------------------------------------------
+# Layout with the OpenROAD flow, outside CI
+# -----------------------------------------------------------------------------
+# The flow writes into a folder beside the clone, set by PNR_HOME.
+TOP       ?= ksl_dual_top
+PNR_HOME  ?= ../$(notdir $(CURDIR))-runs
+PNR_ABS   := $(abspath $(PNR_HOME))
+NUM_CORES ?= 4
+PNR_FLOW  := $(MAKE) -C $(PNR_ABS) -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_ABS) \
+             TOP=$(TOP) NUM_CORES=$(NUM_CORES)
+
+pnr:
+	mkdir -p $(PNR_ABS)
+	$(PNR_FLOW)
+	$(MAKE) pnr-check
+
+pnr-check:
+	scripts/check_pnr.py $(PNR_ABS) $(TOP)
+
+# -----------------------------------------------------------------------------
+# Gate-level checks of the routed netlist from PNR_HOME
+# -----------------------------------------------------------------------------
+# The Verilator netlist keeps the SRAM model and runs one top-level test of
+# the build. Icarus starts the netlist from unknown values with the cell
+# models and no timing, and checks that the control outputs leave reset known.
+GLS_DIR     := $(BUILD_ABS)/gls/$(TOP)
+GLS_NETLIST := $(PNR_ABS)/results/ihp-sg13g2/$(TOP)/base/6_final.v
+GLS_CELLS   := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+GLS_FLAGS   := --cc --exe --build -j 2 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+               --top-module $(TOP) $(abspath dv/gls/ksl_gls.vlt) \
+               -CFLAGS "-O2 -std=c++17 -I$(abspath dv/tb)" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1"
+ifeq ($(TOP),ksl_triple_top)
+GLS_TEST    := triple_smoke
+GLS_DEFINES := -DKSL_TRIPLE
+GLS_RUN      = $(MAKE) -C dv test-triple BUILD=$(GLS_DIR) TRIPLE_RTL_F=$(GLS_DIR)/netlist.f \
+               TRIPLE_SV=$(abspath dv/gls/ksl_gls_dpi.sv) TRIPLE_LIST=$(GLS_DIR)/tests.list \
+               TRIPLE_FLAGS='$(GLS_FLAGS)'
+else
+GLS_TEST    := top_smoke
+GLS_DEFINES :=
+GLS_RUN      = $(MAKE) -C dv test-top BUILD=$(GLS_DIR) RTL_F=$(GLS_DIR)/netlist.f \
+               TB_SV=$(abspath dv/gls/ksl_gls_dpi.sv) TEST_LIST=$(GLS_DIR)/tests.list \
+               VERILATOR_FLAGS='$(GLS_FLAGS)'
+endif
+
+gls:
+	test -f $(GLS_NETLIST)
+	mkdir -p $(GLS_DIR)
+	NETLIST=$(GLS_NETLIST) OUTPUT=$(GLS_DIR)/netlist_flat.v TOP=$(TOP) \
+	  yosys -q -l $(GLS_DIR)/netlist.log -c dv/gls/gls_netlist.tcl
+	printf '%s\n' $(GLS_DIR)/netlist_flat.v rtl/sim/RM_IHPSG13_1P_64x64_c2_bm_bist.v > $(GLS_DIR)/netlist.f
+	echo $(GLS_TEST) > $(GLS_DIR)/tests.list
+	$(GLS_RUN)
+	iverilog -g2012 -gno-specify $(GLS_DEFINES) -I rtl/include -o $(GLS_DIR)/reset.vvp \
+	  dv/gls/ksl_gls_reset_tb.v $(GLS_NETLIST) rtl/sim/RM_IHPSG13_1P_64x64_c2_bm_bist.v \
+	  $(GLS_CELLS)/sg13g2_stdcell.v $(GLS_CELLS)/sg13g2_udp.v > $(GLS_DIR)/iverilog.log 2>&1
+	vvp -n $(GLS_DIR)/reset.vvp | tee $(GLS_DIR)/reset.log
+	grep -q '^PASS gate-level reset' $(GLS_DIR)/reset.log
 
 clean:
 	rm -rf $(BUILD)

@@ -5,15 +5,15 @@
 # -----------------------------------------------------------------------------
 # Clock
 # -----------------------------------------------------------------------------
-set clock_period 10.417
-create_clock -name clk -period $clock_period [get_ports clk]
+set clk_period 10.417
+create_clock -name clk -period $clk_period [get_ports clk]
 
 # -----------------------------------------------------------------------------
 # Ports
 # -----------------------------------------------------------------------------
 # Neighbouring logic is given a fifth of the period on either side of every
 # port, and the reset is timed like any other synchronous input.
-set io_delay_max [expr {0.2 * $clock_period}]
+set io_delay_max [expr {0.2 * $clk_period}]
 set io_delay_min 0.0
 set data_inputs  [all_inputs -no_clocks]
 

@@ -1,0 +1,174 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_pnr.py : layout sign-off figures from the flow's reports
+# =============================================================================
+# Usage: scripts/check_pnr.py WORK_HOME TOP
+import json
+import re
+import sys
+from pathlib import Path
+
+CLOCK_PERIOD = 10.417
+CORNERS = ("slow", "fast")
+EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay",
+              "set_min_delay", "set_disable_timing", "set_clock_groups")
+
+failures = []
+
+
+def verdict(name, passed, figure):
+    print(f"{'PASS' if passed else 'FAIL'}  {name:<28} {figure}")
+    if not passed:
+        failures.append(name)
+
+
+def missing(name, reason):
+    verdict(name, False, f"missing: {reason}")
+
+
+def read(path):
+    try:
+        return Path(path).read_text()
+    except OSError as error:
+        return error
+
+
+# -----------------------------------------------------------------------------
+# Inputs
+# -----------------------------------------------------------------------------
+if len(sys.argv) != 3:
+    sys.exit("usage: check_pnr.py WORK_HOME TOP")
+work, top = Path(sys.argv[1]), sys.argv[2]
+stage = Path("ihp-sg13g2") / top / "base"
+reports, logs, results = (work / kind / stage for kind in ("reports", "logs", "results"))
+source_sdc = Path(__file__).resolve().parent.parent / "syn" / "ksl.sdc"
+print(f"{top}: {work}")
+
+# -----------------------------------------------------------------------------
+# Size
+# -----------------------------------------------------------------------------
+metrics = read(logs / "6_report.json")
+if isinstance(metrics, str):
+    try:
+        metrics = json.loads(metrics)
+    except ValueError:
+        metrics = None
+if isinstance(metrics, dict):
+    keys = {"cells": "finish__design__instance__count__stdcell",
+            "macros": "finish__design__instance__count__macros",
+            "core area": "finish__design__core__area",
+            "utilisation": "finish__design__instance__utilization"}
+    size = {name: metrics.get(key) for name, key in keys.items()}
+    absent = [keys[name] for name, value in size.items() if value is None]
+    if absent:
+        missing("size", "6_report.json lacks " + ", ".join(absent))
+    else:
+        verdict("size", True,
+                f"{int(size['cells'])} cells, {int(size['macros'])} macro, core "
+                f"{size['core area']:.0f} um^2, utilisation {100 * size['utilisation']:.1f}%")
+else:
+    missing("size", "6_report.json unreadable")
+
+# -----------------------------------------------------------------------------
+# Slack per corner
+# -----------------------------------------------------------------------------
+signoff = read(reports / "6_ksl_signoff.rpt")
+if isinstance(signoff, str):
+    pattern = re.compile(r"^corner (\S+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$", re.M)
+    corners = {match[0]: [float(value) for value in match[1:]] for match in pattern.findall(signoff)}
+    for corner in CORNERS:
+        if corner not in corners:
+            missing(f"timing {corner}", "no line in 6_ksl_signoff.rpt")
+            continue
+        setup_ws, setup_tns, hold_ws, hold_tns = corners[corner]
+        verdict(f"setup {corner}", setup_ws >= 0 and setup_tns == 0,
+                f"worst {setup_ws:.3f} ns, TNS {setup_tns:.3f} ns")
+        verdict(f"hold {corner}", hold_ws >= 0 and hold_tns == 0,
+                f"worst {hold_ws:.3f} ns, TNS {hold_tns:.3f} ns")
+
+    # Routed nets
+    nets = re.search(r"^nets signal (\d+) routed (\d+)$", signoff, re.M)
+    routed = re.search(r"^design_is_routed (\d)$", signoff, re.M)
+    if nets and routed:
+        signal, wired = int(nets[1]), int(nets[2])
+        verdict("routed nets", signal > 0 and wired == signal and routed[1] == "1",
+                f"{wired} of {signal} signal nets, design_is_routed {routed[1]}")
+    else:
+        missing("routed nets", "no net lines in 6_ksl_signoff.rpt")
+else:
+    missing("timing", f"6_ksl_signoff.rpt unreadable ({signoff})")
+
+# -----------------------------------------------------------------------------
+# Router DRC
+# -----------------------------------------------------------------------------
+# The router's own count and its report must agree.
+drc_report = read(reports / "5_route_drc.rpt")
+route_log = read(logs / "5_2_route.log")
+if isinstance(drc_report, str) and isinstance(route_log, str):
+    listed = len(re.findall(r"^\s*violation type:", drc_report, re.M))
+    counts = re.findall(r"Number of violations = (\d+)", route_log)
+    if counts:
+        final = int(counts[-1])
+        verdict("router DRC", final == 0 and listed == 0,
+                f"{final} violations after the last iteration, {listed} in 5_route_drc.rpt")
+    else:
+        missing("router DRC", "no violation count in 5_2_route.log")
+else:
+    missing("router DRC", "5_route_drc.rpt or 5_2_route.log unreadable")
+
+# -----------------------------------------------------------------------------
+# Clock, port delays and exceptions
+# -----------------------------------------------------------------------------
+final_sdc = read(results / "6_final.sdc")
+netlist = read(results / "6_final.v")
+source = read(source_sdc)
+if isinstance(final_sdc, str) and isinstance(netlist, str) and isinstance(source, str):
+    period = re.search(r"^create_clock -name clk -period (\S+) \[get_ports \{clk\}\]$", final_sdc, re.M)
+    verdict("clock", bool(period) and abs(float(period[1]) - CLOCK_PERIOD) < 1e-6,
+            f"period {period[1] if period else 'not found'} ns")
+
+    bits = {"input": set(), "output": set()}
+    for kind, msb, lsb, name in re.findall(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+);", netlist, re.M):
+        if msb:
+            bits[kind].update(f"{name}[{i}]" for i in range(min(int(msb), int(lsb)), max(int(msb), int(lsb)) + 1))
+        else:
+            bits[kind].add(name)
+    bits["input"].discard("clk")
+    delays = {}
+    for kind, corner, ports in re.findall(
+            r"^set_(input|output)_delay \S+ -clock \[get_clocks \{clk\}\] -(min|max) -add_delay \[get_ports \{([^}]*)\}\]$",
+            final_sdc, re.M):
+        for port in ports.split():
+            delays.setdefault((kind, corner), set()).add(port)
+    for kind in ("input", "output"):
+        lacking = {corner: bits[kind] - delays.get((kind, corner), set()) for corner in ("min", "max")}
+        verdict(f"{kind} delays", bool(bits[kind]) and not lacking["min"] and not lacking["max"],
+                f"{len(bits[kind])} port bits, {len(lacking['min'])} without -min, "
+                f"{len(lacking['max'])} without -max")
+
+    # Every exception in the source has a comment line directly above it, and
+    # none other reaches the final constraints.
+    lines = source.splitlines()
+    written = [i for i, line in enumerate(lines) if line.split()[:1] and line.split()[0] in EXCEPTIONS]
+    unexplained = [i + 1 for i in written if i == 0 or not lines[i - 1].lstrip().startswith("#")]
+    final_count = sum(1 for line in final_sdc.splitlines() if line.split()[:1] and line.split()[0] in EXCEPTIONS)
+    verdict("timing exceptions", not unexplained and final_count == len(written),
+            f"{len(written)} in ksl.sdc ({len(unexplained)} without a reason), {final_count} in 6_final.sdc")
+else:
+    missing("constraints", "6_final.sdc, 6_final.v or ksl.sdc unreadable")
+
+# -----------------------------------------------------------------------------
+# Run time
+# -----------------------------------------------------------------------------
+seconds = 0.0
+stage_logs = sorted(logs.glob("[1-6]_*.log"))
+for log in stage_logs:
+    match = re.search(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec", log.read_text(errors="replace"))
+    if match:
+        seconds += int(match[1] or 0) * 3600 + int(match[2]) * 60 + float(match[3])
+print(f"INFO  {'wall time':<28} {seconds / 60:.1f} minutes over {len(stage_logs)} stage logs")
+
+if failures:
+    print(f"{top}: {len(failures)} check(s) failed: {', '.join(failures)}")
+    sys.exit(1)
+print(f"{top}: all checks passed")

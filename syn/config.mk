@@ -1,0 +1,70 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for both builds
+# =============================================================================
+KSL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+TOP      ?= ksl_dual_top
+VARIANT  := $(patsubst ksl_%_top,%,$(TOP))
+SRAM     := RM_IHPSG13_1P_64x64_c2_bm_bist
+SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+export PLATFORM             = ihp-sg13g2
+export DESIGN_NAME          = $(TOP)
+export DESIGN_NICKNAME      = $(TOP)
+export VERILOG_FILES        = $(addprefix $(KSL_ROOT)/,$(filter %.v,$(shell cat $(KSL_ROOT)/rtl/ksl_$(VARIANT).f)))
+export VERILOG_INCLUDE_DIRS = $(KSL_ROOT)/rtl/include
+export VERILOG_DEFINES      = -D KSL_ASIC
+export SDC_FILE             = $(KSL_ROOT)/syn/ksl.sdc
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+# Arrays are read as registers, as in the project's own synthesis, because
+# the one RAM is the instantiated macro.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS   = --no-implicit-memories
+export SYNTH_ARGS         = -noabc
+
+# The clock gate is instantiated by its wrapper only and must stay in the
+# netlist, so it is taken off the platform's do-not-use list. The platform
+# appends to this list, hence the override.
+override DONT_USE_CELLS = sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
+export DONT_USE_CELLS
+
+# -----------------------------------------------------------------------------
+# Corners and macro
+# -----------------------------------------------------------------------------
+export CORNERS              = slow fast
+export ADDITIONAL_LEFS      = $(SRAM_DIR)/lef/$(SRAM).lef
+export ADDITIONAL_SLOW_LIBS = $(SRAM_DIR)/lib/$(SRAM)_slow_1p08V_125C.lib
+export ADDITIONAL_TYP_LIBS  = $(SRAM_DIR)/lib/$(SRAM)_typ_1p20V_25C.lib
+export ADDITIONAL_FAST_LIBS = $(SRAM_DIR)/lib/$(SRAM)_fast_1p32V_m55C.lib
+export ADDITIONAL_GDS       = $(SRAM_DIR)/gds/$(SRAM).gds
+
+# -----------------------------------------------------------------------------
+# Floorplan and power
+# -----------------------------------------------------------------------------
+# The power ring sits in the 20 um between core and die.
+export CORE_UTILIZATION ?= 45
+export CORE_MARGIN       = 20
+export PLACE_DENSITY    ?= 0.60
+export PDN_TCL           = $(KSL_ROOT)/syn/pdn.tcl
+
+# The reset input reaches every register unbuffered until placement, so the
+# floorplan repair would only size up its loads. It is left out of timing
+# for that step alone and timed in full from placement on.
+export PRE_FLOORPLAN_TCL  = $(KSL_ROOT)/syn/floorplan_pre.tcl
+export POST_FLOORPLAN_TCL = $(KSL_ROOT)/syn/floorplan_post.tcl
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+export HOLD_SLACK_MARGIN ?= 0.2
+export TNS_END_PERCENT    = 100
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+export POST_FINAL_REPORT_TCL = $(KSL_ROOT)/syn/final_report.tcl

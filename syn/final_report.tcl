@@ -1,0 +1,50 @@
+# =============================================================================
+# final_report.tcl : per-corner slack and routing summary for pnr-check
+# =============================================================================
+set report_file $::env(REPORTS_DIR)/6_ksl_signoff.rpt
+set out [open $report_file w]
+
+# -----------------------------------------------------------------------------
+# Slack per corner
+# -----------------------------------------------------------------------------
+foreach corner $::env(CORNERS) {
+  set setup_ws  [sta::worst_slack -scene $corner -max]
+  set setup_tns [sta::total_negative_slack -scene $corner -max]
+  set hold_ws   [sta::worst_slack -scene $corner -min]
+  set hold_tns  [sta::total_negative_slack -scene $corner -min]
+  puts $out [format "corner %-5s setup_ws %.3f setup_tns %.3f hold_ws %.3f hold_tns %.3f" \
+    $corner $setup_ws $setup_tns $hold_ws $hold_tns]
+}
+
+# -----------------------------------------------------------------------------
+# Routed signal nets
+# -----------------------------------------------------------------------------
+# A net with fewer than two pins needs no wire.
+set signal_nets 0
+set routed_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial]} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] ne "NULL"} {
+    incr routed_nets
+  }
+}
+puts $out "nets signal $signal_nets routed $routed_nets"
+puts $out "design_is_routed [design_is_routed -verbose]"
+close $out
+
+# -----------------------------------------------------------------------------
+# Worst paths per corner
+# -----------------------------------------------------------------------------
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    report_checks -scenes $corner -path_delay $delay -group_path_count 5 \
+      -fields {slew cap fanout} -digits 3 >> $report_file
+  }
+}

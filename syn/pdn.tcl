@@ -1,0 +1,44 @@
+# =============================================================================
+# pdn.tcl : power grid for the cells and the SRAM macro
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Global connections
+# -----------------------------------------------------------------------------
+add_global_connection -net {VDD} -pin_pattern {^VDD$} -power
+add_global_connection -net {VDD} -pin_pattern {^VDDPE$}
+add_global_connection -net {VDD} -pin_pattern {^VDDCE$}
+add_global_connection -net {VDD} -pin_pattern {^VDD!$}
+add_global_connection -net {VDD} -pin_pattern {^VDDARRAY!$}
+add_global_connection -net {VSS} -pin_pattern {^VSS$} -ground
+add_global_connection -net {VSS} -pin_pattern {^VSSE$}
+add_global_connection -net {VSS} -pin_pattern {^VSS!$}
+global_connect
+
+set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
+
+# -----------------------------------------------------------------------------
+# Standard cell grid
+# -----------------------------------------------------------------------------
+define_pdn_grid -name {grid} -voltage_domains {CORE} -pins {TopMetal1 TopMetal2}
+add_pdn_ring -grid {grid} -layers {TopMetal1 TopMetal2} -widths {5.0} -spacings {2.0} \
+  -core_offsets {4.5} -connect_to_pads
+add_pdn_stripe -grid {grid} -layer {Metal1}    -width {0.44}  -pitch {7.56} -offset {0}      -followpins \
+  -extend_to_core_ring
+add_pdn_stripe -grid {grid} -layer {TopMetal1} -width {2.200} -pitch {75.6} -offset {13.600} \
+  -extend_to_core_ring
+add_pdn_stripe -grid {grid} -layer {TopMetal2} -width {2.200} -pitch {75.6} -offset {13.600} \
+  -extend_to_core_ring
+add_pdn_connect -grid {grid} -layers {Metal1 TopMetal1}
+add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
+
+# -----------------------------------------------------------------------------
+# SRAM macro grid
+# -----------------------------------------------------------------------------
+# The macro's supply pins are Metal4 columns. Metal5 stripes across the macro
+# join them and are joined in turn by the TopMetal1 stripes above.
+define_pdn_grid -name {sram} -voltage_domains {CORE} -macro \
+  -cells {RM_IHPSG13_1P_64x64_c2_bm_bist} -halo {2.0 2.0 2.0 2.0}
+add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.000} -pitch {12.0} -offset {4.0}
+add_pdn_connect -grid {sram} -layers {Metal4 Metal5}
+add_pdn_connect -grid {sram} -layers {Metal5 TopMetal1}
