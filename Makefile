@@ -142,7 +142,7 @@ GLS_RUN      = $(MAKE) -C dv test-triple BUILD=$(GLS_DIR) TRIPLE_RTL_F=$(GLS_DIR
                TRIPLE_SV=$(abspath dv/gls/ksl_gls_dpi.sv) TRIPLE_LIST=$(GLS_DIR)/tests.list \
                TRIPLE_FLAGS='$(GLS_FLAGS)'
 else
-GLS_TEST    := top_smoke
+GLS_TEST    := top_r10_rollback_time
 GLS_DEFINES :=
 GLS_RUN      = $(MAKE) -C dv test-top BUILD=$(GLS_DIR) RTL_F=$(GLS_DIR)/netlist.f \
                TB_SV=$(abspath dv/gls/ksl_gls_dpi.sv) TEST_LIST=$(GLS_DIR)/tests.list \

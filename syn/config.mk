@@ -64,6 +64,11 @@ export POST_FLOORPLAN_TCL = $(KSL_ROOT)/syn/floorplan_post.tcl
 export HOLD_SLACK_MARGIN ?= 0.2
 export TNS_END_PERCENT    = 100
 
+# The repair after the clock tree runs in the hook, which first splits
+# hold-violating register inputs off nets shared with tight setup paths.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(KSL_ROOT)/syn/cts_post.tcl
+
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
