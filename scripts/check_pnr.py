@@ -47,32 +47,26 @@ print(f"{top}: {work}")
 # -----------------------------------------------------------------------------
 # Size
 # -----------------------------------------------------------------------------
+signoff = read(reports / "6_ksl_signoff.rpt")
 metrics = read(logs / "6_report.json")
-if isinstance(metrics, str):
-    try:
-        metrics = json.loads(metrics)
-    except ValueError:
-        metrics = None
-if isinstance(metrics, dict):
-    keys = {"cells": "finish__design__instance__count__stdcell",
-            "macros": "finish__design__instance__count__macros",
-            "core area": "finish__design__core__area",
-            "utilisation": "finish__design__instance__utilization"}
-    size = {name: metrics.get(key) for name, key in keys.items()}
-    absent = [keys[name] for name, value in size.items() if value is None]
-    if absent:
-        missing("size", "6_report.json lacks " + ", ".join(absent))
-    else:
-        verdict("size", True,
-                f"{int(size['cells'])} cells, {int(size['macros'])} macro, core "
-                f"{size['core area']:.0f} um^2, utilisation {100 * size['utilisation']:.1f}%")
+try:
+    metrics = json.loads(metrics) if isinstance(metrics, str) else None
+except ValueError:
+    metrics = None
+cells = re.search(r"^cells logic (\d+) tie (\d+) physical (\d+) macro (\d+)$", signoff, re.M) \
+    if isinstance(signoff, str) else None
+core_key, util_key = "finish__design__core__area", "finish__design__instance__utilization"
+if cells and isinstance(metrics, dict) and core_key in metrics and util_key in metrics:
+    logic, tie, physical, macro = (int(value) for value in cells.groups())
+    verdict("size", macro == 1,
+            f"{logic + tie} cells ({tie} tie cells), {physical} fill and decap, {macro} macro, "
+            f"core {metrics[core_key]:.0f} um^2, utilisation {100 * metrics[util_key]:.1f}%")
 else:
-    missing("size", "6_report.json unreadable")
+    missing("size", "cell line in 6_ksl_signoff.rpt or area in 6_report.json")
 
 # -----------------------------------------------------------------------------
 # Slack per corner
 # -----------------------------------------------------------------------------
-signoff = read(reports / "6_ksl_signoff.rpt")
 if isinstance(signoff, str):
     pattern = re.compile(r"^corner (\S+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$", re.M)
     corners = {match[0]: [float(value) for value in match[1:]] for match in pattern.findall(signoff)}

@@ -37,6 +37,27 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $out "nets signal $signal_nets routed $routed_nets"
 puts $out "design_is_routed [design_is_routed -verbose]"
+
+# -----------------------------------------------------------------------------
+# Cells by kind
+# -----------------------------------------------------------------------------
+set physical_masters [find_physical_only_masters]
+array set cells {logic 0 tie 0 physical 0 macro 0}
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  set name   [$master getName]
+  if {[$master isBlock]} {
+    incr cells(macro)
+  } elseif {$name in $physical_masters || [string match sg13g2_fill* $name]
+            || [string match sg13g2_decap* $name]} {
+    incr cells(physical)
+  } elseif {[string match sg13g2_tie* $name]} {
+    incr cells(tie)
+  } else {
+    incr cells(logic)
+  }
+}
+puts $out "cells logic $cells(logic) tie $cells(tie) physical $cells(physical) macro $cells(macro)"
 close $out
 
 # -----------------------------------------------------------------------------
