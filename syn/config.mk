@@ -68,6 +68,7 @@ export TNS_END_PERCENT    = 100
 # hold-violating register inputs off nets shared with tight setup paths.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = $(KSL_ROOT)/syn/cts_post.tcl
+export PRE_GLOBAL_ROUTE_TCL   = $(KSL_ROOT)/syn/repair_limits.tcl
 
 # -----------------------------------------------------------------------------
 # Reports

@@ -33,6 +33,7 @@ puts "Split $split_count hold-violating loads off shared nets"
 # -----------------------------------------------------------------------------
 # Repair and legalize
 # -----------------------------------------------------------------------------
+source [file join [file dirname [info script]] repair_limits.tcl]
 estimate_parasitics -placement
 repair_timing_helper
 detailed_placement
