@@ -155,7 +155,7 @@ else:
 # Run time
 # -----------------------------------------------------------------------------
 seconds = 0.0
-stage_logs = sorted(logs.glob("[1-6]_*.log"))
+stage_logs = sorted(log for log in logs.glob("[1-6]_*.log") if not log.name.endswith(".tmp.log"))
 for log in stage_logs:
     match = re.search(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec", log.read_text(errors="replace"))
     if match:
