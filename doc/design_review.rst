@@ -213,6 +213,21 @@ The findings are listed in the table below.
        leaf link carries no payload, and each level appends its input number.
      - ``make synth`` (per-unit figure of ``ksl_alarm_tree``),
        ``top_alarm_all_latency``
+   * - R20
+     - Source 40 is disabled while its pin rises and stays high, then enabled
+       again. The single packet was dropped without trace and no new edge
+       follows, so the alarm is never acted on. A packet lost in flight, or a
+       sticky bit cleared by software while the pin stays high, ends the same
+       way.
+     - high
+     - Every packet sets its source's sticky bit whatever the reaction code.
+       Code 0 disables a source (no reaction, no first-fault capture), and an
+       external source acts only when its sticky bit rises. Each level-1
+       heartbeat names one high leaf of its subtree in rotation, which raises
+       a source again once its sticky bit is clear.
+     - ``top_alarm_level_report``, ``top_alarm_level_report_drop``,
+       ``top_alarm_level_report_rotation``, ``top_alarm_disabled``,
+       ``collector_disabled_and_repeat``
    * - R21
      - The loopback enters the leaf behind the synchronizer and has a pending
        bit of its own. A synchronizer output, edge register or alarm pending
