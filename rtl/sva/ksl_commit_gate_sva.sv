@@ -562,6 +562,10 @@ module ksl_commit_gate_sva (
     end
   end
 
+  // The triple build feeds the gate the voted stream with its compare inputs
+  // tied high, and a voted write may leave before the compare result of the
+  // dual build's timing would arrive, so these two hold for the dual build.
+`ifndef KSL_SVA_TRIPLE
   // a write leaves once, after AW and W compared equal and its record was checked
   a_agree_write_aw :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -573,6 +577,7 @@ module ksl_commit_gate_sva (
       m_data_wvalid && m_data_wready |-> agree_equal_reg[w_queue_idx] &&
       (agree_checked_reg[w_queue_idx] || agree_checked[w_queue_idx]) &&
       !agree_w_sent_reg[w_queue_idx]);
+`endif
 
   // a device read leaves once, after its AR compared equal
   a_agree_read_queued :
