@@ -37,6 +37,7 @@ struct TreeBench {
         drive_pins();
         dut.eval();
     }
+    ~TreeBench() { dut.final(); }
 
     void drive_pins() {
         for (unsigned k = 0; k < kLeaves; k++) put_bits(dut.alarm_i, k, 1, pins[k]);
