@@ -48,8 +48,8 @@ verdict() {
 # Data of every step
 # -----------------------------------------------------------------------------
 # Unit runs count toward the build whose parameters they use.
-dual_units="compare gate log shadow collector config fanout rollback router_level1 router_through router_buffered router_root selftest"
-triple_units="gate shadow collector router_level1 router_through router_buffered router_root selftest3 voter"
+dual_units="compare gate log shadow collector config fanout rollback router_level1 router_through router_buffered router_root tree selftest"
+triple_units="gate shadow collector router_level1 router_through router_buffered router_root tree selftest3 voter"
 dual_files=()
 triple_files=()
 unit_tests=$(make -s --no-print-directory -C dv/unit --eval='list-tests: ; @echo $(ALL_TESTS)' list-tests)
