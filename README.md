@@ -198,12 +198,14 @@ test or a weakness, with its reason.
   are also above their budgets.
 - 14 of the 8,815 effective upsets of the dual campaign, all in program
   `camp_101`, end in a hang without fail-safe after one rollback. Both cores
-  stand at the same record, one fetch is outstanding and at its
-  fetch-ahead bound, and no system transaction is outstanding, so
-  instruction data appears to be withheld by the shadow state's throttle
-  while its record queue does not drain. The cause has not been found.
-  `ksl_top_upset_campaign --only=948` reproduces one. With `RETIRE_AHEAD`
-  at 8 in the design and the stand-ins, three of these upsets recovered.
+  stand at the same record at their fetch-ahead bound, and core 0 presents
+  an instruction read that the commit gate never accepts: ARREADY on the
+  gate's instruction port stays low while the system side is idle, and the
+  shadow state holds one record below its throttle mark. The gate's fetch
+  accounting after the rollback is therefore the suspect. The cause has not
+  been found. `ksl_top_upset_campaign --only=948` reproduces one. With
+  `RETIRE_AHEAD` at 8 in the design and the stand-ins, three of these
+  upsets recovered.
 - `make pnr` has not closed timing or finished routing. Every failing path
   starts at an input that also drives an output combinationally
   (`s_cN_data_arready` from `s_cN_data_awvalid` and `s_cN_data_wvalid`,
