@@ -69,17 +69,16 @@ module ksl_shadow #(
   // ---------------------------------------------------------------------------
   // Commit to store
   // ---------------------------------------------------------------------------
-  wire [                   3:0] wq_free;
-  wire                          wq_pop;
-  wire [                   1:0] wq_push_count;
-  wire [3*`KSL_SRAM_ADDR_W-1:0] wq_push_addr;
-  wire [     3*`KSL_DATA_W-1:0] wq_push_data;
-  wire                          rq_high;
-  wire                          rq_sealed;
-  wire [   `KSL_ECC_CODE_W-1:0] pc_code;
-  wire [                   3:0] mstatus;
-  wire [                   3:0] flop_ce;
-  wire [                   3:0] flop_ue;
+  wire                        hw_valid;
+  wire                        hw_ready;
+  wire [`KSL_SRAM_ADDR_W-1:0] hw_word;
+  wire [     `KSL_DATA_W-1:0] hw_data;
+  wire                        rq_high;
+  wire                        rq_sealed;
+  wire [ `KSL_ECC_CODE_W-1:0] pc_code;
+  wire [                 3:0] mstatus;
+  wire [                 3:0] flop_ce;
+  wire [                 3:0] flop_ue;
 
   // ---------------------------------------------------------------------------
   // Commit
@@ -105,11 +104,10 @@ module ksl_shadow #(
       .store_checked_o    (store_checked_o),
       .commit_mem_count_o (commit_mem_count_o),
       .nmi_taken_o        (nmi_taken_o),
-      .wq_free_i          (wq_free),
-      .wq_pop_i           (wq_pop),
-      .wq_push_count_o    (wq_push_count),
-      .wq_push_addr_o     (wq_push_addr),
-      .wq_push_data_o     (wq_push_data),
+      .hw_valid_o         (hw_valid),
+      .hw_ready_i         (hw_ready),
+      .hw_word_o          (hw_word),
+      .hw_data_o          (hw_data),
       .rq_high_o          (rq_high),
       .rq_sealed_o        (rq_sealed),
       .pc_code_o          (pc_code),
@@ -124,47 +122,46 @@ module ksl_shadow #(
   );
 
   // ---------------------------------------------------------------------------
-  // SRAM, write queue, scrub and restore
+  // SRAM port, scrub and restore
   // ---------------------------------------------------------------------------
   ksl_shadow_store u_store (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .wq_push_count_i(wq_push_count),
-      .wq_push_addr_i (wq_push_addr),
-      .wq_push_data_i (wq_push_data),
-      .wq_free_o      (wq_free),
-      .wq_pop_o       (wq_pop),
-      .rq_high_i      (rq_high),
-      .rq_sealed_i    (rq_sealed),
-      .wq_high_o      (wq_high_o),
-      .pc_code_i      (pc_code),
-      .mstatus_i      (mstatus),
-      .flop_ce_i      (flop_ce),
-      .flop_ue_i      (flop_ue),
-      .rs_start_i     (rs_start_i),
-      .rs_valid_o     (rs_valid_o),
-      .rs_kind_o      (rs_kind_o),
-      .rs_addr_o      (rs_addr_o),
-      .rs_data_o      (rs_data_o),
-      .rs_last_o      (rs_last_o),
-      .rs_ue_o        (rs_ue_o),
-      .scrub_en_i     (scrub_en_i),
-      .scrub_rate_i   (scrub_rate_i),
-      .inj_valid_i    (inj_valid_i),
-      .inj_word_i     (inj_word_i),
-      .inj_flip_i     (inj_flip_i),
-      .st_ecc_valid_i (st_ecc_valid_i),
-      .st_ecc_ready_o (st_ecc_ready_o),
-      .st_ecc_flip_i  (st_ecc_flip_i),
-      .st_ecc_done_o  (st_ecc_done_o),
-      .st_ecc_data_o  (st_ecc_data_o),
-      .st_ecc_ce_o    (st_ecc_ce_o),
-      .st_ecc_ue_o    (st_ecc_ue_o),
-      .src_ce_o       (src_ce_o),
-      .src_ue_o       (src_ue_o),
-      .src_ecc_info_o (src_ecc_info_o),
-      .ce_count_o     (ce_count_o),
-      .ue_count_o     (ue_count_o)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .hw_valid_i    (hw_valid),
+      .hw_ready_o    (hw_ready),
+      .hw_word_i     (hw_word),
+      .hw_data_i     (hw_data),
+      .rq_high_i     (rq_high),
+      .rq_sealed_i   (rq_sealed),
+      .wq_high_o     (wq_high_o),
+      .pc_code_i     (pc_code),
+      .mstatus_i     (mstatus),
+      .flop_ce_i     (flop_ce),
+      .flop_ue_i     (flop_ue),
+      .rs_start_i    (rs_start_i),
+      .rs_valid_o    (rs_valid_o),
+      .rs_kind_o     (rs_kind_o),
+      .rs_addr_o     (rs_addr_o),
+      .rs_data_o     (rs_data_o),
+      .rs_last_o     (rs_last_o),
+      .rs_ue_o       (rs_ue_o),
+      .scrub_en_i    (scrub_en_i),
+      .scrub_rate_i  (scrub_rate_i),
+      .inj_valid_i   (inj_valid_i),
+      .inj_word_i    (inj_word_i),
+      .inj_flip_i    (inj_flip_i),
+      .st_ecc_valid_i(st_ecc_valid_i),
+      .st_ecc_ready_o(st_ecc_ready_o),
+      .st_ecc_flip_i (st_ecc_flip_i),
+      .st_ecc_done_o (st_ecc_done_o),
+      .st_ecc_data_o (st_ecc_data_o),
+      .st_ecc_ce_o   (st_ecc_ce_o),
+      .st_ecc_ue_o   (st_ecc_ue_o),
+      .src_ce_o      (src_ce_o),
+      .src_ue_o      (src_ue_o),
+      .src_ecc_info_o(src_ecc_info_o),
+      .ce_count_o    (ce_count_o),
+      .ue_count_o    (ue_count_o)
   );
 
 endmodule

@@ -9,48 +9,47 @@ module ksl_shadow_commit #(
     parameter [31:0] NMI_VECTOR   = 32'h0000_0100,
     parameter [31:0] RESET_VECTOR = 32'h0000_0000
 ) (
-    input  wire                          clk,
-    input  wire                          rst_n,
+    input  wire                        clk,
+    input  wire                        rst_n,
     // checked retire stream
-    input  wire [        `KSL_REC_W-1:0] rec_i,
-    input  wire                          rec_valid_i,
-    input  wire                          rec_checked_i,
-    input  wire                          rec_pc_eq_i,
-    input  wire                          diff_any_i,
-    input  wire                          mm_valid_i,
+    input  wire [      `KSL_REC_W-1:0] rec_i,
+    input  wire                        rec_valid_i,
+    input  wire                        rec_checked_i,
+    input  wire                        rec_pc_eq_i,
+    input  wire                        diff_any_i,
+    input  wire                        mm_valid_i,
     // sequencer
-    input  wire                          freeze_i,
-    input  wire                          commit_enable_i,
+    input  wire                        freeze_i,
+    input  wire                        commit_enable_i,
     // gate
-    input  wire [        `KSL_SEQ_W-1:0] next_seq_i,
-    input  wire [    `KSL_ERR_VEC_W-1:0] load_err_vec_i,
-    input  wire                          replay_active_i,
-    input  wire [        `KSL_SEQ_W-1:0] replay_seq_i,
-    output wire                          store_checked_o,
-    output wire [        `KSL_SEQ_W-1:0] commit_mem_count_o,
+    input  wire [      `KSL_SEQ_W-1:0] next_seq_i,
+    input  wire [  `KSL_ERR_VEC_W-1:0] load_err_vec_i,
+    input  wire                        replay_active_i,
+    input  wire [      `KSL_SEQ_W-1:0] replay_seq_i,
+    output wire                        store_checked_o,
+    output wire [      `KSL_SEQ_W-1:0] commit_mem_count_o,
     // fan-out
-    output wire                          nmi_taken_o,
-    // write queue
-    input  wire [                   3:0] wq_free_i,
-    input  wire                          wq_pop_i,
-    output wire [                   1:0] wq_push_count_o,
-    output wire [3*`KSL_SRAM_ADDR_W-1:0] wq_push_addr_o,
-    output wire [     3*`KSL_DATA_W-1:0] wq_push_data_o,
-    output wire                          rq_high_o,
-    output wire                          rq_sealed_o,
+    output wire                        nmi_taken_o,
+    // head write to the SRAM port
+    output wire                        hw_valid_o,
+    input  wire                        hw_ready_i,
+    output wire [`KSL_SRAM_ADDR_W-1:0] hw_word_o,
+    output wire [     `KSL_DATA_W-1:0] hw_data_o,
+    output wire                        rq_high_o,
+    output wire                        rq_sealed_o,
     // restore values
-    output wire [   `KSL_ECC_CODE_W-1:0] pc_code_o,
-    output wire [                   3:0] mstatus_o,
+    output wire [ `KSL_ECC_CODE_W-1:0] pc_code_o,
+    output wire [                 3:0] mstatus_o,
     // protected register errors: pc, count, mtvec, mstatus
-    output wire [                   3:0] flop_ce_o,
-    output wire [                   3:0] flop_ue_o,
+    output wire [                 3:0] flop_ce_o,
+    output wire [                 3:0] flop_ue_o,
     // collector sources
-    output wire                          src_wq_ovf_o,
-    output wire                          src_csr_unsh_o,
-    output wire [       `KSL_INFO_W-1:0] src_csr_unsh_info_o,
+    output wire                        src_wq_ovf_o,
+    output wire                        src_csr_unsh_o,
+    output wire [     `KSL_INFO_W-1:0] src_csr_unsh_info_o,
     // status
-    output wire [       `KSL_ADDR_W-1:0] commit_pc_o,
-    output wire [                  31:0] commit_count_o
+    output wire [     `KSL_ADDR_W-1:0] commit_pc_o,
+    output wire [                31:0] commit_count_o
 );
 
   `KSL_SEQ_FUNCTIONS
@@ -439,13 +438,17 @@ module ksl_shadow_commit #(
   wire head_csr_we = ~head_trap & (head_csr_code <= CSR_LAST_IDX);
   wire [3:0] head_csr_idx = head_csr_code;
 
-  wire [1:0] head_need = head_trap ? 2'd3 : ({1'b0, head_rd_we} + {1'b0, head_csr_we});
-  // A queue write leaving this cycle makes room for this record.
-  wire [4:0] wq_space = {1'b0, wq_free_i} + {4'd0, wq_pop_i};
-  wire room = (wq_space >= {3'b000, head_need});
+  // The head record writes its words one per port cycle, in step order. A
+  // record without a word leaves the head at once.
+  reg [1:0] head_step_reg;
+
+  wire head_writes = head_trap | head_rd_we | head_csr_we;
+  wire head_last_step = head_trap ? (head_step_reg == 2'd2) :
+                        (head_rd_we & head_csr_we) ? (head_step_reg == 2'd1) : 1'b1;
+  wire head_write = drain_valid & head_writes;
 
   // The head write ignores the stop terms and commit_enable_i.
-  wire drain = drain_valid & room;
+  wire drain = drain_valid & (~head_writes | (hw_ready_i & head_last_step));
 
   // ---------------------------------------------------------------------------
   // New protected values
@@ -498,45 +501,52 @@ module ksl_shadow_commit #(
   );
 
   // ---------------------------------------------------------------------------
-  // Write-queue requests
+  // Head word
   // ---------------------------------------------------------------------------
-  reg  [       1:0] push_count;
-  reg  [WORD_W-1:0] push_addr0;
-  reg  [WORD_W-1:0] push_addr1;
-  reg  [DATA_W-1:0] push_data0;
-  reg  [DATA_W-1:0] push_data1;
+  reg  [WORD_W-1:0] head_word;
+  reg  [DATA_W-1:0] head_data;
 
   wire [WORD_W-1:0] csr_word = `KSL_SRAM_CSR_BASE + {2'b00, head_csr_idx};
   wire [WORD_W-1:0] gpr_word = {1'b0, head_rd};
   wire [DATA_W-1:0] mcause_new = {head_cause[7], 24'd0, head_cause[6:0]};
 
   always @(*) begin
-    push_count = 2'd0;
-    push_addr0 = gpr_word;
-    push_data0 = head_rd_data;
-    push_addr1 = csr_word;
-    push_data1 = head_csr_data;
+    head_word = csr_word;
+    head_data = head_csr_data;
 
-    if (drain) begin
-      if (head_trap) begin
-        push_count = 2'd3;
-        push_addr0 = WORD_MEPC;
-        push_data0 = head_mepc;
-        push_addr1 = WORD_MCAUSE;
-        push_data1 = mcause_new;
-      end else if (head_rd_we) begin
-        push_count = head_csr_we ? 2'd2 : 2'd1;
-      end else if (head_csr_we) begin
-        push_count = 2'd1;
-        push_addr0 = csr_word;
-        push_data0 = head_csr_data;
-      end
+    if (head_trap) begin
+      case (head_step_reg)
+        2'd0: begin
+          head_word = WORD_MEPC;
+          head_data = head_mepc;
+        end
+        2'd1: begin
+          head_word = WORD_MCAUSE;
+          head_data = mcause_new;
+        end
+        default: begin
+          head_word = WORD_MTVAL;
+        end
+      endcase
+    end else if (head_rd_we && head_step_reg == 2'd0) begin
+      head_word = gpr_word;
+      head_data = head_rd_data;
     end
   end
 
-  assign wq_push_count_o = push_count;
-  assign wq_push_addr_o  = {WORD_MTVAL, push_addr1, push_addr0};
-  assign wq_push_data_o  = {head_csr_data, push_data1, push_data0};
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_step_reg <= 2'd0;
+    end else if (drain) begin
+      head_step_reg <= 2'd0;
+    end else if (head_write & hw_ready_i) begin
+      head_step_reg <= head_step_reg + 2'd1;
+    end
+  end
+
+  assign hw_valid_o = head_write;
+  assign hw_word_o  = head_word;
+  assign hw_data_o  = head_data;
 
   // ---------------------------------------------------------------------------
   // Shared decoder select

@@ -1,65 +1,59 @@
 // =============================================================================
-// ksl_shadow_store.v : shadow SRAM port, write queue, scrub and restore
+// ksl_shadow_store.v : shadow SRAM port, scrub and restore
 // =============================================================================
 
 `include "ksl_defs.vh"
 
 module ksl_shadow_store (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    // write requests from the commit stage
-    input  wire [                   1:0] wq_push_count_i,
-    input  wire [3*`KSL_SRAM_ADDR_W-1:0] wq_push_addr_i,
-    input  wire [     3*`KSL_DATA_W-1:0] wq_push_data_i,
-    output wire [                   3:0] wq_free_o,
-    output wire                          wq_pop_o,
-    input  wire                          rq_high_i,
-    input  wire                          rq_sealed_i,
-    output wire                          wq_high_o,
+    input  wire                        clk,
+    input  wire                        rst_n,
+    // head write from the record queue
+    input  wire                        hw_valid_i,
+    output wire                        hw_ready_o,
+    input  wire [`KSL_SRAM_ADDR_W-1:0] hw_word_i,
+    input  wire [     `KSL_DATA_W-1:0] hw_data_i,
+    input  wire                        rq_high_i,
+    input  wire                        rq_sealed_i,
+    output wire                        wq_high_o,
     // protected register values and errors
-    input  wire [   `KSL_ECC_CODE_W-1:0] pc_code_i,
-    input  wire [                   3:0] mstatus_i,
-    input  wire [                   3:0] flop_ce_i,
-    input  wire [                   3:0] flop_ue_i,
+    input  wire [ `KSL_ECC_CODE_W-1:0] pc_code_i,
+    input  wire [                 3:0] mstatus_i,
+    input  wire [                 3:0] flop_ce_i,
+    input  wire [                 3:0] flop_ue_i,
     // restore stream
-    input  wire                          rs_start_i,
-    output wire                          rs_valid_o,
-    output wire [                   1:0] rs_kind_o,
-    output wire [   `KSL_CSR_ADDR_W-1:0] rs_addr_o,
-    output wire [       `KSL_DATA_W-1:0] rs_data_o,
-    output wire                          rs_last_o,
-    output wire                          rs_ue_o,
+    input  wire                        rs_start_i,
+    output wire                        rs_valid_o,
+    output wire [                 1:0] rs_kind_o,
+    output wire [ `KSL_CSR_ADDR_W-1:0] rs_addr_o,
+    output wire [     `KSL_DATA_W-1:0] rs_data_o,
+    output wire                        rs_last_o,
+    output wire                        rs_ue_o,
     // configuration
-    input  wire                          scrub_en_i,
-    input  wire [                  15:0] scrub_rate_i,
-    input  wire                          inj_valid_i,
-    input  wire [  `KSL_SRAM_ADDR_W-1:0] inj_word_i,
-    input  wire [   `KSL_ECC_CODE_W-1:0] inj_flip_i,
+    input  wire                        scrub_en_i,
+    input  wire [                15:0] scrub_rate_i,
+    input  wire                        inj_valid_i,
+    input  wire [`KSL_SRAM_ADDR_W-1:0] inj_word_i,
+    input  wire [ `KSL_ECC_CODE_W-1:0] inj_flip_i,
     // self-test ECC check
-    input  wire                          st_ecc_valid_i,
-    output wire                          st_ecc_ready_o,
-    input  wire [   `KSL_ECC_CODE_W-1:0] st_ecc_flip_i,
-    output wire                          st_ecc_done_o,
-    output wire [       `KSL_DATA_W-1:0] st_ecc_data_o,
-    output wire                          st_ecc_ce_o,
-    output wire                          st_ecc_ue_o,
+    input  wire                        st_ecc_valid_i,
+    output wire                        st_ecc_ready_o,
+    input  wire [ `KSL_ECC_CODE_W-1:0] st_ecc_flip_i,
+    output wire                        st_ecc_done_o,
+    output wire [     `KSL_DATA_W-1:0] st_ecc_data_o,
+    output wire                        st_ecc_ce_o,
+    output wire                        st_ecc_ue_o,
     // collector sources
-    output wire                          src_ce_o,
-    output wire                          src_ue_o,
-    output wire [       `KSL_INFO_W-1:0] src_ecc_info_o,
+    output wire                        src_ce_o,
+    output wire                        src_ue_o,
+    output wire [     `KSL_INFO_W-1:0] src_ecc_info_o,
     // status
-    output wire [                  15:0] ce_count_o,
-    output wire [                  15:0] ue_count_o
+    output wire [                15:0] ce_count_o,
+    output wire [                15:0] ue_count_o
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam integer WQ_DEPTH = 4;
-  localparam integer WQ_IDX_W = 2;
-  localparam integer WQ_CNT_W = 3;
-  localparam integer WQ_MARK = 2;
-
   localparam integer WORD_W = `KSL_SRAM_ADDR_W;
   localparam integer RAM_W = `KSL_SRAM_DATA_W;
   localparam integer CODE_W = `KSL_ECC_CODE_W;
@@ -112,11 +106,6 @@ module ksl_shadow_store (
   reg                    init_reg;
   reg  [     WORD_W-1:0] init_ptr_reg;
 
-  wire [     WORD_W-1:0] wq_addr          [0:WQ_DEPTH-1];
-  wire [     DATA_W-1:0] wq_data          [0:WQ_DEPTH-1];
-  reg  [   WQ_IDX_W-1:0] wq_head_reg;
-  reg  [   WQ_IDX_W-1:0] wq_tail_reg;
-  reg  [   WQ_CNT_W-1:0] wq_count_reg;
   reg                    wq_high_reg;
 
   reg  [            2:0] scrub_state_reg;
@@ -178,10 +167,10 @@ module ksl_shadow_store (
   // Port arbitration
   // ---------------------------------------------------------------------------
   // Order: reset fill, injection write and check read, self-test read,
-  // restore read, write queue, scrub write-back, injection read, scrub read,
+  // restore read, head write, scrub write-back, injection read, scrub read,
   // self-test write. The injection write follows its read at once, and the
   // self-test read its write, so nothing can reach the word in between.
-  wire wq_empty = (wq_count_reg == {WQ_CNT_W{1'b0}});
+  wire head_idle = ~hw_valid_i;
   wire rs_busy = (rs_state_reg != RS_IDLE);
   wire scrub_in_flight = (scrub_state_reg == SC_READ) | (scrub_state_reg == SC_EVAL) |
                          (scrub_state_reg == SC_WB);
@@ -192,27 +181,27 @@ module ksl_shadow_store (
   wire use_st_rd = ~use_init & st_read_reg;
   wire use_rs = ~use_init & ~use_inj_wr & ~use_check & ~use_st_rd & (rs_state_reg == RS_READ);
   wire top_busy = use_init | use_inj_wr | use_check | use_st_rd | use_rs;
-  wire use_wq = ~top_busy & ~wq_empty;
-  wire use_scrub_wb = ~top_busy & wq_empty & (scrub_state_reg == SC_WB) & ~scrub_cancel_reg;
-  wire use_inj_rd = ~top_busy & wq_empty & ~use_scrub_wb & ~rs_busy & (inj_state_reg == INJ_PEND);
-  wire use_scrub_rd = ~top_busy & wq_empty & ~use_scrub_wb & ~rs_busy &
+  wire use_head = ~top_busy & ~head_idle;
+  wire use_scrub_wb = ~top_busy & head_idle & (scrub_state_reg == SC_WB) & ~scrub_cancel_reg;
+  wire use_inj_rd = ~top_busy & head_idle & ~use_scrub_wb & ~rs_busy & (inj_state_reg == INJ_PEND);
+  wire use_scrub_rd = ~top_busy & head_idle & ~use_scrub_wb & ~rs_busy &
                       (inj_state_reg != INJ_PEND) & (scrub_state_reg == SC_REQ) & scrub_en_i;
   wire use_rs_pc = (rs_state_reg == RS_PC);
 
   // The self-test write waits for an idle injection and a finished scrub,
   // because its read reuses the decode registers that a scrub holds.
-  wire st_ready = rst_n & ~top_busy & wq_empty & ~rs_busy & (inj_state_reg == INJ_IDLE) &
+  wire st_ready = rst_n & ~top_busy & head_idle & ~rs_busy & (inj_state_reg == INJ_IDLE) &
                   ~scrub_in_flight & ~((scrub_state_reg == SC_REQ) & scrub_en_i);
   wire use_st_wr = st_ready & st_ecc_valid_i;
 
-  // Write-queue head codeword. The self-test pattern shares the encoder,
-  // because it is written only while the queue is empty.
-  wire [DATA_W-1:0] enc_data = wq_empty ? `KSL_ST_ECC_PATTERN : wq_data[wq_head_reg];
-  wire [CODE_W-1:0] wq_code;
+  // Head codeword. The self-test pattern shares the encoder, because it is
+  // written only while the head has no word to write.
+  wire [DATA_W-1:0] enc_data = head_idle ? `KSL_ST_ECC_PATTERN : hw_data_i;
+  wire [CODE_W-1:0] head_code;
 
-  ksl_secded_enc u_wq_enc (
+  ksl_secded_enc u_head_enc (
       .data_i(enc_data),
-      .code_o(wq_code)
+      .code_o(head_code)
   );
 
   always @(*) begin
@@ -239,11 +228,11 @@ module ksl_shadow_store (
     end else if (use_rs) begin
       ram_en   = 1'b1;
       ram_addr = rs_ptr_reg;
-    end else if (use_wq) begin
+    end else if (use_head) begin
       ram_en    = 1'b1;
       ram_we    = 1'b1;
-      ram_addr  = wq_addr[wq_head_reg];
-      ram_wdata = {{(RAM_W - CODE_W) {1'b0}}, wq_code};
+      ram_addr  = hw_word_i;
+      ram_wdata = {{(RAM_W - CODE_W) {1'b0}}, head_code};
     end else if (use_scrub_wb) begin
       ram_en    = 1'b1;
       ram_we    = 1'b1;
@@ -259,7 +248,7 @@ module ksl_shadow_store (
       ram_en    = 1'b1;
       ram_we    = 1'b1;
       ram_addr  = WORD_SELFTEST;
-      ram_wdata = {{(RAM_W - CODE_W) {1'b0}}, wq_code ^ st_ecc_flip_i};
+      ram_wdata = {{(RAM_W - CODE_W) {1'b0}}, head_code ^ st_ecc_flip_i};
     end
   end
 
@@ -285,52 +274,6 @@ module ksl_shadow_store (
       rd_src_next = RD_NONE;
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Write queue
-  // ---------------------------------------------------------------------------
-  wire                pop = use_wq;
-  wire [WQ_CNT_W-1:0] push_n = {{(WQ_CNT_W - 2) {1'b0}}, wq_push_count_i};
-  wire [WQ_CNT_W-1:0] wq_count_next = wq_count_reg + push_n - {{(WQ_CNT_W - 1) {1'b0}}, pop};
-
-  wire [WQ_IDX_W-1:0] tail1 = wq_tail_reg + 2'd1;
-  wire [WQ_IDX_W-1:0] tail2 = wq_tail_reg + 2'd2;
-
-  // Entry payload, one clock gate per entry
-  genvar g;
-  generate
-    for (g = 0; g < WQ_DEPTH; g = g + 1) begin : g_write
-      wire slot0 = (wq_push_count_i != 2'd0) && (wq_tail_reg == g[WQ_IDX_W-1:0]);
-      wire slot1 = (wq_push_count_i > 2'd1) && (tail1 == g[WQ_IDX_W-1:0]);
-      wire slot2 = (wq_push_count_i > 2'd2) && (tail2 == g[WQ_IDX_W-1:0]);
-      wire entry_clk;
-
-      ksl_clock_gate u_gate (
-          .clk_i(clk),
-          .en_i (slot0 || slot1 || slot2),
-          .clk_o(entry_clk)
-      );
-
-      reg [WORD_W-1:0] addr_reg;
-      reg [DATA_W-1:0] data_reg;
-
-      always @(posedge entry_clk) begin
-        if (slot0) begin
-          addr_reg <= wq_push_addr_i[0*WORD_W+:WORD_W];
-          data_reg <= wq_push_data_i[0*DATA_W+:DATA_W];
-        end else if (slot1) begin
-          addr_reg <= wq_push_addr_i[1*WORD_W+:WORD_W];
-          data_reg <= wq_push_data_i[1*DATA_W+:DATA_W];
-        end else begin
-          addr_reg <= wq_push_addr_i[2*WORD_W+:WORD_W];
-          data_reg <= wq_push_data_i[2*DATA_W+:DATA_W];
-        end
-      end
-
-      assign wq_addr[g] = addr_reg;
-      assign wq_data[g] = data_reg;
-    end
-  endgenerate
 
   // ---------------------------------------------------------------------------
   // Read decode
@@ -445,21 +388,13 @@ module ksl_shadow_store (
   end
 
   // ---------------------------------------------------------------------------
-  // Write-queue pointers
+  // Watermark
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
-      wq_head_reg  <= {WQ_IDX_W{1'b0}};
-      wq_tail_reg  <= {WQ_IDX_W{1'b0}};
-      wq_count_reg <= {WQ_CNT_W{1'b0}};
-      wq_high_reg  <= 1'b1;
+      wq_high_reg <= 1'b1;
     end else begin
-      wq_tail_reg <= wq_tail_reg + wq_push_count_i;
-      if (pop) begin
-        wq_head_reg <= wq_head_reg + 1'b1;
-      end
-      wq_count_reg <= wq_count_next;
-      wq_high_reg  <= (wq_count_next >= WQ_MARK[WQ_CNT_W-1:0]) | rq_high_i | init_reg;
+      wq_high_reg <= rq_high_i | init_reg;
     end
   end
 
@@ -588,7 +523,7 @@ module ksl_shadow_store (
   // ---------------------------------------------------------------------------
   // Sealed records still in the record queue are written first, so the
   // read-out sees the last sealed record.
-  wire rs_can_start = wq_empty & ~rq_sealed_i & ~init_reg &
+  wire rs_can_start = ~rq_sealed_i & ~init_reg &
                       ((inj_state_reg == INJ_IDLE) | (inj_state_reg == INJ_PEND));
 
   always @(posedge clk) begin
@@ -700,8 +635,7 @@ module ksl_shadow_store (
   // ---------------------------------------------------------------------------
   wire rs_item = dec_valid_reg & ((dec_src_reg == RD_RESTORE) | (dec_src_reg == RD_PC));
 
-  assign wq_free_o      = {1'b0, WQ_DEPTH[WQ_CNT_W-1:0] - wq_count_reg};
-  assign wq_pop_o       = pop;
+  assign hw_ready_o     = use_head;
   assign wq_high_o      = wq_high_reg;
   assign rs_valid_o     = rs_item;
   assign rs_kind_o      = rd_kind;

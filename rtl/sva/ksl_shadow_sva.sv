@@ -18,9 +18,11 @@ module ksl_shadow_sva (
     input logic                        replay_active_i,
     input logic [      `KSL_SEQ_W-1:0] replay_seq_i,
     input logic [      `KSL_SEQ_W-1:0] commit_mem_count_o,
-    input logic [                 3:0] wq_free,
-    input logic                        wq_pop,
-    input logic [                 1:0] wq_push_count,
+    input logic                        hw_valid,
+    input logic                        hw_ready,
+    input logic [`KSL_SRAM_ADDR_W-1:0] hw_word,
+    input logic [     `KSL_DATA_W-1:0] hw_data,
+    input logic [                 1:0] head_step,
     input logic                        stop,
     input logic                        seal,
     input logic                        seal_valid,
@@ -39,13 +41,11 @@ module ksl_shadow_sva (
     input logic                        rs_last_o,
     input logic [                 1:0] rs_kind_o,
     input logic                        init,
-    input logic [                 2:0] wq_count,
-    input logic [                 2:0] wq_count_next,
     input logic                        use_init,
     input logic                        use_inj_wr,
     input logic                        use_check,
     input logic                        use_rs,
-    input logic                        use_wq,
+    input logic                        use_head,
     input logic                        use_scrub_wb,
     input logic                        use_inj_rd,
     input logic                        use_scrub_rd,
@@ -158,7 +158,7 @@ module ksl_shadow_sva (
                    rq_sealed < $past(rq_sealed) |-> $past(drain) && rq_sealed == $past(rq_sealed) - 4'd1);
 
   a_readout_after_sealed :
-  assert property (@(posedge clk) disable iff (!rst_n) rs_read |-> rq_sealed == '0 && wq_count == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) rs_read |-> rq_sealed == '0);
 
   a_unchecked_stops :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -199,9 +199,22 @@ module ksl_shadow_sva (
   a_no_overflow_conforming :
   assert property (@(posedge clk) disable iff (!rst_n) overflow |-> outside_now);
 
-  a_push_room :
+  // ---------------------------------------------------------------------------
+  // Head write
+  // ---------------------------------------------------------------------------
+  a_head_write_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   {3'b000, wq_push_count} <= {1'b0, wq_free} + {4'd0, wq_pop});
+                   hw_valid && !hw_ready |=> hw_valid && $stable(hw_word) && $stable(hw_data));
+
+  a_head_write_sealed :
+  assert property (@(posedge clk) disable iff (!rst_n) hw_valid |-> rq_sealed != '0);
+
+  a_head_step_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) head_step <= 2'd2);
+
+  a_head_leaves_after_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drain && hw_valid |-> hw_ready);
 
   // ---------------------------------------------------------------------------
   // Scrub reference
@@ -246,7 +259,7 @@ module ksl_shadow_sva (
         use_check,
         use_st_rd,
         use_rs,
-        use_wq,
+        use_head,
         use_scrub_wb,
         use_inj_rd,
         use_scrub_rd,
@@ -254,17 +267,18 @@ module ksl_shadow_sva (
       }
   ));
 
-  a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   {1'b0, wq_count} + {2'b00, wq_push_count} - {3'd0, use_wq} <= 4'd4);
+  a_head_write_on_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) use_head == (hw_valid && hw_ready));
+
+  a_head_write_word :
+  assert property (@(posedge clk) disable iff (!rst_n) use_head |-> ram_write && ram_addr == hw_word &&
+                   ram_wcode == encode(hw_data));
 
   a_watermark :
-  assert property (@(posedge clk) disable iff (!rst_n) wq_high_o == $past(
-      wq_count_next >= 3'd2 || rq_high || init
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) wq_high_o == $past(rq_high || init));
 
   a_fill_first :
-  assert property (@(posedge clk) disable iff (!rst_n) init |-> !use_wq && !use_rs);
+  assert property (@(posedge clk) disable iff (!rst_n) init |-> !use_head && !use_rs);
 
   a_injection_atomic :
   assert property (@(posedge clk) disable iff (!rst_n) use_inj_rd |=> use_inj_wr ##1 use_check);
@@ -356,9 +370,11 @@ bind ksl_shadow ksl_shadow_sva u_ksl_shadow_sva (
     .replay_active_i   (replay_active_i),
     .replay_seq_i      (replay_seq_i),
     .commit_mem_count_o(commit_mem_count_o),
-    .wq_free           (wq_free),
-    .wq_pop            (wq_pop),
-    .wq_push_count     (wq_push_count),
+    .hw_valid          (hw_valid),
+    .hw_ready          (hw_ready),
+    .hw_word           (hw_word),
+    .hw_data           (hw_data),
+    .head_step         (u_commit.head_step_reg),
     .stop              (u_commit.stop_reg),
     .seal              (u_commit.seal),
     .seal_valid        (u_commit.seal_valid),
@@ -376,13 +392,11 @@ bind ksl_shadow ksl_shadow_sva u_ksl_shadow_sva (
     .rs_last_o         (rs_last_o),
     .rs_kind_o         (rs_kind_o),
     .init              (u_store.init_reg),
-    .wq_count          (u_store.wq_count_reg),
-    .wq_count_next     (u_store.wq_count_next),
     .use_init          (u_store.use_init),
     .use_inj_wr        (u_store.use_inj_wr),
     .use_check         (u_store.use_check),
     .use_rs            (u_store.use_rs),
-    .use_wq            (u_store.use_wq),
+    .use_head          (u_store.use_head),
     .use_scrub_wb      (u_store.use_scrub_wb),
     .use_inj_rd        (u_store.use_inj_rd),
     .use_scrub_rd      (u_store.use_scrub_rd),

@@ -949,7 +949,7 @@ KSL_TEST(shadow_restore, 100000) {
     for (unsigned info : bench.ue_words) check.expect(info < 256, "uncorrectable report information is a word and an origin");
     check.expect(!bench.ue_words.empty(), "uncorrectable words reported");
 
-    // restore right after heavy traffic drains the write queue first
+    // restore right after heavy traffic writes the sealed records first
     for (unsigned n = 0; n < 20; n++) {
         for (unsigned k = 0; k < 6; k++) bench.send(program.random_plain());
         bench.rollback_and_check();
@@ -1167,7 +1167,7 @@ KSL_TEST(shadow_r18_retire_ahead, 200000) {
     initialize_state(bench, program);
     uint32_t vector = set_direct_vector(bench, program);
 
-    // commit held back by the write queue: every record needs two or three
+    // head held back by the SRAM port: every record needs two or three
     // writes, and the core retires at the contract's maximum
     ContractCore core(bench);
     core.run(3000, [&]() { return slow_record(program, rng, vector); });
@@ -1276,7 +1276,7 @@ KSL_TEST(shadow_r18_overflow, 200000) {
     }
 }
 
-// Sealed records that still wait for the write queue when a difference is
+// Sealed records that still wait at the head when a difference is
 // seen are written before the restore read-out, and the open record after
 // them is not.
 KSL_TEST(shadow_sealed_at_mismatch, 200000) {
@@ -1309,13 +1309,13 @@ KSL_TEST(shadow_sealed_at_mismatch, 200000) {
         check.eq("burst sealed but the last record", bench.model().pending.size(), 1);
 
         // Sealing takes a cycle per record and one more per trap entry, so
-        // it has caught up after the gap. The port writes at most one word
-        // per cycle and the write queue holds 4, so the rest of the sealed
-        // words are still in the record queue.
+        // it has caught up after the gap. The head writes at most one word
+        // per cycle, so the rest of the sealed words are still in the record
+        // queue.
         static const unsigned kGap = 4;
         bench.idle(kGap);
-        int waiting = (int)words - (int)(kBurst + 1 + kGap) - 4;
-        check.expect(waiting > 0, "sealed records still wait for the write queue");
+        int waiting = (int)words - (int)(kBurst + 1 + kGap);
+        check.expect(waiting > 0, "sealed records still wait at the head");
 
         ShadowInput stop;
         switch (round % 3) {
