@@ -927,8 +927,8 @@ them in its section, Log entries held by a conforming core, and finds 9.
 The log frees an entry one cycle after the sealed count passes its sequence
 number, which adds one entry, so ``KSL_LOG_DEPTH`` is 10. A record waits for
 the seal only for its next pc, a store's acceptance and a trap entry's vector,
-never for room in the shadow state's write queue, so a stalled SRAM port does
-not hold log entries. The count is conservative, because its first two terms
+never for the shadow state's SRAM port, so a stalled port does not hold log
+entries. The count is conservative, because its first two terms
 overlap. A tighter count would lower the depth.
 
 The testbench stand-ins retire a device load only after its answer, so the
@@ -1036,10 +1036,10 @@ point is sealed until ``commit_enable_i`` has been low, which drops the open
 (unsealed) records, and rises again. While ``commit_enable_i`` is low every
 record is ignored.
 
-A sealed record stays in the queue until its SRAM writes have been handed to
-the write queue, from the head of the record queue, one record per cycle.
-These writes go on whatever the stop terms and ``commit_enable_i`` are, so a
-sealed record is never dropped. The protected flops are updated at the seal,
+A sealed record stays in the queue until the head of the record queue has
+written its SRAM words, one word per port cycle. These writes go on whatever
+the stop terms and ``commit_enable_i`` are, so a sealed record is never
+dropped. The protected flops are updated at the seal,
 because they have no port to wait for. A trap entry therefore takes its
 vector from the mtvec flops of the records sealed before it, and the pc read
 by the restore is that of the last sealed record.
@@ -1098,8 +1098,8 @@ Trap entry                     3 cycles after the record is seen
 =============================  ==============================================
 
 These figures hold when no older record waits in the queue. A committed
-record's SRAM writes enter the write queue in the commit cycle and reach the
-macro one or more cycles later.
+record's SRAM words are written from the head of the record queue, from the
+cycle after the commit on, one word in each cycle that the port grants.
 
 Storage map
 -----------
@@ -1165,35 +1165,45 @@ corrects them, so a syndrome that names one of them is reported as
 uncorrectable. Single and double errors are handled as in a full word.
 
 The pc encoder also encodes ``RESET_VECTOR`` while reset is held, and the
-write-queue encoder also encodes the self-test pattern while the queue is
-empty.
+head-write encoder also encodes the self-test pattern while the head has no
+word to write.
 
 ``commit_pc_o`` and ``commit_count_o`` show the stored data bits of the pc and
 count words without correction. They are status outputs that nothing inside
 Kaslo-DCLS reads.
 
-No commit reads the SRAM, so a value still waiting in the write queue is never
-missed.
+No commit reads the SRAM, so a value still waiting at the head of the record
+queue is never missed.
 
-Write queue and SRAM port
--------------------------
+SRAM port
+---------
 
-Sealed SRAM writes pass through a write queue of 4 entries that takes up to
-three entries per cycle and writes one per cycle. A sealed record waits at the
-head of the record queue until the write queue has room for all its writes,
-counting an entry leaving in the same cycle. ``wq_high_o`` is registered and is high in the
-cycle after the write queue's next fill reaches 2 entries, after the record
-queue's next fill reaches 2 records, and during the reset fill. The gate
-withholds instruction read data toward core 0 in every cycle in which
-``wq_high_o`` is high, except a beat that it has already shown.
+The head of the record queue writes the sealed record's SRAM words straight
+to the macro, one word per cycle in which the port grants it, through one
+encoder. The words are written in the order listed below, and a sealed record
+without a word leaves the head in one cycle without a port access. The head
+word and its data are held until the port takes them.
+
+==================  ==================================  =====================
+Record              Words in order                      Port cycles
+==================  ==================================  =====================
+rd write only       GPR word                            1
+Table CSR only      CSR word                            1
+rd and table CSR    GPR word, then CSR word             2
+Trap entry          mepc, mcause, mtval                 3
+Any other           None                                0
+==================  ==================================  =====================
+
+``wq_high_o`` is registered and is high in the cycle after the record queue's
+next fill reaches 2 records, and during the reset fill. The gate withholds
+instruction read data toward core 0 in every cycle in which ``wq_high_o`` is
+high, except a beat that it has already shown.
 
 A store never waits for its write to be accepted, because a conforming core
 retires it no earlier than the cycle after acceptance. A record therefore
 waits for its seal only for its confirming record, for a trap entry's vector
 (one cycle) and, during replay, for the log to take a re-executed store. A
-sealed record waits at the head for room in the write queue. A trap entry's
-three writes need a write queue with at most one entry left, counting the one
-written in that cycle.
+sealed record waits at the head only for the SRAM port.
 
 The SRAM port serves one user per cycle in the order of the following table.
 
@@ -1204,12 +1214,12 @@ Priority  User                                Access
 2         Error injection, write and check    Write, then read
 3         Self-test check read                Read
 4         Restore read-out                    Read
-5         Write queue                         Write
-6         Scrub write-back                    Write, only with the queue empty
-7         Error injection, first read         Read, only with the queue empty
-8         Scrub read                          Read, only with the queue empty
-9         Self-test write                     Write, only with the queue
-                                              empty and no scrub in flight
+5         Head write of the record queue      Write
+6         Scrub write-back                    Write, only with no head word
+7         Error injection, first read         Read, only with no head word
+8         Scrub read                          Read, only with no head word
+9         Self-test write                     Write, only with no head word
+                                              and no scrub in flight
 ========  ==================================  ================================
 
 Read data is decoded and corrected in the cycle after the read and registered,
@@ -1218,16 +1228,13 @@ so a read issued in cycle k is available in cycle k+2.
 Queue depths
 ------------
 
-The write queue cannot overflow, because a sealed record waits for room in it. Its 4
-entries take the largest commit, a trap entry with three writes, while one
-earlier write is still waiting, so a trap entry waits at most one cycle for
-room behind any single commit. Its watermark only slows the cores, because
-the record queue holds every record that can arrive after either watermark.
-
-The record queue counts a sealed record until its writes leave the head. It
-is sized for sealing that is held for as long as records arrive, as during replay when a store waits for the log. Records then arrive
-until the retire-after-fetch rule of the core contract stops the cores. The
-terms of the bound are listed in the table below, counted from the first cycle
+The record queue counts a sealed record until its last word is written. The
+throttle therefore counts records that wait for the port as well as open
+ones, and the bound below does not depend on how fast the head writes. It
+is sized for sealing that is held for as long as records arrive, as during
+replay when a store waits for the log. Records then arrive until the
+retire-after-fetch rule of the core contract stops the cores. The terms of
+the bound are listed in the table below, counted from the first cycle
 *s* in which ``wq_high_o`` is high because the record queue holds 2 records.
 
 ==========================================  =======  =======
@@ -1372,10 +1379,10 @@ In the handshake cycle the unit writes the codeword of ``KSL_ST_ECC_PATTERN``
 (``0xA5C3_0F96``), with the bits of ``st_ecc_flip_i`` flipped, into word 62.
 It reads the word in the next cycle and gives the decoded result with
 ``st_ecc_done_o`` three cycles after the handshake. The write shares the
-write-queue encoder, and the read the one SRAM decoder.
+head-write encoder, and the read the one SRAM decoder.
 
 ``st_ecc_ready_o`` is high only in a cycle that no other user wants: the
-write queue is empty, no restore or injection is running, no scrub is
+head has no word to write, no restore or injection is running, no scrub is
 between its read and its write-back, and no scrub read waits. The read takes
 the next cycle ahead of the restore read-out, so nothing can reach word 62
 between the write and the read. A restore that starts during a check is
@@ -1401,9 +1408,10 @@ Items      ``rs_kind_o``             ``rs_addr_o``                     Data
 =========  ========================  ================================  ========
 
 The mstatus item carries the SRAM word with bits 3 (MIE), 7 (MPIE) and 12:11
-(MPP) taken from the flops. With an empty write queue the first item appears 4
-cycles after ``rs_start_i`` and the last 44 cycles after it. Each queued write
-adds one cycle.
+(MPP) taken from the flops. With no sealed record in the queue the first item
+appears 4 cycles after ``rs_start_i`` and the last 44 cycles after it. Each
+sealed record still in the queue adds one cycle per SRAM word, and one cycle
+if it writes none.
 
 Error reports
 -------------
@@ -1485,8 +1493,9 @@ Checker                         Properties
                                 commit only with its vector, record-queue
                                 bound, no record-queue overflow while at most
                                 ``RETIRE_AHEAD`` plus 3 records arrive in one
-                                stretch of ``wq_high_o``, write
-                                queue never overflows, watermark timing, one
+                                stretch of ``wq_high_o``, head word
+                                held until the port takes it and written
+                                with its codeword, watermark timing, one
                                 SRAM user per cycle, fill before any queue or
                                 restore access, atomic injection, scrub never
                                 reads words 62 and 63, self-test request held
@@ -1584,8 +1593,8 @@ Timing
 
 Cycle 0 is the cycle in which the trigger is high (``mm_valid_i`` in t+4 for
 a mismatch). The sequence below assumes that each core raises halt
-acknowledge three cycles after leaving reset, that the shadow write queue
-drains in two cycles, and that four 16-beat fetches are outstanding on a
+acknowledge three cycles after leaving reset, that the shadow state's sealed
+records are written in two cycles, and that four 16-beat fetches are outstanding on a
 memory that answers within 32 cycles.
 
 .. list-table::

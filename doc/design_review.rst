@@ -51,7 +51,7 @@ The findings are listed in the table below.
        value back with valid ECC, so a later rollback restores a stale
        register. Scrub also finds the self-test's planted double error.
      - high
-     - Write back only corrected words, cancel the write-back on a queue
+     - Write back only corrected words, cancel the write-back on a head
        write to the same word, and skip the self-test words.
      - ``shadow_r2_scrub_race``, ``shadow_r2_scrub_test_words``
    * - R3
@@ -197,9 +197,9 @@ The findings are listed in the table below.
        contract keeps the instruction port's RREADY high, so no beat shown
        before the throttle is taken after it. The checker asserts that a
        conforming core never overflows it. A record commits when it is
-       sealed, without waiting for the write queue, and its SRAM writes
-       follow from the head of the queue, also after a difference, so no
-       confirmed record is dropped for want of write-queue room.
+       sealed, without waiting for the SRAM port, and its SRAM words are
+       written from the head of the queue, also after a difference, so no
+       confirmed record is dropped for want of a port cycle.
      - ``shadow_r18_retire_ahead``, ``shadow_r18_overflow``,
        ``shadow_sealed_at_mismatch``
    * - R19
@@ -344,7 +344,7 @@ The findings are listed in the table below.
        and the correction check counts in ECC_STATUS.
      - high
      - The shadow state serves the self-test access only in SRAM cycles
-       that the write queue, the restore and scrub leave free. Scrub skips
+       that the head write, the restore and scrub leave free. Scrub skips
        words 62 and 63, and the answer goes to the self-test alone, never to
        ECC_STATUS or sources 3 and 4.
      - ``shadow_st_ecc``, ``shadow_r2_scrub_test_words``

@@ -364,8 +364,8 @@ older write that has not yet been answered by the system, merged into the
 data returned by memory. Read responses toward the core keep AXI same-ID
 order, including answers made inside Kaslo-DCLS (log replay, local SLVERR).
 At most four requests per port are outstanding. When the shadow state's
-record queue or write queue passes its watermark, instruction read data
-toward the cores is withheld, except a beat that has already been shown.
+record queue passes its watermark, instruction read data toward the cores
+is withheld, except a beat that has already been shown.
 
 Sequence numbers and the I/O log
 --------------------------------
@@ -992,8 +992,8 @@ Loopback         In the first idle cycle *r*. A loopback         The collector r
 The channels are the instruction port, data AW, data W and B, data AR and R,
 the retire port and the halt acknowledge, and a channel is idle as defined in
 the compare section of Kaslo-DCLS Microarchitecture. An ECC check waits for a
-free SRAM cycle, because the write queue, the restore read-out and scrub keep
-priority. Both waits are bounded, as given under Checks not run. The bit
+free SRAM cycle, because the shadow state's head write, the restore read-out
+and scrub keep priority. Both waits are bounded, as given under Checks not run. The bit
 position *p* is 0 after reset and steps by one, from 38 back to 0, at the
 end of every round. A loopback packet with another leaf's number does not
 end a loopback check, and one that arrives after its check was judged is
