@@ -159,6 +159,44 @@ two cycles after core 0. Its BUILD register reads ``0x0000_0132``. The
 triple build is specified in its own section below, where it differs from
 the dual build.
 
+Port timing
+-----------
+
+No output depends in the same cycle on an input of its own AXI4 or APB4
+interface, on ``rst_n``, or on ``irq_i`` and ``nmi_i``. Each such input is
+registered before it reaches an output, and the latencies that this adds are
+listed in the table below. Cycle 0 is the cycle in which the input changes.
+
+=======================================  ======================================
+Input event                              First cycle seen at the outputs
+=======================================  ======================================
+``rst_n`` sampled high after reset       1 (readies toward the cores and
+                                         PREADY), and 1 for ``c0_rst_n_o``
+``irq_i`` line changes                   1 at ``c0_irq_o`` and 3 at
+                                         ``c1_irq_o`` (1, 2 and 3 at cores 0,
+                                         1 and 2 in the triple build)
+``nmi_i`` rises                          1 at ``c0_nmi_o``, with the same
+                                         steps as the interrupt lines
+APB setup phase                          1 (PRDATA and PSLVERR of the access
+                                         phase, no wait state)
+=======================================  ======================================
+
+In the dual build the readies of core 0's data port are decided from
+registered state. A load's AR is accepted at the earliest in the cycle after it is first
+presented, and a store's AW and W are accepted together at the earliest in
+the cycle after both have been presented. The order of a load and a store
+comes from the valids of the previous cycle, never from AWVALID and WVALID
+of the same cycle. A load whose AR is presented while a store waits for its
+partner waits until the store is accepted. This relies on the contract rule
+that a load's AR and a store's AW or W are never first presented in the same
+cycle. A core that breaks the rule has its load taken first. In the triple
+build the readies toward core 0 come from the fill state of the input queues
+alone.
+
+No output depends in the same cycle on an input of another interface
+either. The system-side responses reach the cores through the gate's
+registers, so each port can use the whole of its fifth of the period.
+
 Core Interface Contract
 =======================
 
@@ -1084,8 +1122,14 @@ second copy inverted, and both copies are compared every cycle. A write to
 an unmapped address, to a read-only register, or to a P2 or injection
 register while locked is answered with PSLVERR and changes nothing. A read
 of an unmapped address returns 0 with PSLVERR. An address whose bits 1 and 0
-are not zero is unmapped. PREADY is high except while
-``rst_n`` is low.
+are not zero is unmapped. PREADY is low in reset and in the cycle in
+which ``rst_n`` is first sampled high, and high otherwise.
+
+Every access must have its setup phase, as APB4 requires. The address and
+direction are registered in the setup phase, and PRDATA and PSLVERR of the
+access phase come from that register, so an access completes in its first
+access-phase cycle. A status register is read as it stands in the access
+phase.
 
 Writing ``0x4B53_4C55`` and then ``0xB4AC_B3AA`` to KEY, in two consecutive
 KEY writes, unlocks. Any other KEY write locks again.
@@ -1251,19 +1295,35 @@ Reset
 ``rst_n`` resets every unit and is sampled at the rising edge of ``clk``.
 From the first edge at which it is sampled low until it is sampled high
 again, every valid and ready toward the cores and the system is low,
-``cN_rst_n_o`` is low, PREADY is low and no transfer is accepted. Payload
-fields and the interrupt lines toward a core are undefined while its
-``cN_rst_n_o`` is low, and a core in reset must ignore them. The
-configuration returns to its reset values and the lock closes. The fail-safe
-pair restarts toggling. In the first cycle in which ``rst_n`` is high every
-port may present a transfer. The readies toward the cores come from
-registers that are still low in that cycle, so a core's first handshake
-falls in the next cycle at the earliest, while an APB access completes in
-that cycle because PREADY follows ``rst_n``. Core 0 leaves reset in that
-cycle and core 1 two cycles later. Neither is halted. After reset the shadow state holds pc ``RESET_VECTOR`` and writes a zero
-codeword into every SRAM word, and instruction read data toward the cores is
-withheld until it has finished, so that the first instructions never run
-ahead of a shadow state that could not take their commits.
+``cN_rst_n_o`` is low, PREADY is low and no transfer is accepted. The
+readies and PREADY come from registers, so a transfer whose handshake falls
+on the edge at which ``rst_n`` is first sampled low is discarded by the
+reset. Every manager connected to the block must therefore be reset by the
+same ``rst_n``. Payload fields and the interrupt lines toward a core are
+undefined while its ``cN_rst_n_o`` is low, and a core in reset must ignore
+them. The configuration returns to its reset values and the lock closes.
+The fail-safe pair restarts toggling.
+
+The first cycles after reset are listed in the table below. Cycle 0 is the
+first cycle in which ``rst_n`` is high.
+
+=================================  ==========================================
+Event                              Cycle
+=================================  ==========================================
+Inputs may present a transfer      0
+Readies toward the cores and       1, the first cycle in which a handshake
+PREADY high                        can fall
+``c0_rst_n_o`` high                1 (2 and 3 at cores 1 and 2 in the triple
+                                   build)
+``c1_rst_n_o`` high, dual build    3
+First APB access completes         1, when its setup phase is cycle 0
+=================================  ==========================================
+
+Neither core is halted when it leaves reset. After reset the shadow state
+holds pc ``RESET_VECTOR`` and writes a zero codeword into every SRAM word,
+and instruction read data toward the cores is withheld until it has
+finished, so that the first instructions never run ahead of a shadow state
+that could not take their commits.
 
 A rollback's core reset affects only the cores and the core-side state of
 Kaslo-DCLS. While a core is held in its reset, the core-side ports accept no
