@@ -71,13 +71,28 @@ module ksl_fanout #(
   assign nmi_pending_o = nmi_pending_reg;
 
   // ---------------------------------------------------------------------------
+  // Interrupt lines
+  // ---------------------------------------------------------------------------
+  // The lines are registered before copy 0, so no pin reaches a core in the
+  // same cycle. Every copy sees them one cycle later and the skew is kept.
+  reg [`KSL_IRQ_N-1:0] irq_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_reg <= {`KSL_IRQ_N{1'b0}};
+    end else begin
+      irq_reg <= irq_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Copy 0
   // ---------------------------------------------------------------------------
   reg [WIDTH-1:0] lead_masked;
 
   always @(*) begin
     lead_masked                          = lead_i;
-    lead_masked[`KSL_CI_IRQ+:`KSL_IRQ_N] = irq_i & {`KSL_IRQ_N{~irq_mask_i}};
+    lead_masked[`KSL_CI_IRQ+:`KSL_IRQ_N] = irq_reg & {`KSL_IRQ_N{~irq_mask_i}};
     lead_masked[`KSL_CI_NMI]             = nmi_pending_reg & ~irq_mask_i;
   end
 

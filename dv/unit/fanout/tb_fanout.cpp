@@ -103,9 +103,9 @@ public:
         dut_->irq_mask_i = in.mask;
         dut_->eval();
 
-        // copy 0: the bundle with masked interrupts, no delay; its NMI field is the latch
+        // copy 0: the bundle with the registered, masked interrupts; its NMI field is the latch
         Bundle copy0 = in.lead;
-        copy0.set_field(kIrqField, in.mask ? 0 : in.irq);
+        copy0.set_field(kIrqField, in.mask ? 0 : irq_reg_);
         copy0.set_field(kNmiField, pending_ && !in.mask);
         if (reset_seen_) {
             check_.eq("nmi_pending_o", dut_->nmi_pending_o, pending_);
@@ -114,7 +114,8 @@ public:
             if (history_.size() >= 2) {
                 const auto& old = history_[history_.size() - 2];
                 bool idle = !old.second || !history_.back().second;
-                compare_copy(1, old.first, idle);
+                bool irq_known = irq_known_[irq_known_.size() - 2];
+                compare_copy(1, old.first, idle, irq_known);
             }
         }
 
@@ -123,8 +124,10 @@ public:
         if (!in.rst_n) {
             pending_ = false;
             nmi_prev_ = false;
+            irq_reg_ = 0;
             reset_seen_ = true;
         } else {
+            irq_reg_ = in.irq;
             if (set) {
                 pending_ = true;
                 nmi_sets++;
@@ -135,7 +138,10 @@ public:
         }
         last_nmi_ = in.nmi;
         history_.push_back({copy0, in.rst_n});
+        irq_known_.push_back(reset_edges_ > 0);
         if (history_.size() > 4) history_.pop_front();
+        if (irq_known_.size() > 4) irq_known_.pop_front();
+        if (!in.rst_n) reset_edges_++;
 
         dut_->clk = 1;
         dut_->eval();
@@ -146,8 +152,10 @@ public:
 
 private:
     // A copy taken in reset shows idle control bits and any payload.
-    void compare_copy(unsigned copy, const Bundle& expected, bool idle) {
+    // The interrupt register holds no defined value before the first reset edge.
+    void compare_copy(unsigned copy, const Bundle& expected, bool idle, bool irq_known = true) {
         for (unsigned f = 0; f < kFields.size(); f++) {
+            if (f == kIrqField && !irq_known) continue;
             uint64_t seen = 0;
             unsigned base = copy * kBundleBits + kFields[f].lo;
             if (kFields[f].width == 64) seen = get_bits(dut_->copy_o, base, 32) | (get_bits(dut_->copy_o, base + 32, 32) << 32);
@@ -165,6 +173,9 @@ private:
     Rng                          rng_;
     std::unique_ptr<Vksl_fanout> dut_;
     std::deque<std::pair<Bundle, bool>> history_;
+    uint64_t irq_reg_ = 0;
+    uint64_t reset_edges_ = 0;
+    std::deque<bool> irq_known_;
     bool pending_ = false, nmi_prev_ = false, last_nmi_ = false, reset_seen_ = false;
 };
 
