@@ -232,40 +232,61 @@ module ksl_config #(
   wire [3:0] unused_strobe = s_apb_pstrb;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire access = s_apb_psel & s_apb_penable & rst_n;
-  wire write_access = access & s_apb_pwrite;
+  // Address and direction are registered in every cycle before the access
+  // completes, so PRDATA and PSLVERR depend on no APB input of the same
+  // cycle. APB holds them stable from the setup phase on, so the access
+  // phase reads its own address without a wait state.
+  reg              ready_reg;
+  reg              setup_reg;
+  reg [ADDR_W-1:0] addr_reg;
+  reg              write_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_reg <= 1'b0;
+      setup_reg <= 1'b0;
+    end else begin
+      ready_reg <= 1'b1;
+      setup_reg <= s_apb_psel & ~(s_apb_penable & ready_reg);
+    end
+    addr_reg  <= s_apb_paddr;
+    write_reg <= s_apb_pwrite;
+  end
+
+  wire access = s_apb_psel & s_apb_penable & ready_reg;
+  wire write_access = access & write_reg;
   wire [31:0] write_data = s_apb_pwdata;
 
-  wire [P2_IDX_W:0] paddr_p2 = p2_index_of(s_apb_paddr);
+  wire [P2_IDX_W:0] paddr_p2 = p2_index_of(addr_reg);
   wire hit_p2 = paddr_p2[P2_IDX_W];
 
-  wire hit_id = (s_apb_paddr == `KSL_REG_ID);
-  wire hit_build = (s_apb_paddr == `KSL_REG_BUILD);
-  wire hit_key = (s_apb_paddr == `KSL_REG_KEY);
-  wire hit_lock = (s_apb_paddr == `KSL_REG_LOCK);
-  wire hit_wdg_service = (s_apb_paddr == `KSL_REG_WDG_SERVICE);
-  wire hit_sw_cmd = (s_apb_paddr == `KSL_REG_SW_CMD);
-  wire hit_inj_cmp = (s_apb_paddr == `KSL_REG_INJ_CMP);
-  wire hit_inj_ecc = (s_apb_paddr == `KSL_REG_INJ_ECC);
-  wire hit_inj_cfg = (s_apb_paddr == `KSL_REG_INJ_CFG);
-  wire hit_inj_alarm = (s_apb_paddr == `KSL_REG_INJ_ALARM);
-  wire hit_mm_status = (s_apb_paddr == `KSL_REG_MM_STATUS);
-  wire hit_rb_status = (s_apb_paddr == `KSL_REG_RB_STATUS);
-  wire hit_occ_status = (s_apb_paddr == `KSL_REG_OCC_STATUS);
-  wire hit_ecc_status = (s_apb_paddr == `KSL_REG_ECC_STATUS);
-  wire hit_ff_source = (s_apb_paddr == `KSL_REG_FF_SOURCE);
-  wire hit_ff_info = (s_apb_paddr == `KSL_REG_FF_INFO);
-  wire hit_fault_status = (s_apb_paddr == `KSL_REG_FAULT_STATUS);
-  wire hit_fault_clear = (s_apb_paddr == `KSL_REG_FAULT_CLEAR);
-  wire hit_src_int = (s_apb_paddr == `KSL_REG_SRC_INT);
-  wire hit_st_status = (s_apb_paddr == `KSL_REG_ST_STATUS);
-  wire hit_vote_status = (s_apb_paddr == `KSL_REG_VOTE_STATUS);
+  wire hit_id = (addr_reg == `KSL_REG_ID);
+  wire hit_build = (addr_reg == `KSL_REG_BUILD);
+  wire hit_key = (addr_reg == `KSL_REG_KEY);
+  wire hit_lock = (addr_reg == `KSL_REG_LOCK);
+  wire hit_wdg_service = (addr_reg == `KSL_REG_WDG_SERVICE);
+  wire hit_sw_cmd = (addr_reg == `KSL_REG_SW_CMD);
+  wire hit_inj_cmp = (addr_reg == `KSL_REG_INJ_CMP);
+  wire hit_inj_ecc = (addr_reg == `KSL_REG_INJ_ECC);
+  wire hit_inj_cfg = (addr_reg == `KSL_REG_INJ_CFG);
+  wire hit_inj_alarm = (addr_reg == `KSL_REG_INJ_ALARM);
+  wire hit_mm_status = (addr_reg == `KSL_REG_MM_STATUS);
+  wire hit_rb_status = (addr_reg == `KSL_REG_RB_STATUS);
+  wire hit_occ_status = (addr_reg == `KSL_REG_OCC_STATUS);
+  wire hit_ecc_status = (addr_reg == `KSL_REG_ECC_STATUS);
+  wire hit_ff_source = (addr_reg == `KSL_REG_FF_SOURCE);
+  wire hit_ff_info = (addr_reg == `KSL_REG_FF_INFO);
+  wire hit_fault_status = (addr_reg == `KSL_REG_FAULT_STATUS);
+  wire hit_fault_clear = (addr_reg == `KSL_REG_FAULT_CLEAR);
+  wire hit_src_int = (addr_reg == `KSL_REG_SRC_INT);
+  wire hit_st_status = (addr_reg == `KSL_REG_ST_STATUS);
+  wire hit_vote_status = (addr_reg == `KSL_REG_VOTE_STATUS);
   wire [EXT_WORDS-1:0] hit_src_ext;
 
   genvar gi;
   generate
     for (gi = 0; gi < EXT_WORDS; gi = gi + 1) begin : g_hit_ext
-      assign hit_src_ext[gi] = (s_apb_paddr == `KSL_REG_SRC_EXT0 + 4 * gi);
+      assign hit_src_ext[gi] = (addr_reg == `KSL_REG_SRC_EXT0 + 4 * gi);
     end
   endgenerate
 
@@ -301,14 +322,13 @@ module ksl_config #(
   // Error response
   // ===========================================================================
   wire needs_unlock = hit_p2 | hit_inj;
-  wire refused = ~mapped | (s_apb_pwrite & hit_read_only) |
-      (s_apb_pwrite & needs_unlock & ~unlocked_reg);
+  wire refused = ~mapped | (write_reg & hit_read_only) |
+      (write_reg & needs_unlock & ~unlocked_reg);
   wire write_ok = write_access & ~refused;
 
-  // PREADY follows the reset so that no transfer completes while the
-  // registers behind it are held in reset.
-  assign s_apb_pready  = rst_n;
-  assign s_apb_pslverr = access & refused;
+  // Every access phase follows its setup phase, in which setup_reg is set
+  assign s_apb_pready  = ready_reg;
+  assign s_apb_pslverr = setup_reg & refused;
 
   // ===========================================================================
   // Safety settings
@@ -473,7 +493,7 @@ module ksl_config #(
   wire [31:0] occ_status = {14'd0, rb_busy_i, replay_active_i, 4'd0, log_occ_i, 5'd0, hold_occ_i};
 
   always @(*) begin
-    case (s_apb_paddr)
+    case (addr_reg)
       `KSL_REG_ID:            status_read = `KSL_ID_VALUE;
       `KSL_REG_BUILD:         status_read = BUILD_VALUE;
       `KSL_REG_LOCK:          status_read = {31'd0, unlocked_reg};

@@ -23,6 +23,8 @@ module ksl_config_sva (
     input logic [   `KSL_P2_N*32-1:0] p2_true,
     input logic [   `KSL_P2_N*32-1:0] p2_inv,
     input logic                       hit_p2,
+    input logic                       setup_reg,
+    input logic [`KSL_APB_ADDR_W-1:0] addr_reg,
     input logic [               15:0] hb_period_o,
     input logic                       inj_alarm_valid_o
 );
@@ -62,8 +64,14 @@ module ksl_config_sva (
   a_access_once :
   assert property (s_apb_psel && s_apb_penable |=> !s_apb_penable);
 
+  // PREADY rises one cycle after the reset and never falls outside it
   a_ready_no_wait :
-  assert property (s_apb_pready);
+  assert property ($past(rst_n) |-> s_apb_pready);
+
+  // The access phase reads the address registered in its setup phase
+  a_access_registered :
+  assert property (s_apb_psel && s_apb_penable && s_apb_pready |->
+      setup_reg && (addr_reg == s_apb_paddr));
 
   a_slverr_access_only :
   assert property (s_apb_pslverr |-> s_apb_psel && s_apb_penable && s_apb_pready);

@@ -379,11 +379,13 @@ private:
         dut_->eval();
 
         last_ready_ = dut_->s_apb_pready;
+        // PREADY is a register, low from the first edge that samples rst_n low
         if (!rst_n) {
-            check_.eq("pready in reset", dut_->s_apb_pready, 0);
+            if (in_reset_) check_.eq("pready in reset", dut_->s_apb_pready, 0);
         } else if (since_reset_ >= 0) {
             check_outputs();
-            check_.eq("pready out of reset", dut_->s_apb_pready, 1);
+            // PREADY rises one cycle after the reset ends
+            check_.eq("pready out of reset", dut_->s_apb_pready, since_reset_ >= 1);
         }
 
         if (rst_n && since_reset_ >= 0) {
@@ -421,6 +423,7 @@ private:
         dut_->eval();
         check_.tick();
         pending_ = rst_n ? next : Pulses{};
+        in_reset_ = !rst_n;
         if (rst_n) since_reset_++;
         model_.now++;
     }
@@ -482,6 +485,7 @@ private:
     bool                         last_ready_ = false;
     unsigned                     strobe_ = 0xF, prot_ = 0;
     int64_t                      since_reset_ = -1;
+    bool                         in_reset_ = false;
 };
 
 // -----------------------------------------------------------------------------
