@@ -210,9 +210,10 @@ module ksl_commit_gate (
   // so freeze_i is ignored in the resume cycle and the one after.
   assign freeze_start = mm_valid_i || (freeze_i && !resume_i && !resume_d1_reg);
 
-  // Readies fall in the first cycle of a reset, before the registers clear.
+  // Readies come from the registered out-of-reset state, never from rst_n
+  // itself. A handshake on the first edge of a reset is discarded by it.
   wire enable;
-  assign enable = enable_reg && rst_n;
+  assign enable = enable_reg;
   assign frozen = frozen_reg || freeze_start;
 
   always @(posedge clk) begin
@@ -247,8 +248,10 @@ module ksl_commit_gate (
   // ---------------------------------------------------------------------------
   reg                       ar_wait_reg;
   reg                       write_wait_reg;
+  reg                       aw_wait_reg;
+  reg                       w_wait_reg;
   reg                       write_older_reg;
-  reg                       write_older;
+  wire                      write_first;
   reg                       sink_reg;
   reg  [    `KSL_LEN_W-1:0] sink_count_reg;
   reg  [     `KSL_ID_W-1:0] sink_id_reg;
@@ -275,17 +278,12 @@ module ksl_commit_gate (
 
   assign write_present = s_data_awvalid || s_data_wvalid;
 
-  always @(*) begin
-    if (ar_wait_reg && write_wait_reg) begin
-      write_older = write_older_reg;
-    end else if (write_wait_reg) begin
-      write_older = 1'b1;
-    end else if (ar_wait_reg) begin
-      write_older = 1'b0;
-    end else begin
-      write_older = 1'b1;
-    end
-  end
+  // The order of a load and a store comes from the valids of the previous
+  // cycle, so ARREADY never depends on AWVALID or WVALID. A store that waits
+  // for its partner keeps every younger load out. The core contract never
+  // presents a load and a store first in the same cycle, and if a core does,
+  // the load goes first.
+  assign write_first = write_wait_reg && (!ar_wait_reg || write_older_reg);
 
   // ---------------------------------------------------------------------------
   // Data port classification
@@ -301,7 +299,7 @@ module ksl_commit_gate (
   wire                    aw_normal_region;
   wire                    aw_legal;
 
-  assign class_addr = (write_present && write_older) ? s_data_awaddr[`KSL_ADDR_W-1:12] :
+  assign class_addr = (write_first || !s_data_arvalid) ? s_data_awaddr[`KSL_ADDR_W-1:12] :
       s_data_araddr[`KSL_ADDR_W-1:12];
   assign normal_region = in_window(class_addr, win_base_i, win_mask_i);
 
@@ -318,17 +316,20 @@ module ksl_commit_gate (
   assign accept_open = enable && !frozen && !core_flush_i && !sink_reg;
 
   // A normal read waits while an older read with its ID is still held.
-  assign read_ok = accept_open && !(write_present && write_older) && !reads_full &&
+  assign read_ok = accept_open && !write_first && !reads_full &&
       (ar_direct ? (issue_space && !held_read_ids[s_data_arid]) : !hold_full);
-  assign write_ok = accept_open && s_data_awvalid && s_data_wvalid &&
-      !(s_data_arvalid && !write_older) && !hold_full && bq_space;
+  // A store is taken once both halves have waited a cycle, so AWREADY and
+  // WREADY depend on no valid of the same cycle. AXI keeps both valids high
+  // until the handshake.
+  assign write_ok = accept_open && aw_wait_reg && w_wait_reg && write_first &&
+      !hold_full && bq_space;
 
   assign s_data_arready = read_ok;
   assign s_data_awready = write_ok;
   assign s_data_wready = write_ok || (sink_reg && enable && !frozen && !core_flush_i);
 
   assign ar_handshake = s_data_arvalid && read_ok;
-  assign write_handshake = write_ok;
+  assign write_handshake = write_ok && s_data_awvalid && s_data_wvalid;
   assign sink_handshake = sink_reg && s_data_wvalid && s_data_wready;
   assign sink_last = sink_handshake && (s_data_wlast || (sink_count_reg == 8'd1));
 
@@ -337,15 +338,21 @@ module ksl_commit_gate (
   wire burst_done;
   assign burst_done = (s_data_awlen == {`KSL_LEN_W{1'b0}}) || s_data_wlast;
 
+  // The order is kept through a freeze, because requests that wait across
+  // it are still older than anything the core presents afterwards.
   always @(posedge clk) begin
-    if (!rst_n || core_flush_i || frozen) begin
+    if (!rst_n || core_flush_i) begin
       ar_wait_reg     <= 1'b0;
       write_wait_reg  <= 1'b0;
+      aw_wait_reg     <= 1'b0;
+      w_wait_reg      <= 1'b0;
       write_older_reg <= 1'b0;
     end else begin
       ar_wait_reg     <= s_data_arvalid && !ar_handshake;
       write_wait_reg  <= write_present && !write_handshake && !sink_reg;
-      write_older_reg <= write_older;
+      aw_wait_reg     <= s_data_awvalid && !write_handshake && !sink_reg;
+      w_wait_reg      <= s_data_wvalid && !write_handshake && !sink_reg;
+      write_older_reg <= write_first;
     end
   end
 
