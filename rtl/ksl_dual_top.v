@@ -589,9 +589,21 @@ module ksl_dual_top #(
   // ===========================================================================
   // Core input bundle, leading copy
   // ===========================================================================
+  // The cores leave reset one cycle after rst_n rises, from a register, so
+  // that no core reset output follows the reset pin in the same cycle.
+  reg core_run_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      core_run_reg <= 1'b0;
+    end else begin
+      core_run_reg <= 1'b1;
+    end
+  end
+
   // IRQ and NMI fields are filled in by the fan-out
   assign lead_in = {
-    rst_n & ~seq_core_rst,
+    core_run_reg & ~seq_core_rst,
     1'b0,
     {`KSL_IRQ_N{1'b0}},
     seq_resume,

@@ -128,7 +128,18 @@ module ksl_gate_skid (
   wire             aw_ready;
   wire             w_ready;
 
-  assign open = rst_n & ~hold_i;
+  // Out of reset, registered so that no ready follows rst_n in the same cycle
+  reg run_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg <= 1'b0;
+    end else begin
+      run_reg <= 1'b1;
+    end
+  end
+
+  assign open = run_reg & ~hold_i;
 
   assign instr_claimed = {1'b0, instr_count} + {{PTR_W{1'b0}}, instr_given_reg[0]}
                        + {{PTR_W{1'b0}}, instr_given_reg[1]};

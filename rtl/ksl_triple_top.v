@@ -753,7 +753,19 @@ module ksl_triple_top #(
   // ===========================================================================
   // IRQ and NMI fields are filled in by the fan-out. The request readies and
   // the write response come from the input queues, the read data from the gate.
-  assign lead_rst_n = rst_n & ~rst_core_rst;
+  // The cores leave reset one cycle after rst_n rises, from a register, so
+  // that no core reset output follows the reset pin in the same cycle.
+  reg core_run_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      core_run_reg <= 1'b0;
+    end else begin
+      core_run_reg <= 1'b1;
+    end
+  end
+
+  assign lead_rst_n = core_run_reg & ~rst_core_rst;
 
   assign lead_in = {
     lead_rst_n,
