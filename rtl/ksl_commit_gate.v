@@ -299,12 +299,36 @@ module ksl_commit_gate (
   wire                    aw_normal_region;
   wire                    aw_legal;
 
-  assign class_addr = (write_first || !s_data_arvalid) ? s_data_awaddr[`KSL_ADDR_W-1:12] :
+  assign class_addr = write_ok ? s_data_awaddr[`KSL_ADDR_W-1:12] :
       s_data_araddr[`KSL_ADDR_W-1:12];
   assign normal_region = in_window(class_addr, win_base_i, win_mask_i);
 
-  assign ar_normal_region = normal_region;
-  assign ar_legal = (s_data_arlen == {`KSL_LEN_W{1'b0}}) && (s_data_arsize <= 3'd2);
+  // A read is classified in the cycles before it is taken, so ARREADY depends
+  // on no AR field of the same cycle. AXI keeps the fields stable while
+  // ARVALID waits, and a cycle that takes a store leaves the class as it was.
+  reg                  ar_known_reg;
+  reg                  ar_region_reg;
+  reg                  ar_legal_reg;
+  reg  [`KSL_ID_W-1:0] ar_id_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || core_flush_i) begin
+      ar_known_reg  <= 1'b0;
+      ar_region_reg <= 1'b0;
+      ar_legal_reg  <= 1'b0;
+      ar_id_reg     <= {`KSL_ID_W{1'b0}};
+    end else begin
+      ar_known_reg <= s_data_arvalid && !ar_handshake && (ar_known_reg || !write_ok);
+      if (!write_ok) begin
+        ar_region_reg <= normal_region;
+        ar_legal_reg  <= (s_data_arlen == {`KSL_LEN_W{1'b0}}) && (s_data_arsize <= 3'd2);
+        ar_id_reg     <= s_data_arid;
+      end
+    end
+  end
+
+  assign ar_normal_region = ar_region_reg;
+  assign ar_legal = ar_legal_reg;
   assign ar_normal = ar_normal_region && ar_legal;
 
   // During replay every read waits for the compare and the log's answer,
@@ -316,8 +340,8 @@ module ksl_commit_gate (
   assign accept_open = enable && !frozen && !core_flush_i && !sink_reg;
 
   // A normal read waits while an older read with its ID is still held.
-  assign read_ok = accept_open && !write_first && !reads_full &&
-      (ar_direct ? (issue_space && !held_read_ids[s_data_arid]) : !hold_full);
+  assign read_ok = accept_open && ar_known_reg && !write_first && !reads_full &&
+      (ar_direct ? (issue_space && !held_read_ids[ar_id_reg]) : !hold_full);
   // A store is taken once both halves have waited a cycle, so AWREADY and
   // WREADY depend on no valid of the same cycle. AXI keeps both valids high
   // until the handshake.

@@ -264,6 +264,14 @@ module ksl_commit_gate_sva (
   a_s_write_order :
   assert property (@(posedge clk) disable iff (!rst_n) write_older_reg |-> !s_ar_hs);
 
+  // Readies are decided from the valids of earlier cycles
+  a_s_ar_waited :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen_reg)
+      s_data_arready |-> $past(s_data_arvalid && !s_data_arready));
+  a_s_write_waited :
+  assert property (@(posedge clk) disable iff (!rst_n || reset_seen_reg)
+      s_data_awready |-> $past(s_data_awvalid && s_data_wvalid && !s_data_awready));
+
   // responses in acceptance order, which keeps same-ID order
   a_s_r_order :
   assert property (@(posedge clk) disable iff (!rst_n || frozen || core_flush_i)
