@@ -150,7 +150,8 @@ The two builds use the parameters below.
      - 2
      - ``(COPIES - 1) * STEP`` stages of ``KSL_CI_W`` (267) bits
 
-Copy 0 carries the interrupt lines as ``irq_i & ~irq_mask_i`` and the NMI as
+Copy 0 carries the interrupt lines, registered once, as
+``irq_reg & ~irq_mask_i`` and the NMI as
 the pending NMI flag gated by ``~irq_mask_i``. The I/O log holds
 ``irq_mask_i`` high during replay, so a replayed stretch of code sees the same
 interrupts as the first execution. The interrupt and NMI fields of
@@ -489,12 +490,16 @@ Module                    Content
 Request classes
 ---------------
 
-Every request of core 0 is classified in the cycle it is accepted. An address
+Every fetch and every store of core 0 is classified in the cycle it is
+accepted, and a load in the cycles before it is accepted. An address
 is normal memory when some window ``n`` has its enable bit set and
 ``(addr & mask) == (base & mask)`` over bits [31:12]. Any other data address is
 device region. The instruction port is classified by the same windows. On the
-data port only the older of the two channels can be accepted in a cycle, so one
-window check is made on that channel's address.
+data port one window check serves both channels. It is made on AWADDR in a
+cycle that accepts a store and on ARADDR otherwise, and its result for the
+waiting load is registered with the load's legal shape and ARID. A load is
+accepted only once its class has been registered, so ARREADY depends on no AR
+field of the same cycle. AXI keeps those fields stable while ARVALID waits.
 
 A data read has a legal shape when ARLEN is 0 and ARSIZE is at most 2. A data
 write has a legal shape when AWLEN is 0 and AWSIZE is at most 2. A fetch has a
@@ -550,16 +555,21 @@ Data-port acceptance
 
 Data requests are accepted strictly in the order in which they were first
 presented. A store's AW and W are accepted together in one cycle, so AWREADY
-and WREADY are asserted together and only while both valids are high. While an
-older request waits, the ready of the younger channel is held low. This covers
-an AW or W waiting for its partner, which therefore blocks a younger load. The
-core contract guarantees that a load's AR and a store's AW or W are never first
-presented in the same cycle. If they are, the write is treated as older.
+and WREADY are asserted together, and only in a cycle after the one in which
+both valids were high. Every ready is decided from registers that hold the
+valids of the previous cycle and their order. While an older request waits,
+the ready of the younger channel is held low. This covers an AW or W waiting
+for its partner, which therefore blocks a younger load. The core contract
+guarantees that a load's AR and a store's AW or W are never first presented in
+the same cycle. If they are, the load is treated as older. The order is kept
+through a freeze and cleared by a core flush.
 
 Every ready and valid of the gate, on both sides, is low from the first clock
 edge that samples ``rst_n`` low up to the first edge that samples it high
-again, so the readies rise one cycle after ``rst_n`` does. The core-side
-readies also fall in the cycle in which ``rst_n`` is low but not yet sampled.
+again, so the readies rise one cycle after ``rst_n`` does. The readies come
+from the registered enable alone and never from ``rst_n`` itself, so a
+handshake on the first edge that samples ``rst_n`` low is discarded by the
+reset.
 
 At most one data request is accepted per cycle. Each accepted request gets the
 next 8-bit sequence number, which ``next_seq_o`` shows. Sequence numbers are
@@ -2658,9 +2668,12 @@ toward the other units carries the true copy.
 APB access
 ----------
 
-The unit inserts no wait states. PREADY equals ``rst_n``, so an access whose
-access phase falls in a reset cycle waits until the first cycle after reset
-and completes there. Every register is written whole, and PSTRB and PPROT
+The unit inserts no wait states. PADDR and PWRITE are registered in every
+cycle, and the setup phase is marked by a registered flag, so the decode, the
+read multiplexer and PSLVERR of the access phase work from the registered
+address and no APB output depends on an APB input of the same cycle. PREADY
+is a register that is low in reset and rises one cycle after ``rst_n``, so an
+access whose access phase falls in that cycle waits one cycle. Every register is written whole, and PSTRB and PPROT
 are not checked. An access to an address whose bits [1:0] are not 0 is
 treated as unmapped.
 
