@@ -75,14 +75,12 @@ module ksl_fanout #(
   // ---------------------------------------------------------------------------
   // The lines are registered before copy 0, so no pin reaches a core in the
   // same cycle. Every copy sees them one cycle later and the skew is kept.
+  // The register is payload and carries no reset, because a core ignores its
+  // interrupt lines while its own reset is low.
   reg [`KSL_IRQ_N-1:0] irq_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      irq_reg <= {`KSL_IRQ_N{1'b0}};
-    end else begin
-      irq_reg <= irq_i;
-    end
+    irq_reg <= irq_i;
   end
 
   // ---------------------------------------------------------------------------

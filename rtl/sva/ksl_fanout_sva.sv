@@ -75,8 +75,7 @@ module ksl_fanout_sva #(
 
   a_copy0_irq :
   assert property (@(posedge clk) disable iff (!rst_n)
-    copy0[`KSL_CI_IRQ+:`KSL_IRQ_N] ==
-      ((irq_mask_i || warm_reg == 32'd0) ? {`KSL_IRQ_N{1'b0}} : $past(irq_i)))
+    copy0[`KSL_CI_IRQ+:`KSL_IRQ_N] == (irq_mask_i ? {`KSL_IRQ_N{1'b0}} : $past(irq_i)))
   else $error("copy 0 interrupt lines not masked as required");
 
   a_copy0_nmi :

@@ -121,13 +121,12 @@ public:
 
         // NMI latch and edge detector
         bool set = (in.nmi && !nmi_prev_) || in.react;
+        irq_reg_ = in.irq;
         if (!in.rst_n) {
             pending_ = false;
             nmi_prev_ = false;
-            irq_reg_ = 0;
             reset_seen_ = true;
         } else {
-            irq_reg_ = in.irq;
             if (set) {
                 pending_ = true;
                 nmi_sets++;
@@ -138,10 +137,10 @@ public:
         }
         last_nmi_ = in.nmi;
         history_.push_back({copy0, in.rst_n});
-        irq_known_.push_back(reset_edges_ > 0);
+        irq_known_.push_back(edges_ > 0);
         if (history_.size() > 4) history_.pop_front();
         if (irq_known_.size() > 4) irq_known_.pop_front();
-        if (!in.rst_n) reset_edges_++;
+        edges_++;
 
         dut_->clk = 1;
         dut_->eval();
@@ -152,7 +151,7 @@ public:
 
 private:
     // A copy taken in reset shows idle control bits and any payload.
-    // The interrupt register holds no defined value before the first reset edge.
+    // The interrupt register carries no reset and is undefined before the first edge.
     void compare_copy(unsigned copy, const Bundle& expected, bool idle, bool irq_known = true) {
         for (unsigned f = 0; f < kFields.size(); f++) {
             if (f == kIrqField && !irq_known) continue;
@@ -174,7 +173,7 @@ private:
     std::unique_ptr<Vksl_fanout> dut_;
     std::deque<std::pair<Bundle, bool>> history_;
     uint64_t irq_reg_ = 0;
-    uint64_t reset_edges_ = 0;
+    uint64_t edges_ = 0;
     std::deque<bool> irq_known_;
     bool pending_ = false, nmi_prev_ = false, last_nmi_ = false, reset_seen_ = false;
 };
