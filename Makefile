@@ -98,10 +98,15 @@ model:
 # -----------------------------------------------------------------------------
 # Synthesis of the dual build
 # -----------------------------------------------------------------------------
+# No output may depend combinationally on an input, so the run fails when
+# io_paths.txt lists a path.
 synth:
 	mkdir -p $(BUILD_ABS)/syn
 	BUILD=$(BUILD_ABS)/syn yosys -l $(BUILD_ABS)/syn/synth.log -c syn/synth.tcl
 	BUILD=$(BUILD_ABS)/syn sta -exit syn/sta.tcl | tee $(BUILD_ABS)/syn/sta.log
+	BUILD=$(BUILD_ABS)/syn yosys -q -l $(BUILD_ABS)/syn/io_paths.log -c syn/io_paths.tcl
+	@if [ -s $(BUILD_ABS)/syn/io_paths.txt ]; then cat $(BUILD_ABS)/syn/io_paths.txt; \
+	  echo "combinational input-to-output paths found"; exit 1; fi
 
 # -----------------------------------------------------------------------------
 # Layout with the OpenROAD flow, outside CI
