@@ -196,6 +196,8 @@ alone.
 No output depends in the same cycle on an input of another interface
 either. The system-side responses reach the cores through the gate's
 registers, so each port can use the whole of its fifth of the period.
+``make synth`` lists every combinational path from an input port to an
+output port of the synthesized netlist and fails if there is one.
 
 Core Interface Contract
 =======================
