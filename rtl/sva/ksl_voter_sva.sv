@@ -299,6 +299,7 @@ module ksl_gate_skid_sva (
     input wire        rst_n,
     input wire        flush_i,
     input wire        hold_i,
+    input wire        run_reg,
     input wire        lead_instr_arready_o,
     input wire        lead_data_awready_o,
     input wire        lead_data_wready_o,
@@ -442,11 +443,19 @@ module ksl_gate_skid_sva (
   ))
   else $error("posted response without a completed write");
 
+  // Readies come from a register, so they fall from the first edge that
+  // samples rst_n low
   a_ready_hold :
   assert property (@(posedge clk)
-    (hold_i || !rst_n) |->
+    (hold_i || !run_reg) |->
       !(lead_instr_arready_o || lead_data_arready_o || lead_data_awready_o || lead_data_wready_o))
   else $error("ready toward core 0 while held or in reset");
+
+  a_ready_reset :
+  assert property (@(posedge clk)
+    !rst_n |=>
+      !(lead_instr_arready_o || lead_data_arready_o || lead_data_awready_o || lead_data_wready_o))
+  else $error("ready toward core 0 after an edge in reset");
 
   // Gate side handshakes
   a_instr_stable :
@@ -488,6 +497,7 @@ bind ksl_gate_skid ksl_gate_skid_sva u_ksl_gate_skid_sva (
     .rst_n               (rst_n),
     .flush_i             (flush_i),
     .hold_i              (hold_i),
+    .run_reg             (run_reg),
     .lead_instr_arready_o(lead_instr_arready_o),
     .lead_data_awready_o (lead_data_awready_o),
     .lead_data_wready_o  (lead_data_wready_o),
