@@ -1252,12 +1252,17 @@ void top_irq_at_mismatch(const std::string& dir, TestResult& result) {
     const char* symbol;
     int offset;
     UpsetTarget target;
-  } cases[] = {{"msip_read", "irq_enable", -1, UpsetTarget::RETIRE_RD_DATA},
-               {"enable_csr", "irq_enable", 0, UpsetTarget::RETIRE_CSR_DATA},
-               {"handler_first", "trap_entry", 0, UpsetTarget::RETIRE_RD_DATA}};
+    bool paced;
+  } cases[] = {{"msip_read", "irq_enable", -1, UpsetTarget::RETIRE_RD_DATA, true},
+               {"enable_csr", "irq_enable", 0, UpsetTarget::RETIRE_CSR_DATA, false},
+               {"handler_first", "trap_entry", 0, UpsetTarget::RETIRE_RD_DATA, false}};
   for (const auto& item : cases) {
     Scenario scenario{item.label, base_config(dir, "irq", 51)};
     scenario.rollbacks = 1;
+    // The entry comes two records after the msip read, and a differing read puts core 0 in reset five cycles
+    // after core 0 presented it. Random delays per instruction can push the entry past that reset, so the
+    // stand-ins run without them in this case.
+    if (item.paced) scenario.config.core.max_delay = 0;
     auto entry_cycle = std::make_shared<uint64_t>(0);
     const char* label = item.symbol;
     int offset = item.offset;
