@@ -338,8 +338,8 @@ module ksl_log_once (
     if (rst_n && !first_reg) begin
       // pointers and replay window
       i_count : assert (u_log.count_reg <= CNT_W'(DEPTH));
-      i_head : assert (u_log.head_reg < IDX_W'(DEPTH));
-      i_tail : assert (u_log.tail_reg < IDX_W'(DEPTH));
+      i_head : assert ({1'b0, u_log.head_reg} < (IDX_W + 1)'(DEPTH));
+      i_tail : assert ({1'b0, u_log.tail_reg} < (IDX_W + 1)'(DEPTH));
       i_tail_count :
       assert (from_head(u_log.tail_reg) ==
               ((u_log.count_reg == CNT_W'(DEPTH)) ? '0 : (IDX_W + 1)'(u_log.count_reg)));
@@ -375,7 +375,7 @@ module ksl_log_once (
       i_track_valid : assert (!track_live_reg || track_valid_reg);
       i_due_live : assert (!replay_due_reg || track_live_reg);
       if (track_live_reg) begin
-        i_track_index : assert (track_idx_reg < IDX_W'(DEPTH));
+        i_track_index : assert ({1'b0, track_idx_reg} < (IDX_W + 1)'(DEPTH));
         i_track_in_log : assert (track_offset < (IDX_W + 1)'(u_log.count_reg));
         i_track_seq : assert (u_log.entry_seq[track_idx_reg] == track_seq_reg);
         i_track_kind : assert (u_log.entry_kind[track_idx_reg] == track_kind_reg);

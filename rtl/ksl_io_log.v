@@ -115,8 +115,9 @@ module ksl_io_log (
   // ---------------------------------------------------------------------------
   // Replay entry
   // ---------------------------------------------------------------------------
-  // The depth is not a power of two, so the offset wraps explicitly.
-  wire [IDX_W:0] replay_sum = {1'b0, head_reg} + {{(IDX_W + 1 - CNT_W) {1'b0}}, replay_at_reg};
+  // The offset is below the depth while replay is active, so its low bits
+  // suffice. A depth that is not a power of two wraps explicitly.
+  wire [IDX_W:0] replay_sum = {1'b0, head_reg} + {1'b0, replay_at_reg[IDX_W-1:0]};
   wire replay_wraps = (replay_sum >= DEPTH[IDX_W:0]);
   wire [IDX_W-1:0] replay_idx = replay_wraps ? replay_sum[IDX_W-1:0] - DEPTH[IDX_W-1:0] :
                                                replay_sum[IDX_W-1:0];
@@ -280,7 +281,6 @@ module ksl_io_log (
       wire response = resp_valid_i && (resp_idx_i == g[IDX_W-1:0]);
       wire request_clk;
       wire data_clk;
-      wire response_clk;
 
       ksl_clock_gate u_request_gate (
           .clk_i(clk),
@@ -292,12 +292,6 @@ module ksl_io_log (
           .clk_i(clk),
           .en_i (request || response),
           .clk_o(data_clk)
-      );
-
-      ksl_clock_gate u_response_gate (
-          .clk_i(clk),
-          .en_i (response),
-          .clk_o(response_clk)
       );
 
       reg [SEQ_W-1:0] seq_reg;
@@ -316,11 +310,10 @@ module ksl_io_log (
         strb_reg <= strb_i;
       end
 
+      // A push loads an unused response code, which the read's response
+      // replaces before rq_done_o rises. A write never reads it.
       always @(posedge data_clk) begin
-        data_reg <= data_in;
-      end
-
-      always @(posedge response_clk) begin
+        data_reg  <= data_in;
         rresp_reg <= resp_resp_i;
       end
 

@@ -40,11 +40,10 @@
 `define KSL_OUTSTANDING     4
 `define KSL_HOLD_DEPTH      4
 `define KSL_HOLD_IDX_W      2
-// The log depth is the bound of the I/O log section of the microarchitecture:
-// four requests accepted and not retired, plus the six records that the
-// shadow state's record queue can hold uncommitted.
-`define KSL_LOG_DEPTH       10
-`define KSL_LOG_PTR_W       4
+// The log depth covers the bound of the I/O log section of the
+// microarchitecture, with room for a second trap entry, and is a power of two.
+`define KSL_LOG_DEPTH       8
+`define KSL_LOG_PTR_W       3
 // Log occupancy field of OCC_STATUS, [KSL_LOG_IDX_W:0]
 `define KSL_LOG_IDX_W       3
 `define KSL_SEQ_W           8

@@ -103,7 +103,7 @@ module ksl_io_log_sva (
 
   a_response_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   resp_valid_i |-> resp_offset < {1'b0, count_reg});
+                   resp_valid_i |-> int'(resp_offset) < int'(count_reg));
 
   // ---------------------------------------------------------------------------
   // Replay

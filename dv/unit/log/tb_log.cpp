@@ -6,9 +6,8 @@
 
 #include <deque>
 
-// Depth of the log derivation: four requests accepted and not retired, and
-// six records held uncommitted in the shadow state's record queue.
-static const unsigned kDepth = 10;
+// KSL_LOG_DEPTH, the depth of the log
+static const unsigned kDepth = 8;
 
 // Sequence numbers wrap at 256 and compare within a window of 128.
 static bool seq_older(unsigned a, unsigned b) {
