@@ -872,7 +872,7 @@ I/O log
 Recording
 ---------
 
-The log is a FIFO of ``KSL_LOG_DEPTH`` (10) entries in sequence-number order.
+The log is a FIFO of ``KSL_LOG_DEPTH`` (8) entries in sequence-number order.
 The gate raises ``push_i`` for a write or device read that is ready to leave
 for the system with a sequence number that has not committed, and the entry is
 written, and the access released, in a cycle in which ``ready_o`` is also high.
@@ -881,7 +881,7 @@ written, and the access released, in a cycle in which ``ready_o`` is also high.
 the first cycle in which ``rst_n`` is high again. The response cycle is
 excluded because the request and the response share one data input of the
 entries. The entry index is ``push_idx_o`` in the same cycle. Indices run from 0
-to 9 and wrap explicitly, because the depth is not a power of two. A logged
+to 7. A logged
 read's response is written by index from ``resp_valid_i``, also while the gate
 is frozen, and marks the entry as arrived.
 
@@ -908,42 +908,69 @@ rresp     2       Response code of the logged response
 The AXI ID is not stored, because a replayed read is answered with the ID of
 its re-executed request. A write has no response data and a read has no write
 data, so one data field serves both. ``resp_valid_i`` must therefore name a
-read entry. Each entry loads through three clock gates, for the request
-fields, the data field and the response code.
+read entry. Each entry loads through two clock gates, one for the request
+fields and one for the data field and response code. A push loads an unused
+response code, which a read's response replaces before the entry is marked
+arrived, and a write never reads it.
 
 Depth
 -----
 
-The depth equals the bound derived below on the entries that cores keeping
-the core contract can leave in the log. An entry is counted from the cycle after its
-push to the cycle in which the count of committed memory instructions passes
-its sequence number, which is one cycle after its commit. The two latencies
-that the bound rests on are given below, for a request accepted, or a record
-retired by core 0, in cycle *t*.
+An entry is counted from the cycle after its push to the cycle in which
+``commit_mem_count_i`` passes its sequence number. The latencies that the
+count rests on are given below, for a data request accepted, or a record
+retired, by core 0 in cycle *t*.
 
-==========================================  ============  ======================
-Event                                       Cycle         Source
-==========================================  ============  ======================
-Earliest push of a write or device read     *t+4*         Compare result
-                                                          registered in *t+4*
-Entry first counted                         *t+5*
-Record seen by the shadow state             *t+3*         Data Path Timing
-Record held in the record queue             from *t+4*
-==========================================  ============  ======================
+=========================================  =================  =======================
+Event                                      Cycle              Source
+=========================================  =================  =======================
+Earliest push of a write or device read    *t+4*              Compare result
+                                                              registered in *t+4*
+Entry first counted                        *t+5*
+Record seen by the shadow state            *t+3*              Data Path Timing
+Record sealed, at the earliest             Arrival of the     Seal point
+                                           next record
+Count passes the sequence number           Seal plus 1        Registered count
+Entry leaves the log                       Same cycle         Head compared with
+                                                              the count
+=========================================  =================  =======================
 
-The entries that a conforming core can leave in the log are the released
-logged accesses whose records are not yet sealed. The shadow state counts
-them in its section, Log entries held by a conforming core, and finds 9.
-The log frees an entry one cycle after the sealed count passes its sequence
-number, which adds one entry, so ``KSL_LOG_DEPTH`` is 10. A record waits for
-the seal only for its next pc, a store's acceptance and a trap entry's vector,
-never for the shadow state's SRAM port, so a stalled port does not hold log
-entries. The count is conservative, because its first two terms
-overlap. A tighter count would lower the depth.
+An entry is therefore in the log in cycle *c* only if its request was
+accepted by cycle *c-5* and, when no seal is delayed, the record after its
+own retires in cycle *c-4* or later. The entries that can meet both
+conditions are counted in the table below. The first two terms are disjoint,
+because the first counts records retired after cycle *c-5* and the second a
+record retired by then.
 
-The testbench stand-ins retire a device load only after its answer, so the
-top-level tests reach an occupancy of 5 (``make test``,
-``top_model_log_full`` and ``top_outstanding_rollback_time``).
+==============================================  =======
+Term                                            Entries
+==============================================  =======
+Requests accepted by cycle *c-5* whose records  4
+retire after it, limited by the core contract
+to four accepted and not retired
+The last record retired by cycle *c-5*, which   1
+waits for the record after it to be confirmed
+A trap entry that waits one cycle at the seal   1
+point for its vector, which keeps one more
+record waiting
+Sum                                             6
+==============================================  =======
+
+``KSL_LOG_DEPTH`` is 8, two entries above the sum. One entry covers the
+contract's limit read before the retires of a cycle, which lets a record
+retired in cycle *c-4* join the first term. The other covers a second trap
+entry retired back to back with logged accesses. Each further trap entry in
+such a run, with no cycle free of retires, adds one entry. A record waits for
+the seal only for its next pc, a store's acceptance and a trap entry's
+vector, never for the shadow state's SRAM port, so a stalled port does not
+hold log entries. A store's acceptance adds no term, because
+the contract places its retire after both of its handshakes.
+
+The unit bench fills the log to the depth and pushes one entry past it
+(``log_fifo``). The testbench stand-ins retire a device load
+only after its answer, so the top-level tests reach an occupancy of 5
+(``make test``, ``top_model_log_full`` and
+``top_outstanding_rollback_time``).
 
 The bound holds when the cores keep the core contract. The checker asserts it (``a_depth_bound``): a push request
 never meets a full log unless the head leaves in the same cycle. A core

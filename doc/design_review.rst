@@ -249,13 +249,13 @@ The findings are listed in the table below.
      - The core contract allows at most four data requests accepted and not
        retired, whatever the answer order. A retired record is sealed once
        its next pc is confirmed, whatever the shadow state's SRAM port is
-       doing, and the log frees its entry at the seal. The log holds the
-       resulting bound, ten entries, and the checker asserts that a push
-       request never meets a full log. The release still waits for a free
-       entry, for a core outside the contract.
-     - ``log_fifo`` (the derived depth and one push past it) and
-       ``a_depth_bound`` in ``ksl_io_log_sva`` in every run.
-       ``top_model_log_full`` reaches 5 of 10 entries.
+       doing, and the log frees its entry at the seal. The resulting bound
+       is six entries, the log holds eight, and the checker asserts that a
+       push request never meets a full log. The release still waits for a
+       free entry, for a core outside the contract.
+     - ``log_fifo`` (fills the log to its eight entries and pushes one past
+       them) and ``a_depth_bound`` in ``ksl_io_log_sva`` in every run.
+       ``top_model_log_full`` reaches 5 of 8 entries.
    * - M1
      - An illegal-shape read with ARID 0 is answered locally while the core
        holds RREADY low, and a younger normal load with ARID 0 goes out and
