@@ -40,8 +40,8 @@
 `define KSL_OUTSTANDING     4
 `define KSL_HOLD_DEPTH      4
 `define KSL_HOLD_IDX_W      2
-// The log depth covers the bound of the I/O log section of the
-// microarchitecture, with room for a second trap entry, and is a power of two.
+// The log depth is the bound of the I/O log section of the
+// microarchitecture, six entries, with two to spare.
 `define KSL_LOG_DEPTH       8
 `define KSL_LOG_PTR_W       3
 // Log occupancy field of OCC_STATUS, [KSL_LOG_IDX_W:0]

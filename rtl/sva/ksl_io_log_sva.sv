@@ -75,7 +75,7 @@ module ksl_io_log_sva (
   // ---------------------------------------------------------------------------
   // FIFO
   // ---------------------------------------------------------------------------
-  // The depth is the bound of the log derivation for cores that keep the
+  // The depth covers the bound of the log derivation for cores that keep the
   // core contract and a shadow state whose record queue never overflows. A
   // release that finds the log full is therefore always one whose entry can
   // take the place of an entry leaving in the same cycle.
