@@ -1340,33 +1340,13 @@ Log entries held by a conforming core
 -------------------------------------
 
 The I/O log frees an entry when ``commit_mem_count_o`` passes its sequence
-number, which happens at the seal. The log entries that a conforming core can
-hold at once are the logged accesses that are released and not yet sealed,
-counted in the table below. The depth of the I/O log must follow the sum, plus
-any cycles that the log itself takes to free an entry.
-
-==========================================  =======
-Term                                        Entries
-==========================================  =======
-Requests accepted and not retired, by the   4
-core contract
-Records retired by core 0 in the three      3
-cycles before they reach the unit
-Confirmation, the last record waits for     1
-the record after it
-Trap entry ahead, one more cycle at the     1
-seal point for its vector
-Store waiting for acceptance                0
-Sum                                         9
-==========================================  =======
-
-A store that waits for acceptance adds no term, because a device read is
-released only after every older hold-buffer entry is released, so no logged
-access is younger than an unaccepted store. The replay wait of a store adds no
-entry either, because the accesses at or after the replay entry are already
-in the log. The trap term counts one trap entry. Further trap entries that
-core 0 retires back to back with logged accesses, with no cycle free of
-retires in between, add one entry each.
+number, in the cycle after the seal. The entries that a conforming core can
+hold at once are counted in the I/O log's Depth section, from the seal timing
+given here. A store that waits for acceptance adds no entry, because a device
+read is released only after every older hold-buffer entry is released, so no
+logged access is younger than an unaccepted store. The replay wait of a store
+adds no entry either, because the accesses at or after the replay entry are
+already in the log.
 
 Scrub
 -----
