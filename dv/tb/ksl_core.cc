@@ -507,6 +507,7 @@ void CoreStandIn::plan_fetch() {
   switch (config_.fetch_shape) {
     case CoreConfig::FETCH_SINGLE: beats = 1; break;
     case CoreConfig::FETCH_INCR16: beats = 16; break;
+    case CoreConfig::FETCH_WRAP: burst = BURST_WRAP; beats = 4u << random_below(3); break;
     case CoreConfig::FETCH_RANDOM:
       switch (random_below(4)) {
         case 0: beats = 1 + random_below(16); break;

@@ -90,7 +90,7 @@ struct CoreInputs {
 // Behaviour choices, identical for both copies
 // ----------------------------------------------------------------------------
 struct CoreConfig {
-  enum FetchShape { FETCH_RANDOM, FETCH_INCR16, FETCH_SINGLE };
+  enum FetchShape { FETCH_RANDOM, FETCH_INCR16, FETCH_SINGLE, FETCH_WRAP };
   // A store retires no earlier than the cycle after both its AW and W handshakes: EARLY in exactly that
   // cycle, AFTER_ACCEPT one to three cycles later, AFTER_RESPONSE once its posted response has arrived.
   enum StoreRetire { STORE_RANDOM, STORE_EARLY, STORE_AFTER_ACCEPT, STORE_AFTER_RESPONSE };

@@ -229,7 +229,7 @@ void KslHarness::tick() {
       queue_setup();
     }
   }
-  if (!rst_n_ && apb_phase_ != 0) {
+  if (!rst_n_ && apb_phase_ != 0 && !apb_op_.across_reset) {
     apb_phase_ = 0;
     apb_slverr_ = true;
   }
@@ -238,7 +238,7 @@ void KslHarness::tick() {
     poll.occupancy = true;
     apb_queue_.push_back(poll);
   }
-  if (apb_phase_ == 0 && rst_n_ && !apb_queue_.empty()) {
+  if (apb_phase_ == 0 && !apb_queue_.empty() && (rst_n_ || apb_queue_.front().across_reset)) {
     apb_op_ = apb_queue_.front();
     apb_queue_.pop_front();
     apb_phase_ = 1;

@@ -103,6 +103,8 @@ class KslHarness {
   bool apb_idle() const { return apb_queue_.empty() && apb_phase_ == 0; }
   void queue_read(uint16_t address) { apb_queue_.push_back({false, address, 0, true}); }  // result in captured_reads
   void queue_write(uint16_t address, uint32_t data) { apb_queue_.push_back({true, address, data}); }
+  // Read that starts while rst_n is low and waits for PREADY, result in captured_reads
+  void queue_read_across_reset(uint16_t address) { apb_queue_.push_front({false, address, 0, true, false, true}); }
   void park_cores(bool on) { config_.park_cores = on; }
   void set_extra_irq(uint64_t lines) { extra_irq_ = lines; }
   void set_alarm_pins(const uint32_t pins[4]) { for (int word = 0; word < 4; word++) alarm_pins_[word] = pins[word]; }
@@ -195,6 +197,7 @@ class KslHarness {
     uint32_t data;
     bool capture = false;
     bool occupancy = false;
+    bool across_reset = false;
   };
   void queue_setup();
   int apb_phase_ = 0;   // 0 idle, 1 setup, 2 access

@@ -1334,6 +1334,7 @@ void top_nmi_during_rollback(const std::string& dir, TestResult& result) {
 
 const std::vector<TestCase>& alarm_tests();
 const std::vector<TestCase>& selftest_tests();
+const std::vector<TestCase>& fetchbound_tests();
 
 const std::vector<TestCase>& top_tests() {
   static std::vector<TestCase> tests = {
@@ -1372,7 +1373,7 @@ const std::vector<TestCase>& top_tests() {
       {"top_nmi_during_rollback", top_nmi_during_rollback},
   };
   static const bool joined = [] {
-    for (const auto* more : {&alarm_tests(), &selftest_tests()}) tests.insert(tests.end(), more->begin(), more->end());
+    for (const auto* more : {&alarm_tests(), &selftest_tests(), &fetchbound_tests()}) tests.insert(tests.end(), more->begin(), more->end());
     return true;
   }();
   (void)joined;
