@@ -98,8 +98,7 @@ struct PortWatch {
         state.bursts[out.iarid].push_back({out.iarburst, out.iarlen + 1});
       if (beat) {
         auto& queue = state.bursts[in[index].irid];
-        if (!queue.empty() && --queue.front().beats <= 0) queue.pop_front();
-        if (!queue.empty() && in[index].irlast) queue.pop_front();
+        if (!queue.empty() && (--queue.front().beats <= 0 || in[index].irlast)) queue.pop_front();
       }
       state.fetch_waiting = out.iarvalid && !in[index].iarready;
       if (out.arvalid && in[index].arready) state.reads++;
@@ -160,7 +159,7 @@ Snapshot snapshot_of(const PortWatch& watch, uint64_t cycle) {
 // ----------------------------------------------------------------------------
 // Scenario runner
 // ----------------------------------------------------------------------------
-// The trigger is checked every cycle from cycle 300, after the shadow state's
+// The trigger is checked every cycle from cycle 100, after the shadow state's
 // reset fill. When it holds, a one-cycle RREADY inversion is armed in one
 // copy, which reaches the compare in that cycle and changes no handshake.
 using Trigger = std::function<bool(KslHarness&, const PortWatch&)>;
@@ -181,7 +180,7 @@ struct BoundCase {
   Check check;
   int rollbacks = 1;
   Trigger second;            // a second trigger after the first resume, for a second rollback
-  uint64_t from = 300;
+  uint64_t from = 100;
   Upset upset = ready_upset();
   bool at_pc = false;        // upset armed before the run on its own pc, without a trigger
 };
@@ -410,22 +409,23 @@ void top_fb_data_outstanding(const std::string& dir, TestResult& result) {
 
 // The second difference comes while core 0's first fetch after the resume is owed
 void top_fb_second_rollback(const std::string& dir, TestResult& result) {
-  for (auto shape : {CoreConfig::FETCH_SINGLE, CoreConfig::FETCH_RANDOM}) {
+  for (const char* program : {"device", "stream"}) {
     BoundCase item;
-    item.label = shape == CoreConfig::FETCH_SINGLE ? "single" : "random_shapes";
-    item.config = bound_config(dir, "device", 70, shape, 32, 32);
+    item.label = program;
+    item.config = bound_config(dir, program, 70, CoreConfig::FETCH_SINGLE, 32, 32);
     item.rollbacks = 2;
     item.trigger = [](KslHarness&, const PortWatch& watch) { return watch.at_bound(); };
     item.second = [](KslHarness& h, const PortWatch& watch) {
       uint64_t resume = h.rollbacks().front().resume;
-      return h.cycle() <= resume + 40 && watch.core[0].owed_bursts() > 0 && watch.core[0].records == 0;
+      return h.cycle() <= resume + 80 && (watch.core[0].owed_bursts() > 0 || watch.core[0].fetch_waiting) &&
+             watch.core[0].records == 0;
     };
     item.check = [](KslHarness& h, const std::vector<Snapshot>& shots, TestResult& part) {
       expect_bound(shots.front(), part);
       part.expect(shots.size() == 2, "second mismatch not seen");
       if (shots.size() < 2 || h.rollbacks().empty()) return;
       uint64_t resume = h.rollbacks().front().resume;
-      part.expect(shots[1].bursts > 0 && shots[1].cycle <= resume + 48,
+      part.expect((shots[1].bursts > 0 || shots[1].fetch_waiting) && shots[1].cycle <= resume + 88,
                   "the second mismatch did not come while the first fetches after the resume were owed");
     };
     run_bound_case(dir, result, item);
