@@ -5,7 +5,6 @@
 #include <cstdio>
 #include <map>
 #include <memory>
-#include <stdexcept>
 
 #include "Vksl_dual_top.h"
 #include "ksl_harness.h"
