@@ -331,7 +331,7 @@ void top_fb_bound_mismatch(const std::string& dir, TestResult& result) {
 }
 
 void top_fb_bursts_outstanding(const std::string& dir, TestResult& result) {
-  // Incrementing bursts: core 0's fetch waits at the bound behind them
+  // Core 0's fetch waits at the bound behind incrementing bursts
   {
     BoundCase item;
     item.label = "incr";
@@ -344,18 +344,15 @@ void top_fb_bursts_outstanding(const std::string& dir, TestResult& result) {
     };
     run_bound_case(dir, result, item);
   }
-  // Wrapping bursts: no configuration was found in which core 0's fetch waits with one owed, so
-  // the case asks for both cores at the bound with a wrapping burst owed
+  // Wrapping bursts, the same case
   {
     BoundCase item;
     item.label = "wrap";
-    item.config = bound_config(dir, "device", 70, CoreConfig::FETCH_WRAP, 32, 32);
-    item.trigger = [](KslHarness&, const PortWatch& watch) {
-      return watch.both_at_bound() && watch.core[0].owed_of(2, 4) > 0;
-    };
+    item.config = bound_config(dir, "arith", 70, CoreConfig::FETCH_WRAP, 32, 32);
+    item.config.system.ready_percent = 5;
+    item.trigger = [](KslHarness&, const PortWatch& watch) { return watch.at_bound() && watch.core[0].owed_of(2, 4) > 0; };
     item.check = [](KslHarness&, const std::vector<Snapshot>& shots, TestResult& part) {
-      part.expect(shots.front().records[0] == ksl::RETIRE_AHEAD && shots.front().records[1] == ksl::RETIRE_AHEAD,
-                  "at the mismatch the cores were not both at the bound");
+      expect_bound(shots.front(), part);
       part.expect(shots.front().wraps > 0, "no wrapping burst was owed to core 0 at the mismatch");
     };
     run_bound_case(dir, result, item);
