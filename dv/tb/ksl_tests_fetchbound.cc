@@ -335,8 +335,9 @@ void top_fb_bursts_outstanding(const std::string& dir, TestResult& result) {
   {
     BoundCase item;
     item.label = "incr";
-    item.config = bound_config(dir, "device", 70, CoreConfig::FETCH_RANDOM, 32, 32);
+    item.config = bound_config(dir, "arith", 70, CoreConfig::FETCH_RANDOM, 32, 32);
     item.config.system.ready_percent = 5;
+    item.from = 400;
     item.trigger = [](KslHarness&, const PortWatch& watch) { return watch.at_bound() && watch.core[0].owed_of(1, 2) > 0; };
     item.check = [](KslHarness&, const std::vector<Snapshot>& shots, TestResult& part) {
       expect_bound(shots.front(), part);
@@ -359,8 +360,25 @@ void top_fb_bursts_outstanding(const std::string& dir, TestResult& result) {
   }
 }
 
-// Back-to-back CSR writes and trap entries fill the shadow write queue past its mark
+// Core 0's fetch waits at the bound while the gate withholds beats for the shadow
+// state's mark. This was reached only in the start-up code, so two further cases
+// take the difference while beats are withheld anywhere in a program with trap
+// entries and CSR writes, which fill the shadow write queue.
 void top_fb_throttle(const std::string& dir, TestResult& result) {
+  {
+    BoundCase item;
+    item.label = "bound";
+    item.config = bound_config(dir, "device", 70, CoreConfig::FETCH_RANDOM, 32, 32);
+    item.config.system.ready_percent = 5;
+    item.trigger = [](KslHarness& h, const PortWatch& watch) {
+      return watch.at_bound() && watch.last_withheld && watch.last_withheld + 2 >= h.cycle();
+    };
+    item.check = [](KslHarness&, const std::vector<Snapshot>& shots, TestResult& part) {
+      expect_bound(shots.front(), part);
+      part.expect(shots.front().throttled, "instruction beats were not withheld at the mismatch, so the throttle was not active");
+    };
+    run_bound_case(dir, result, item);
+  }
   for (const char* program : {"trap", "irq"}) {
     BoundCase item;
     item.label = program;
@@ -372,6 +390,7 @@ void top_fb_throttle(const std::string& dir, TestResult& result) {
     item.config.system.latency_rules = {fixed_latency(RAM.low, RAM.high, 1, 1, 2)};
     item.config.system.ready_percent = 100;
     item.config.system.valid_percent = 100;
+    item.from = 300;
     item.trigger = [](KslHarness& h, const PortWatch& watch) { return watch.last_withheld == h.cycle(); };
     item.check = [](KslHarness&, const std::vector<Snapshot>& shots, TestResult& part) {
       part.expect(shots.front().throttled, "instruction beats were not withheld at the mismatch, so the throttle was not active");
