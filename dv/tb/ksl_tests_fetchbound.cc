@@ -262,7 +262,7 @@ void run_bound_case(const std::string& dir, TestResult& result, BoundCase item) 
                   ", expected one per rollback");
   part.expect(!harness.fail_safe_seen(), "fail-safe entered");
   uint32_t sticky = read_register(harness, ksl_reg::SRC_INT, part);
-  part.expect((sticky & ~1u) == 0, "fault sources other than the mismatch raised (SRC_INT " + std::to_string(sticky) + ")");
+  part.expect((sticky & ~(expected ? 1u : 0u)) == 0, "fault sources other than the mismatch raised (SRC_INT " + std::to_string(sticky) + ")");
 
   if (harness.hung()) {
     const CoreOutputs& out = harness.core(0).outputs();
@@ -284,7 +284,7 @@ void run_bound_case(const std::string& dir, TestResult& result, BoundCase item) 
   if (carrier->second >= 0)
     std::printf("NOTE %s: the upset record has pc 0x%08x, log entries with that pc before it %d\n", part.name.c_str(),
                 carrier->first, carrier->second);
-  part.expect(!shots->empty(), "no mismatch event");
+  part.expect(expected == 0 || !shots->empty(), "no mismatch event");
   if (!shots->empty() && item.check) item.check(harness, *shots, part);
   std::printf("NOTE %s: %llu cycles, %llu records, %zu mismatch events, %zu rollbacks, %llu cycles at the bound (%llu with core 0's "
               "fetch waiting), %llu cycles with beats withheld\n",
@@ -706,6 +706,20 @@ void top_fb_campaign_hang(const std::string& dir, TestResult& result) {
   }
 }
 
+// The same program without an upset, on harness seeds whose timing lets a fetch
+// meet a held store in its block while the cores stand at the bound
+void top_fb_store_near_fetch(const std::string& dir, TestResult& result) {
+  for (uint32_t seed : {7u, 39u}) {
+    BoundCase item;
+    item.label = "seed" + std::to_string(seed);
+    item.config = campaign_settings(dir);
+    item.config.seed = seed;
+    item.rollbacks = 0;
+    item.trigger = [](KslHarness&, const PortWatch&) { return false; };
+    run_bound_case(dir, result, item);
+  }
+}
+
 }  // namespace
 
 const std::vector<TestCase>& fetchbound_tests() {
@@ -716,6 +730,7 @@ const std::vector<TestCase>& fetchbound_tests() {
       {"top_fb_data_outstanding", top_fb_data_outstanding},
       {"top_fb_second_rollback", top_fb_second_rollback},
       {"top_fb_campaign_hang", top_fb_campaign_hang},
+      {"top_fb_store_near_fetch", top_fb_store_near_fetch},
       {"top_rst_held_transfers", top_rst_held_transfers},
   };
   return tests;
