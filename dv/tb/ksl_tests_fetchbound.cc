@@ -127,7 +127,6 @@ struct PortWatch {
 
 // State at the first mismatch event, taken from the watch of that cycle
 struct Snapshot {
-  bool taken = false;
   uint64_t cycle = 0;
   bool bound = false;
   int records[2] = {0, 0};
@@ -140,7 +139,6 @@ struct Snapshot {
 
 Snapshot snapshot_of(const PortWatch& watch, uint64_t cycle) {
   Snapshot shot;
-  shot.taken = true;
   shot.cycle = cycle;
   shot.bound = watch.at_bound();
   shot.records[0] = watch.core[0].records;
@@ -159,8 +157,9 @@ Snapshot snapshot_of(const PortWatch& watch, uint64_t cycle) {
 // Scenario runner
 // ----------------------------------------------------------------------------
 // The trigger is checked every cycle from cycle 100, after the shadow state's
-// reset fill. When it holds, a one-cycle RREADY inversion is armed in one
-// copy, which reaches the compare in that cycle and changes no handshake.
+// reset fill. When it holds, the case's upset is armed, by default a one-cycle
+// RREADY inversion in one copy, which the compare sees in the next cycle and
+// which changes no handshake.
 using Trigger = std::function<bool(KslHarness&, const PortWatch&)>;
 
 Upset ready_upset() {
@@ -169,6 +168,7 @@ Upset ready_upset() {
   upset.target = UpsetTarget::FETCH_RREADY;
   return upset;
 }
+
 using Check = std::function<void(KslHarness&, const std::vector<Snapshot>&, TestResult&)>;
 
 struct BoundCase {
