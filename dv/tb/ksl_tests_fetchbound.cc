@@ -323,6 +323,7 @@ void top_fb_bound_mismatch(const std::string& dir, TestResult& result) {
     BoundCase item;
     item.label = "upset_core" + std::to_string(core);
     item.config = bound_config(dir, "device", 70, CoreConfig::FETCH_SINGLE, 32, 32);
+    item.config.system.ready_percent = 3;
     item.upset_core = core;
     item.trigger = [](KslHarness&, const PortWatch& watch) { return watch.at_bound(); };
     item.check = [](KslHarness&, const std::vector<Snapshot>& shots, TestResult& part) { expect_bound(shots.front(), part); };
@@ -361,10 +362,8 @@ void top_fb_bursts_outstanding(const std::string& dir, TestResult& result) {
 }
 
 // Core 0's fetch waits at the bound while the gate withholds beats for the shadow
-// state's mark. This was reached only in the start-up code, so two further cases
-// take the difference while beats are withheld anywhere in a program with trap
-// entries and CSR writes, which fill the shadow write queue.
-void top_fb_throttle(const std::string& dir, TestResult& result) {
+// state's mark
+void top_fb_throttle_bound(const std::string& dir, TestResult& result) {
   {
     BoundCase item;
     item.label = "bound";
@@ -379,6 +378,11 @@ void top_fb_throttle(const std::string& dir, TestResult& result) {
     };
     run_bound_case(dir, result, item);
   }
+}
+
+// The difference comes while beats are withheld, in programs with trap entries
+// and CSR writes, which fill the shadow state's queues
+void top_fb_throttle(const std::string& dir, TestResult& result) {
   for (const char* program : {"trap", "irq"}) {
     BoundCase item;
     item.label = program;
@@ -428,6 +432,7 @@ void top_fb_second_rollback(const std::string& dir, TestResult& result) {
     BoundCase item;
     item.label = program;
     item.config = bound_config(dir, program, 70, CoreConfig::FETCH_SINGLE, 32, 32);
+    item.config.system.ready_percent = 3;
     item.rollbacks = 2;
     item.trigger = [](KslHarness&, const PortWatch& watch) { return watch.at_bound(); };
     item.second = [](KslHarness& h, const PortWatch& watch) {
@@ -455,13 +460,16 @@ void top_fb_second_rollback(const std::string& dir, TestResult& result) {
 // each until its handshake. Core 1 presents the same two cycles later. The read
 // and the fetch must complete with the image's words, the write must be answered
 // OKAY (its response is posted), no handshake may fall before rst_n is high at
-// the core, and an APB read set up during reset must complete with ID.
-void top_rst_held_transfers(const std::string& dir, TestResult& result) {
-  const struct {
-    const char* label;
-    int start;          // first cycle of core 0's requests, relative to the first cycle with rst_n high
-    bool system_ready;  // system readies always high and one-cycle answers
-  } cases[] = {{"in_reset", -4, false}, {"first_cycle", 0, false}, {"in_reset_system_ready", -4, true}};
+// the core. The APB test sets up a read of ID during reset, which must complete
+// with ID once rst_n is high.
+struct HeldCase {
+  const char* label;
+  int start;          // first cycle of core 0's requests, relative to the first cycle with rst_n high
+  bool system_ready;  // system readies always high and one-cycle answers
+  bool apb;           // APB read set up in the second cycle with rst_n low
+};
+
+void run_held_transfers(const std::string& dir, TestResult& result, const std::vector<HeldCase>& cases) {
   for (const auto& item : cases) {
     constexpr uint64_t RESET_AT = 60;
     constexpr int RESET_LENGTH = 6;
@@ -505,7 +513,7 @@ void top_rst_held_transfers(const std::string& dir, TestResult& result) {
     };
     auto probe = std::make_shared<Probe>();
     uint64_t first = static_cast<uint64_t>(static_cast<int64_t>(RELEASE) + item.start);
-    bool across = item.start < 0;
+    bool across = item.apb;
 
     harness.reset();
     harness.schedule_reset(RESET_AT, RESET_LENGTH);
@@ -662,6 +670,15 @@ void top_rst_held_transfers(const std::string& dir, TestResult& result) {
   }
 }
 
+void top_rst_held_transfers(const std::string& dir, TestResult& result) {
+  run_held_transfers(dir, result, {{"in_reset", -4, false, false}, {"first_cycle", 0, false, false},
+                                   {"in_reset_system_ready", -4, true, false}});
+}
+
+void top_rst_apb_in_reset(const std::string& dir, TestResult& result) {
+  run_held_transfers(dir, result, {{"apb_in_reset", 0, false, true}});
+}
+
 // Upset 948 of the dual campaign, on the campaign's settings: core 0's retire
 // instruction word, bit 31, armed in cycle 238 of camp_101. The second case arms
 // the same flip on the record's own pc.
@@ -727,11 +744,13 @@ const std::vector<TestCase>& fetchbound_tests() {
       {"top_fb_bound_mismatch", top_fb_bound_mismatch},
       {"top_fb_bursts_outstanding", top_fb_bursts_outstanding},
       {"top_fb_throttle", top_fb_throttle},
+      {"top_fb_throttle_bound", top_fb_throttle_bound},
       {"top_fb_data_outstanding", top_fb_data_outstanding},
       {"top_fb_second_rollback", top_fb_second_rollback},
       {"top_fb_campaign_hang", top_fb_campaign_hang},
       {"top_fb_store_near_fetch", top_fb_store_near_fetch},
       {"top_rst_held_transfers", top_rst_held_transfers},
+      {"top_rst_apb_in_reset", top_rst_apb_in_reset},
   };
   return tests;
 }
