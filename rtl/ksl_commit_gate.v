@@ -486,6 +486,7 @@ module ksl_commit_gate (
   wire [       `KSL_DATA_W-1:0] fwd_data;
   wire [`KSL_HOLD_DEPTH*26-1:0] wr_block;
   wire [   `KSL_HOLD_DEPTH-1:0] wr_block_valid;
+  wire [   `KSL_HOLD_DEPTH-1:0] wr_block_checked;
   wire                          rel_ar;
   wire                          rel_ar_space;
   wire [       `KSL_ADDR_W-1:0] rel_ar_addr;
@@ -546,6 +547,7 @@ module ksl_commit_gate (
       .fwd_data_o          (fwd_data),
       .wr_block_o          (wr_block),
       .wr_block_valid_o    (wr_block_valid),
+      .wr_block_checked_o  (wr_block_checked),
       .rel_ar_o            (rel_ar),
       .rel_ar_space_i      (rel_ar_space),
       .rel_ar_addr_o       (rel_ar_addr),
@@ -698,6 +700,7 @@ module ksl_commit_gate (
       .cmp_eq_instr_ar_i  (cmp_eq_instr_ar_i),
       .wr_block_i         (wr_block),
       .wr_block_valid_i   (wr_block_valid),
+      .wr_block_checked_i (wr_block_checked),
       .s_instr_arvalid    (s_instr_arvalid),
       .s_instr_arready    (s_instr_arready),
       .s_instr_arid       (s_instr_arid),

@@ -16,6 +16,7 @@ module ksl_gate_fetch (
     input  wire                          cmp_eq_instr_ar_i,
     input  wire [`KSL_HOLD_DEPTH*26-1:0] wr_block_i,
     input  wire [   `KSL_HOLD_DEPTH-1:0] wr_block_valid_i,
+    input  wire [   `KSL_HOLD_DEPTH-1:0] wr_block_checked_i,
     // core 0 instruction port
     input  wire                          s_instr_arvalid,
     output wire                          s_instr_arready,
@@ -111,22 +112,18 @@ module ksl_gate_fetch (
   // A burst covers at most 64 bytes, so it lies in its start block or the
   // next one of the same page. The check is coarse by up to one block on
   // each side.
-  function automatic overlaps;
+  function automatic [DEPTH-1:0] overlaps;
     input [`KSL_ADDR_W-1:6] addr;
     input [DEPTH*BLK_W-1:0] blocks;
-    input [DEPTH-1:0] blocks_valid;
     reg     [5:0] next_block;
     reg           same_page;
     integer       e;
     begin
       next_block = addr[11:6] + 6'd1;
-      overlaps   = 1'b0;
       for (e = 0; e < DEPTH; e = e + 1) begin
         same_page = (blocks[e*BLK_W+6+:BLK_W-6] == addr[`KSL_ADDR_W-1:12]);
-        if (blocks_valid[e] && same_page && (blocks[e*BLK_W+:6] == addr[11:6] ||
-                                             blocks[e*BLK_W+:6] == next_block)) begin
-          overlaps = 1'b1;
-        end
+        overlaps[e] = same_page && (blocks[e*BLK_W+:6] == addr[11:6] ||
+                                    blocks[e*BLK_W+:6] == next_block);
       end
     end
   endfunction
@@ -140,7 +137,8 @@ module ksl_gate_fetch (
   reg                    held_ok_reg;
   reg                    held_bad_reg;
   reg  [       AR_W-1:0] held_request_reg;
-  reg  [            2:0] pipe_reg;
+  reg  [            3:0] pipe_reg;
+  reg                    held_settled_reg;
   reg  [            2:0] out_count_reg;
   reg                    local_reg;
   reg  [ `KSL_LEN_W-1:0] local_beat_reg;
@@ -150,7 +148,10 @@ module ksl_gate_fetch (
   wire                   accept;
   wire                   legal;
   wire                   direct;
+  wire [      DEPTH-1:0] overlap_hits;
   wire                   overlap;
+  wire                   overlap_checked;
+  wire                   held_overlap;
   wire [`KSL_ADDR_W-1:6] overlap_addr;
   wire                   held_release;
   wire                   held_local_start;
@@ -202,13 +203,21 @@ module ksl_gate_fetch (
   // No fetch is accepted while one is held, so the held fetch and the
   // incoming one share the overlap check.
   assign overlap_addr = held_reg ? held_addr[`KSL_ADDR_W-1:6] : s_instr_araddr[`KSL_ADDR_W-1:6];
-  assign overlap = overlaps(overlap_addr, wr_block_i, wr_block_valid_i);
+  assign overlap_hits = overlaps(overlap_addr, wr_block_i);
+  assign overlap = |(overlap_hits & wr_block_valid_i);
+  assign overlap_checked = |(overlap_hits & wr_block_valid_i & wr_block_checked_i);
+
+  // A held fetch stops waiting for writes whose store records are not
+  // checked once every store retired up to its handshake has been checked.
+  // Such a store may lie past the core's fetch-ahead bound and could then
+  // never retire while the fetch is held.
+  assign held_overlap = held_settled_reg ? overlap_checked : overlap;
 
   // ---------------------------------------------------------------------------
   // Held fetch
   // ---------------------------------------------------------------------------
   assign held_release = held_reg && !local_reg && !frozen_i && !flush_i && !held_bad_reg &&
-      (!held_compare_reg || held_ok_reg) && !held_illegal_reg && !overlap &&
+      (!held_compare_reg || held_ok_reg) && !held_illegal_reg && !held_overlap &&
       (ar_count != 2'd2);
   // a local answer waits until every older fetch has been answered
   assign held_local_start = held_reg && !local_reg && !frozen_i && !flush_i && held_illegal_reg &&
@@ -217,29 +226,38 @@ module ksl_gate_fetch (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      held_reg     <= 1'b0;
-      held_ok_reg  <= 1'b0;
-      held_bad_reg <= 1'b0;
-      pipe_reg     <= 3'b000;
-      local_reg    <= 1'b0;
+      held_reg         <= 1'b0;
+      held_ok_reg      <= 1'b0;
+      held_bad_reg     <= 1'b0;
+      held_settled_reg <= 1'b0;
+      pipe_reg         <= 4'b0000;
+      local_reg        <= 1'b0;
     end else begin
-      pipe_reg <= {pipe_reg[1:0], accept && !direct};
+      pipe_reg <= {pipe_reg[2:0], accept && !direct};
       if (held_clear) begin
-        held_reg  <= 1'b0;
-        local_reg <= 1'b0;
-        pipe_reg  <= 3'b000;
+        held_reg         <= 1'b0;
+        held_settled_reg <= 1'b0;
+        local_reg        <= 1'b0;
+        pipe_reg         <= 4'b0000;
       end else begin
         if (accept && !direct) begin
-          held_reg <= 1'b1;
-          held_ok_reg <= 1'b0;
-          held_bad_reg <= 1'b0;
+          held_reg         <= 1'b1;
+          held_ok_reg      <= 1'b0;
+          held_bad_reg     <= 1'b0;
+          held_settled_reg <= 1'b0;
         end
         if (pipe_reg[2]) begin
           held_ok_reg  <= cmp_eq_instr_ar_i;
           held_bad_reg <= !cmp_eq_instr_ar_i;
         end
+        if (pipe_reg[3]) begin
+          held_settled_reg <= 1'b1;
+        end
+        // A fetch released early leaves its compare stages behind, which
+        // must not set the flags of the next held fetch.
         if (held_release) begin
           held_reg <= 1'b0;
+          pipe_reg <= 4'b0000;
         end
         if (held_local_start) begin
           local_reg <= 1'b1;

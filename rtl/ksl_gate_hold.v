@@ -45,6 +45,7 @@ module ksl_gate_hold (
     // pending write blocks for the fetch overlap check
     output wire [`KSL_HOLD_DEPTH*26-1:0] wr_block_o,
     output wire [   `KSL_HOLD_DEPTH-1:0] wr_block_valid_o,
+    output wire [   `KSL_HOLD_DEPTH-1:0] wr_block_checked_o,
     // device read release
     output wire                          rel_ar_o,
     input  wire                          rel_ar_space_i,
@@ -467,6 +468,7 @@ module ksl_gate_hold (
     for (g = 0; g < DEPTH; g = g + 1) begin : g_block
       assign wr_block_o[g*BLK_W+:BLK_W] = entry_addr[g][`KSL_ADDR_W-1:6];
       assign wr_block_valid_o[g] = valid_reg[g] && write_reg[g] && !done_reg[g] && !illegal_reg[g];
+      assign wr_block_checked_o[g] = checked_reg[g];
     end
   endgenerate
 
