@@ -710,6 +710,16 @@ The test is repeated every cycle while the fetch is held. The held fetch and
 an incoming fetch share one test, because no fetch is accepted while one is
 held.
 
+From cycle t+5 on, only write entries whose store record has been checked
+can hold the fetch. A store that core 0 retires in cycle t or earlier is
+checked in the entry by t+5 (``store_checked_i`` in t+3, the check credit in
+t+4, the entry flag in t+5), so the fetch still waits for every store that
+it must see. A write whose store has not retired by t may belong to a record
+past the fetch-ahead bound, which the core retires only after a beat of this
+fetch. Waiting for such a write would stop both cores with the gate idle.
+The compare stages of a held fetch are cleared when it is released, so that
+a fetch released early does not set the flags of the next held one.
+
 System read data passes through a 2-entry queue to the core. While
 ``wq_high_i`` is high, no new beat is shown to the core, and a beat already
 shown stays valid until accepted. At most four fetches are outstanding.
@@ -734,7 +744,9 @@ Write to system AW and W                max(t+5, c+2, m+1), where c is the
                                         and m the first cycle in which
                                         ``commit_mem_count_i`` has reached its
                                         sequence number
-Held fetch to system AR                 5 cycles
+Held fetch to system AR                 5 cycles, or 6 when only writes
+                                        without a checked store record
+                                        overlap it
 Posted write response                   1 cycle
 System data read beat to core           1 cycle, once all older reads are
                                         answered

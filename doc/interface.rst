@@ -371,7 +371,7 @@ Request                         Released to the system
 ==============================  ====================================================
 Fetch of a legal shape in a     One cycle after core 0's handshake, unless its burst
 window                          range overlaps a held write that has no system
-                                write response yet
+                                write response yet (see below)
 Fetch outside every window      When compared. No younger fetch is accepted
                                 meanwhile.
 Data read of a legal shape in   One cycle after core 0's handshake
@@ -391,6 +391,15 @@ Illegal shape                   Never. If compared equal it is answered locally
 
 A legal data access has a length of one beat and a size of 1, 2 or 4
 bytes. A legal fetch follows the contract's fetch rule.
+
+A fetch returns the data of every store whose retire record core 0
+presented no later than the fetch's handshake. A fetch that overlaps a held
+write without a system write response is therefore held. From the fifth
+cycle after the handshake it waits only for writes whose store record has
+been checked. A store that has not retired by then may lie past the core's
+fetch-ahead bound, and it could only retire after this fetch returns data.
+A program that executes code it has stored must refetch it after the store
+retires, as ``fence.i`` does.
 
 Write responses toward the core are posted: OKAY is returned when the write
 enters the four-entry hold buffer, in acceptance order. An error response

@@ -226,32 +226,26 @@ module ksl_gate_fetch (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      held_reg         <= 1'b0;
-      held_ok_reg      <= 1'b0;
-      held_bad_reg     <= 1'b0;
-      held_settled_reg <= 1'b0;
-      pipe_reg         <= 4'b0000;
-      local_reg        <= 1'b0;
+      held_reg     <= 1'b0;
+      held_ok_reg  <= 1'b0;
+      held_bad_reg <= 1'b0;
+      pipe_reg     <= 4'b0000;
+      local_reg    <= 1'b0;
     end else begin
       pipe_reg <= {pipe_reg[2:0], accept && !direct};
       if (held_clear) begin
-        held_reg         <= 1'b0;
-        held_settled_reg <= 1'b0;
-        local_reg        <= 1'b0;
-        pipe_reg         <= 4'b0000;
+        held_reg  <= 1'b0;
+        local_reg <= 1'b0;
+        pipe_reg  <= 4'b0000;
       end else begin
         if (accept && !direct) begin
-          held_reg         <= 1'b1;
-          held_ok_reg      <= 1'b0;
-          held_bad_reg     <= 1'b0;
-          held_settled_reg <= 1'b0;
+          held_reg <= 1'b1;
+          held_ok_reg <= 1'b0;
+          held_bad_reg <= 1'b0;
         end
         if (pipe_reg[2]) begin
           held_ok_reg  <= cmp_eq_instr_ar_i;
           held_bad_reg <= !cmp_eq_instr_ar_i;
-        end
-        if (pipe_reg[3]) begin
-          held_settled_reg <= 1'b1;
         end
         // A fetch released early leaves its compare stages behind, which
         // must not set the flags of the next held fetch.
@@ -269,6 +263,15 @@ module ksl_gate_fetch (
           end
         end
       end
+    end
+  end
+
+  // store checks up to the handshake are in
+  always @(posedge clk) begin
+    if (!rst_n || held_clear || (accept && !direct)) begin
+      held_settled_reg <= 1'b0;
+    end else if (pipe_reg[3]) begin
+      held_settled_reg <= 1'b1;
     end
   end
 

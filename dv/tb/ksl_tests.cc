@@ -2,6 +2,7 @@
 // ksl_tests.cc : directed top-level tests
 // ============================================================================
 #include <cstdio>
+#include <deque>
 #include <memory>
 #include <stdexcept>
 
@@ -584,6 +585,59 @@ void top_fetch_after_store(const std::string& dir, TestResult& result) {
         if (access.write && access.addr >= copy && access.addr < copy + 64 && access.resp_cycle > *first_fetch)
           pending = true;
       part.expect(*first_fetch && pending, "the copied code was not fetched while its write was outstanding");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+// A store issued ahead of its retirement into the block of the code that runs next. A fetch of that block
+// must not wait for the store's write, because the core may reach its fetch-ahead bound before the store.
+void top_fetch_store_ahead(const std::string& dir, TestResult& result) {
+  const struct {
+    const char* label;
+    CoreConfig::FetchShape shape;
+    uint32_t seed;
+  } cases[] = {{"single", CoreConfig::FETCH_SINGLE, 51}, {"incr16", CoreConfig::FETCH_INCR16, 52},
+               {"random", CoreConfig::FETCH_RANDOM, 53}};
+  for (const auto& item : cases) {
+    Scenario scenario{item.label, base_config(dir, "fetch_store", item.seed)};
+    scenario.config.core.lookahead = 16;
+    scenario.config.core.buffer_words = 32;
+    scenario.config.core.data_depth = 4;
+    scenario.config.core.max_delay = 0;
+    scenario.config.core.store_retire = CoreConfig::STORE_EARLY;
+    scenario.config.core.fetch_shape = item.shape;
+    scenario.config.watchdog = 20000;
+    scenario.rollbacks = 0;
+    struct Overlap {
+      std::deque<uint32_t> stores;   // accepted by core 0 and not yet retired, oldest first
+      uint64_t fetches = 0;          // core 0 fetches accepted while such a store overlaps them
+    };
+    auto overlap = std::make_shared<Overlap>();
+    scenario.prepare = [overlap](KslHarness& harness) {
+      harness.on_inputs = [overlap](KslHarness& h, const CoreInputs* in) {
+        const CoreOutputs& out = h.core(0).outputs();
+        // the gate's overlap test: the fetch's start block or the next one of its page
+        if (out.iarvalid && in[0].iarready) {
+          uint32_t block = out.iaraddr >> 6;
+          for (uint32_t address : overlap->stores) {
+            uint32_t store_block = address >> 6;
+            bool next = store_block == block + 1 && (store_block >> 6) == (block >> 6);
+            if (store_block == block || next) {
+              overlap->fetches++;
+              break;
+            }
+          }
+        }
+        bool store = out.retire_valid && !out.retire_trap && (out.retire_insn & 0x7Fu) == 0x23u;
+        if (store && !overlap->stores.empty()) overlap->stores.pop_front();
+        if (out.awvalid && in[0].awready) overlap->stores.push_back(out.awaddr);
+      };
+    };
+    scenario.verify = [overlap](KslHarness&, TestResult& part) {
+      std::printf("NOTE %llu fetches accepted over a store that had not retired\n",
+                  static_cast<unsigned long long>(overlap->fetches));
+      part.expect(overlap->fetches > 0, "no fetch was accepted over a store that had not retired");
     };
     run_scenario(dir, result, scenario);
   }
@@ -1354,6 +1408,7 @@ const std::vector<TestCase>& top_tests() {
       {"top_fetch_device", top_fetch_device},
       {"top_fetch_ahead", top_fetch_ahead},
       {"top_fetch_after_store", top_fetch_after_store},
+      {"top_fetch_store_ahead", top_fetch_store_ahead},
       {"top_wfi_rollback", top_wfi_rollback},
       {"top_load_err_seq", top_load_err_seq},
       {"top_rst_mid_traffic", top_rst_mid_traffic},

@@ -115,7 +115,22 @@ module ksl_commit_gate_sva (
     input wire                        resume_i,
     input wire                        rel_ar,
     input wire [ `KSL_HOLD_IDX_W-1:0] release_idx,
-    input wire                        direct_issue
+    input wire                        direct_issue,
+    // held fetch
+    input wire                        fetch_accept,
+    input wire                        fetch_direct,
+    input wire                        fetch_held,
+    input wire                        fetch_local,
+    input wire                        fetch_ok,
+    input wire                        fetch_bad,
+    input wire                        fetch_compare,
+    input wire                        fetch_illegal,
+    input wire [                 1:0] fetch_queue_count,
+    input wire                        fetch_release,
+    input wire [     `KSL_ADDR_W-1:0] fetch_held_addr,
+    input wire [`KSL_HOLD_DEPTH*26-1:0] wr_block,
+    input wire [ `KSL_HOLD_DEPTH-1:0] wr_block_valid,
+    input wire [ `KSL_HOLD_DEPTH-1:0] wr_block_checked
 );
 
   // a is older than b within the sequence window
@@ -587,6 +602,47 @@ module ksl_commit_gate_sva (
       !agree_w_sent_reg[w_queue_idx]);
 `endif
 
+  // ---------------------------------------------------------------------------
+  // Held fetch against pending writes
+  // ---------------------------------------------------------------------------
+  // The store record of a write that a fetch must see is presented no later
+  // than the fetch's handshake and is checked in the gate five cycles after
+  // it. From then on only checked writes may hold the fetch.
+  localparam [2:0] FETCH_SETTLE = 3'd5;
+
+  reg  [                 2:0] fetch_age_reg;
+  reg  [ `KSL_HOLD_DEPTH-1:0] fetch_hits;
+  wire [`KSL_ADDR_W-1:6] fetch_block;
+
+  assign fetch_block = fetch_held_addr[`KSL_ADDR_W-1:6];
+
+  always @(posedge clk) begin
+    if (!rst_n || (fetch_accept && !fetch_direct)) begin
+      fetch_age_reg <= 3'd1;
+    end else if (fetch_age_reg != 3'd7) begin
+      fetch_age_reg <= fetch_age_reg + 1'b1;
+    end
+  end
+
+  // same page, and the start block or the one after it
+  always @(*) begin : fetch_overlap
+    integer e;
+    for (e = 0; e < `KSL_HOLD_DEPTH; e = e + 1) begin
+      fetch_hits[e] = wr_block_valid[e] && wr_block[e*26+6+:20] == fetch_block[`KSL_ADDR_W-1:12] &&
+          (wr_block[e*26+:6] == fetch_block[11:6] || wr_block[e*26+:6] == fetch_block[11:6] + 6'd1);
+    end
+  end
+
+  a_fetch_waits_for_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_release |-> (fetch_age_reg >= FETCH_SETTLE) ? !(|(fetch_hits & wr_block_checked)) :
+      !(|fetch_hits));
+  a_fetch_not_held_by_unchecked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_held && fetch_age_reg >= FETCH_SETTLE && !fetch_local && !frozen && !core_flush_i &&
+      !fetch_bad && (!fetch_compare || fetch_ok) && !fetch_illegal && fetch_queue_count != 2'd2 &&
+      !(|(fetch_hits & wr_block_checked)) |-> fetch_release);
+
   // a device read leaves once, after its AR compared equal
   a_agree_read_queued :
   assert property (@(posedge clk) disable iff (!rst_n) agree_ar_pop |-> agree_ar_count_reg != 2'd0);
@@ -633,5 +689,19 @@ bind ksl_commit_gate ksl_commit_gate_sva u_sva (
     .hold_cmp_ok     (u_hold.cmp_ok_reg),
     .rel_ar          (u_hold.rel_ar_o),
     .release_idx     (u_hold.release_reg),
-    .direct_issue    (u_reads.issue_direct)
+    .direct_issue    (u_reads.issue_direct),
+    .fetch_accept    (u_fetch.accept),
+    .fetch_direct    (u_fetch.direct),
+    .fetch_held      (u_fetch.held_reg),
+    .fetch_local     (u_fetch.local_reg),
+    .fetch_ok        (u_fetch.held_ok_reg),
+    .fetch_bad       (u_fetch.held_bad_reg),
+    .fetch_compare   (u_fetch.held_compare_reg),
+    .fetch_illegal   (u_fetch.held_illegal_reg),
+    .fetch_queue_count(u_fetch.ar_count),
+    .fetch_release   (u_fetch.held_release),
+    .fetch_held_addr (u_fetch.held_addr),
+    .wr_block        (wr_block),
+    .wr_block_valid  (wr_block_valid),
+    .wr_block_checked(wr_block_checked)
 );
