@@ -20,7 +20,8 @@ come from working the alarm network's cases through the plan, the rows S1
 to S3 from working the self-test's, and the rows T1 to T4 from the triple
 build's directed tests, random tests and upset campaign. The rows R19 and
 R21 come from the synthesis figures of the alarm network and from working
-its latent faults through the self-test. Each finding below
+its latent faults through the self-test. The row R23 comes from a hang of the
+dual upset campaign. Each finding below
 was worked through the plan with a concrete case, and the plan now carries
 the fix. The last column names the test or
 run that would fail without the fix. The state of each test is in the
@@ -256,6 +257,19 @@ The findings are listed in the table below.
      - ``log_fifo`` (fills the log to its eight entries and pushes one past
        them) and ``a_depth_bound`` in ``ksl_io_log_sva`` in every run.
        ``top_model_log_full`` reaches 5 of 8 entries.
+   * - R23
+     - A store is accepted ahead of its retirement, and the core then fetches
+       the block that holds the stored word. The fetch waits for the write's
+       system response, the write waits for its store record, and the core
+       stops at its fetch-ahead bound before that record. Both cores hang
+       with the gate idle, in 14 upsets of the dual campaign.
+     - high
+     - From the fifth cycle after its handshake a held fetch waits only for
+       writes whose store record has been checked. Every store retired up to
+       the handshake is checked by then, so a fetch still returns the data of
+       the stores retired before it. The checker asserts both sides of the
+       rule.
+     - ``top_fetch_store_ahead``, ``top_upset_campaign``
    * - M1
      - An illegal-shape read with ARID 0 is answered locally while the core
        holds RREADY low, and a younger normal load with ARID 0 goes out and
