@@ -193,6 +193,11 @@ module ksl_compare (
   wire [FIELD_N-1:0] real_diff;
   wire [FIELD_N-1:0] status_diff;
 
+  // A software injection is a real difference and wins over a self-test
+  // injection of the same field in the same cycle.
+  wire same_field = sw_inj_valid_i & (sw_inj_field_i == st_inj_field_i);
+  wire st_valid = st_inj_valid_i & ~same_field;
+
   genvar field;
   generate
     for (field = 0; field < FIELD_N; field = field + 1) begin : g_field
@@ -205,10 +210,8 @@ module ksl_compare (
       wire [FIELD_W-1:0] flip;
       wire [FIELD_W-1:0] bit_diff;
 
-      // A software injection is a real difference and wins over a self-test
-      // injection of the same field in the same cycle.
       assign sw_select[field] = sw_inj_valid_i & (sw_inj_field_i == INDEX);
-      assign st_select[field] = st_inj_valid_i & (st_inj_field_i == INDEX) & ~sw_select[field];
+      assign st_select[field] = st_valid & (st_inj_field_i == INDEX);
 
       assign flip = LOW_BIT[FIELD_W-1:0] & {FIELD_W{sw_select[field] | st_select[field]}};
       assign bit_diff = ~(align2_reg[LSB+:FIELD_W] ^ trail_i[LSB+:FIELD_W] ^ flip);
@@ -318,12 +321,14 @@ module ksl_compare (
     if (!rst_n) begin
       mm_valid_o <= 1'b0;
       mm_multi_o <= 1'b0;
-      mm_code_o  <= {CODE_W{1'b0}};
     end else begin
       mm_valid_o <= encoded[CODE_W+1] & ~flush_i;
       mm_multi_o <= encoded[CODE_W] & ~flush_i;
-      mm_code_o  <= encoded[CODE_W-1:0];
     end
+  end
+
+  always @(posedge clk) begin
+    mm_code_o <= encoded[CODE_W-1:0];
   end
 
   // ---------------------------------------------------------------------------
