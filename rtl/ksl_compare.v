@@ -334,28 +334,44 @@ module ksl_compare (
   // ---------------------------------------------------------------------------
   // First code and event count
   // ---------------------------------------------------------------------------
-  // An event in the cycle of clear_i is kept as the new first code.
-  reg first_valid_reg;
+  // Both banks hold between events, so each loads through its own clock gate,
+  // which is also open in reset. An event in the cycle of clear_i is kept as
+  // the new first code.
+  reg  first_valid_reg;
+  wire first_load = ~rst_n | clear_i | (mm_valid_o & ~first_valid_reg);
+  wire count_load = ~rst_n | clear_i | (mm_valid_o & (event_count_o != 16'hFFFF));
+  wire first_clk;
+  wire count_clk;
 
-  always @(posedge clk) begin
+  ksl_clock_gate u_first_gate (
+      .clk_i(clk),
+      .en_i (first_load),
+      .clk_o(first_clk)
+  );
+
+  ksl_clock_gate u_count_gate (
+      .clk_i(clk),
+      .en_i (count_load),
+      .clk_o(count_clk)
+  );
+
+  always @(posedge first_clk) begin
     if (!rst_n) begin
       first_valid_reg <= 1'b0;
       first_code_o    <= {CODE_W{1'b0}};
-      event_count_o   <= 16'd0;
     end else begin
-      if (mm_valid_o && (clear_i || !first_valid_reg)) begin
-        first_valid_reg <= 1'b1;
-        first_code_o    <= mm_code_o;
-      end else if (clear_i) begin
-        first_valid_reg <= 1'b0;
-        first_code_o    <= {CODE_W{1'b0}};
-      end
+      first_valid_reg <= mm_valid_o;
+      first_code_o    <= mm_valid_o ? mm_code_o : {CODE_W{1'b0}};
+    end
+  end
 
-      if (clear_i) begin
-        event_count_o <= {15'd0, mm_valid_o};
-      end else if (mm_valid_o && (event_count_o != 16'hFFFF)) begin
-        event_count_o <= event_count_o + 16'd1;
-      end
+  always @(posedge count_clk) begin
+    if (!rst_n) begin
+      event_count_o <= 16'd0;
+    end else if (clear_i) begin
+      event_count_o <= {15'd0, mm_valid_o};
+    end else begin
+      event_count_o <= event_count_o + 16'd1;
     end
   end
 
