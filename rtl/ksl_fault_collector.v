@@ -234,10 +234,9 @@ module ksl_fault_collector (
   wire [INT_N-1:0] sticky_int_next = (sticky_int_reg & ~w1c_int_i & DEFINED) | int_fire;
   wire [ALARM_N-1:0] sticky_ext_next = (sticky_ext_reg & ~w1c_ext_i) | ext_fire;
 
-  // The alarm of this cycle is taken from the packet, not from its decoded
-  // sticky bit, which keeps the 128-way decode out of the interrupt term.
-  wire irq_next = |(sticky_int_next & int_is_irq) | |(sticky_ext_reg & ~w1c_ext_i & ext_is_irq) |
-      (alarm_hit & (alarm_react == `KSL_REACT_IRQ));
+  // The next sticky bits already hold the alarm of this cycle and the W1C,
+  // so the interrupt term needs no reaction code from the selection.
+  wire irq_next = |(sticky_int_next & int_is_irq) | |(sticky_ext_next & ext_is_irq);
   wire nmi_event = |(int_act & int_is_nmi) | (alarm_act & (alarm_react == `KSL_REACT_NMI));
   wire rollback_event = |(int_act & int_is_rollback) |
       (alarm_act & (alarm_react == `KSL_REACT_ROLLBACK));
@@ -303,16 +302,31 @@ module ksl_fault_collector (
   always @(posedge clk) begin
     if (!rst_n) begin
       ff_valid_reg <= 1'b0;
-      ff_src_reg   <= {SRC_W{1'b0}};
-      ff_info_reg  <= {INFO_W{1'b0}};
       multi_reg    <= 1'b0;
     end else begin
       ff_valid_reg <= ff_held | fire_any;
-      if (ff_capture) begin
-        ff_src_reg  <= int_any ? int_lowest_src : alarm_src_number;
-        ff_info_reg <= int_any ? int_lowest_info : {INFO_W{1'b0}};
-      end
-      multi_reg <= (multi_reg & ~ff_clear_i) | (fire_any & ff_held) | several;
+      multi_reg    <= (multi_reg & ~ff_clear_i) | (fire_any & ff_held) | several;
+    end
+  end
+
+  // Capture bank, loaded only at a capture and in reset
+  wire capture_clk;
+
+  ksl_clock_gate u_capture_gate (
+      .clk_i(clk),
+      .en_i (ff_capture | ~rst_n),
+      .clk_o(capture_clk)
+  );
+
+  // The information word of an alarm is 0, and so is int_lowest_info when no
+  // internal source acts.
+  always @(posedge capture_clk) begin
+    if (!rst_n) begin
+      ff_src_reg  <= {SRC_W{1'b0}};
+      ff_info_reg <= {INFO_W{1'b0}};
+    end else begin
+      ff_src_reg  <= int_any ? int_lowest_src : alarm_src_number;
+      ff_info_reg <= int_lowest_info;
     end
   end
 
