@@ -363,6 +363,8 @@ released and no record is checked on an injected compare. When both
 injections select the same field in one cycle, the bit is flipped once and
 the software injection wins, so the event is ordinary and ``st_hit_o`` stays
 0.
+A single comparator of the two field indices settles this case ahead of
+the field decoders, so no field needs a priority term of its own.
 
 The self-test must inject only into a channel that is idle in both copies.
 ``st_idle_o`` gives this for the frame that an injection in the same cycle
@@ -455,6 +457,11 @@ MM_STATUS register, as listed below.
 
 An event in the cycle of ``clear_i`` is kept. It becomes the new first code
 and the count restarts at 1.
+
+The first code and the count hold between events, so each loads through a
+clock gate of its own (``ksl_clock_gate``) that is also open in reset.
+``mm_code_o`` is payload and has no reset, because it is only read together
+with ``mm_valid_o``.
 
 Commit gate
 ===========
@@ -2818,13 +2825,15 @@ phase, it selects the target register.
 The collector picks the lowest internal source with a two's-complement
 isolate of the lowest set bit, so no loop searches the sources, and it
 reduces the reaction decode of an alarm to a single 128-way selection
-because at most one packet arrives per cycle. The same selection gives the
-interrupt term of the alarm of the current cycle, so the interrupt level
-reads the registered sticky bits of the alarms. The first-fault information
+because at most one packet arrives per cycle. The interrupt level is taken
+from the next value of every sticky bit, which already holds the alarm of
+the current cycle and the W1C, so it needs no code from that selection. The first-fault information
 multiplexer carries only the bits that the source table defines, and
 reserved sources have no logic. One magnitude comparator serves the
 watchdog, against WDG_OPEN in a service cycle and against WDG_CLOSE in any
-other cycle. The alarm's sticky bit is read through a second 128-way
+other cycle. The first-fault source and information word hold until the next
+capture and load through a clock gate (``ksl_clock_gate``) that is also open
+in reset. The alarm's sticky bit is read through a second 128-way
 selection on the same source number, which replaces the selection of a
 separate enable bit.
 
