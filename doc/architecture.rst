@@ -437,6 +437,9 @@ Reset acts as a flush that ended two cycles before ``rst_n`` rises, so the
 first two compare cycles after reset are suppressed. The realignment stages
 are payload flops and are not cleared, because no output reads them inside
 the suppression window.
+The per-field results registered for the encoder are payload as well. The
+suppression is carried past them by one registered valid bit, which is reset
+to 0 and gates ``mm_valid_o`` and ``mm_multi_o``.
 
 Capture and count
 -----------------

@@ -262,6 +262,7 @@ module ksl_compare (
   // Status registers, seen in t+3
   // ---------------------------------------------------------------------------
   reg [FIELD_N-1:0] real_diff_reg;
+  reg               diff_valid_reg;
   reg               eq_instr_ar_reg;
   reg               eq_data_aw_reg;
   reg               eq_data_w_reg;
@@ -273,7 +274,7 @@ module ksl_compare (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      real_diff_reg   <= {FIELD_N{1'b0}};
+      diff_valid_reg  <= 1'b0;
       eq_instr_ar_reg <= 1'b0;
       eq_data_aw_reg  <= 1'b0;
       eq_data_w_reg   <= 1'b0;
@@ -284,7 +285,7 @@ module ksl_compare (
       rec_pc_eq_reg   <= 1'b0;
       st_hit_o        <= 1'b0;
     end else begin
-      real_diff_reg   <= real_diff & {FIELD_N{~suppress}};
+      diff_valid_reg  <= ~suppress;
       eq_instr_ar_reg <= ~instr_ar_diff & ~suppress;
       eq_data_aw_reg  <= ~data_aw_diff & ~suppress;
       eq_data_w_reg   <= ~data_w_diff & ~suppress;
@@ -297,8 +298,10 @@ module ksl_compare (
     end
   end
 
+  // The per-field result is payload, qualified by diff_valid_reg
   always @(posedge clk) begin
-    rec_o <= trail_i[`KSL_CO_HALT_ACK-1:`KSL_CO_R_VALID];
+    real_diff_reg <= real_diff;
+    rec_o         <= trail_i[`KSL_CO_HALT_ACK-1:`KSL_CO_R_VALID];
   end
 
   assign eq_instr_ar_o = eq_instr_ar_reg;
@@ -322,8 +325,8 @@ module ksl_compare (
       mm_valid_o <= 1'b0;
       mm_multi_o <= 1'b0;
     end else begin
-      mm_valid_o <= encoded[CODE_W+1] & ~flush_i;
-      mm_multi_o <= encoded[CODE_W] & ~flush_i;
+      mm_valid_o <= encoded[CODE_W+1] & diff_valid_reg & ~flush_i;
+      mm_multi_o <= encoded[CODE_W] & diff_valid_reg & ~flush_i;
     end
   end
 
