@@ -1018,6 +1018,13 @@ void ContractMonitor::clock(const CoreOutputs& out, const CoreInputs& in, bool c
   if (core_reset) {
     records_ = unretired_ = 0;
     write_addresses_ = write_data_ = 0;
+    data_ar_ = data_aw_ = data_w_ = Channel();
+    fetch_outstanding_ = data_outstanding_ = 0;
+    write_shapes_.clear();
+    write_strobes_.clear();
+    halt_requested_ = left_reset_halted_ = in.halt_req;
+    halt_record_ = halt_acked_ = halt_ack_last_ = false;
+    first_cycle_ = true;
     return;
   }
 
@@ -1033,6 +1040,7 @@ void ContractMonitor::clock(const CoreOutputs& out, const CoreInputs& in, bool c
 
   // data requests accepted and not yet retired
   if (upset) return;
+  if (port_rules_) clock_ports(out, in, cycle);
   if (out.retire_valid && record_has_request(out)) unretired_--;
   if (unretired_ < 0) {
     report("retired a load or store in cycle " + std::to_string(cycle) + " before its request was accepted");
@@ -1047,4 +1055,86 @@ void ContractMonitor::clock(const CoreOutputs& out, const CoreInputs& in, bool c
   if (unretired_ > ksl::DATA_AHEAD)
     report("has " + std::to_string(unretired_) + " data requests accepted and not retired in cycle " +
            std::to_string(cycle) + " (limit " + std::to_string(ksl::DATA_AHEAD) + ")");
+}
+
+void ContractMonitor::clock_ports(const CoreOutputs& out, const CoreInputs& in, uint64_t cycle) {
+  std::string at = " in cycle " + std::to_string(cycle);
+
+  // fetch shape
+  if (out.iarvalid) {
+    bool incr = out.iarburst == 1 && out.iarlen <= 15 && (out.iaraddr & 0xFFFu) + (out.iarlen + 1u) * 4u <= 0x1000u;
+    bool wrap = out.iarburst == 2 && (out.iarlen == 1 || out.iarlen == 3 || out.iarlen == 7 || out.iarlen == 15) &&
+                (out.iaraddr & 3u) == 0;
+    if (out.iarsize != 2 || !(incr || wrap))
+      report("presented a fetch of size " + std::to_string(out.iarsize) + ", burst " + std::to_string(out.iarburst) +
+             " and length " + std::to_string(out.iarlen + 1) + " at " + std::to_string(out.iaraddr) + at);
+  }
+
+  // data request shapes
+  auto aligned = [](uint32_t address, uint8_t size) { return size <= 2 && (address & ((1u << size) - 1u)) == 0; };
+  if (out.arvalid && (out.arlen != 0 || !aligned(out.araddr, out.arsize)))
+    report("presented a data read of length " + std::to_string(out.arlen + 1) + " and size " +
+           std::to_string(out.arsize) + " at " + std::to_string(out.araddr) + at);
+  if (out.awvalid && (out.awlen != 0 || !aligned(out.awaddr, out.awsize)))
+    report("presented a write of length " + std::to_string(out.awlen + 1) + " and size " + std::to_string(out.awsize) +
+           " at " + std::to_string(out.awaddr) + at);
+  if (out.wvalid && !out.wlast) report("presented a W beat without WLAST" + at);
+
+  // a load and a store never first presented together
+  auto first = [](bool valid, const Channel& before) { return valid && (!before.valid || before.ready); };
+  bool new_load = first(out.arvalid, data_ar_);
+  if (new_load && (first(out.awvalid, data_aw_) || first(out.wvalid, data_w_)))
+    report("presented a load and a store first in the same cycle" + at);
+  data_ar_ = {out.arvalid, in.arready};
+  data_aw_ = {out.awvalid, in.awready};
+  data_w_ = {out.wvalid, in.wready};
+
+  // strobes inside the lanes of their own write
+  if (out.awvalid && in.awready) write_shapes_.push_back({out.awaddr, out.awsize});
+  if (out.wvalid && in.wready) write_strobes_.push_back(out.wstrb);
+  while (!write_shapes_.empty() && !write_strobes_.empty()) {
+    uint32_t address = write_shapes_.front().first;
+    uint8_t size = write_shapes_.front().second;
+    uint32_t lanes = size <= 2 ? ((1u << (1u << size)) - 1u) << (address & 3u) : 0xFu;
+    if ((write_strobes_.front() & ~lanes & 0xFu) != 0)
+      report("wrote strobes " + std::to_string(write_strobes_.front()) + " outside its write of size " +
+             std::to_string(size) + " at " + std::to_string(address) + at);
+    write_shapes_.pop_front();
+    write_strobes_.pop_front();
+  }
+
+  // four requests per port
+  if (out.iarvalid && in.iarready) fetch_outstanding_++;
+  if (in.irvalid && out.irready && in.irlast) fetch_outstanding_--;
+  if (out.arvalid && in.arready) data_outstanding_++;
+  if (out.awvalid && in.awready) data_outstanding_++;
+  if (in.rvalid && out.rready) data_outstanding_--;
+  if (in.bvalid && out.bready) data_outstanding_--;
+  if (fetch_outstanding_ > 4 || data_outstanding_ > 4)
+    report("has more than four requests outstanding on one port" + at);
+
+  // response readies of the triple build
+  // The first cycle after a core reset still shows the outputs of reset, because the reset is synchronous.
+  if (readies_high_ && !first_cycle_ && (!out.irready || !out.rready || !out.bready))
+    report("held a response ready low" + at + " (instruction RREADY " + std::to_string(out.irready) +
+           ", data RREADY " + std::to_string(out.rready) + ", BREADY " + std::to_string(out.bready) + ")");
+
+  // halt
+  // Only the first acknowledge after a halt request needs its halt record. A dropped acknowledge is left to
+  // the design's time-outs, because tests drop it on purpose to reach them.
+  if (in.halt_req) halt_requested_ = true;
+  if (out.retire_valid && out.retire_trap && out.retire_cause == ksl::CAUSE_HALT) {
+    if (!halt_requested_) report("presented a halt record without a halt request" + at);
+    halt_record_ = true;
+  }
+  if (out.halt_ack && !halt_ack_last_ && !halt_acked_) {
+    if (!halt_requested_) report("raised halt acknowledge without a halt request" + at);
+    else if (!halt_record_ && !left_reset_halted_) report("raised halt acknowledge before its halt record" + at);
+    halt_acked_ = true;
+  }
+  if (out.halt_ack && halt_ack_last_ && out.retire_valid) report("presented a record while halted" + at);
+  if (out.halt_ack && halt_ack_last_ && new_load) report("presented a data read while halted" + at);
+  halt_ack_last_ = out.halt_ack;
+  if (in.resume) halt_requested_ = halt_record_ = halt_acked_ = left_reset_halted_ = false;
+  first_cycle_ = false;
 }

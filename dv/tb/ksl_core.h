@@ -8,6 +8,7 @@
 #include <map>
 #include <set>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "ksl_trace.h"
@@ -156,13 +157,26 @@ class ContractMonitor {
  public:
   explicit ContractMonitor(int core) : core_(core) {}
 
+  // Port rules: request shapes, write pairing, outstanding requests, halt and, in the triple build, the
+  // response readies. The triple harness turns them on.
+  void check_ports(bool on, bool readies_high) {
+    port_rules_ = on;
+    readies_high_ = readies_high;
+  }
+
   void clock(const CoreOutputs& out, const CoreInputs& in, bool core_reset, bool upset, uint64_t cycle);
   const std::vector<std::string>& errors() const { return errors_; }
   int max_records_after_fetch() const { return max_records_; }
   int max_unretired() const { return max_unretired_; }
 
  private:
+  struct Channel {
+    bool valid = false;
+    bool ready = false;
+  };
+
   void report(const std::string& text);
+  void clock_ports(const CoreOutputs& out, const CoreInputs& in, uint64_t cycle);
 
   int core_;
   int records_ = 0;
@@ -171,6 +185,17 @@ class ContractMonitor {
   int max_records_ = 0;
   int max_unretired_ = 0;
   std::vector<std::string> errors_;
+
+  // port rules
+  bool port_rules_ = false;
+  bool readies_high_ = false;
+  Channel data_ar_, data_aw_, data_w_;
+  int fetch_outstanding_ = 0, data_outstanding_ = 0;
+  std::deque<std::pair<uint32_t, uint8_t>> write_shapes_;   // accepted AW address and size
+  std::deque<uint8_t> write_strobes_;                       // accepted W strobes
+  bool halt_requested_ = false, halt_record_ = false, halt_acked_ = false, halt_ack_last_ = false;
+  bool left_reset_halted_ = false;
+  bool first_cycle_ = true;
 };
 
 // Whether a record retires a data request: a load or store, or a load's access fault

@@ -95,8 +95,10 @@ KslTripleHarness::KslTripleHarness(const HarnessConfig& config) : config_(config
   core_config.seed = config.seed * 2654435761u + 1;
   // The triple build's contract keeps RREADY and BREADY high from reset
   core_config.ready_percent = 100;
-  for (int index = 0; index < ksl_triple::COPIES; index++)
+  for (int index = 0; index < ksl_triple::COPIES; index++) {
     cores_[index] = std::make_unique<CoreStandIn>(index, &trace_, core_config);
+    contract_[index].check_ports(true, true);
+  }
   SystemConfig system_config = config.system;
   system_config.seed = config.seed * 40503u + 11;
   system_ = std::make_unique<SystemModel>(system_config);
@@ -199,9 +201,11 @@ void KslTripleHarness::check_held(HeldChannel& channel, bool valid, bool ready, 
 void KslTripleHarness::monitor_protocol(const CoreInputs in[3], const SystemInputs& sys) {
   auto pack = [](uint64_t a, uint64_t b, uint64_t c, uint64_t d) { return a ^ (b << 32) ^ (c << 40) ^ (d << 48); };
 
-  // Stand-ins that no upset has touched keep the valid/payload rule
+  // Stand-ins that no upset has touched keep the valid/payload rule and the core contract
   for (int index = 0; index < ksl_triple::COPIES; index++) {
     const CoreOutputs& out = driven_[index];
+    contract_[index].clock(out, in[index], !rst_n_ || !in[index].rst_n || config_.park_cores,
+                           cores_[index]->upset_presented() != 0, cycle_);
     if (!rst_n_ || !in[index].rst_n || cores_[index]->upset_presented()) {
       for (auto& channel : held_[index]) channel = HeldChannel();
       continue;
@@ -236,7 +240,7 @@ void KslTripleHarness::monitor_protocol(const CoreInputs in[3], const SystemInpu
 // The testbench's own vote: core 0's outputs of T-2 and core 1's of T-1 against core 2's of T
 void KslTripleHarness::monitor_vote(const CoreInputs in[3]) {
   for (int index = 0; index < ksl_triple::COPIES; index++) {
-    history_[index].push_back({driven_[index], !rst_n_ || !in[index].rst_n});
+    history_[index].push_back({driven_[index], !rst_n_ || !in[index].rst_n, in[index].awready, in[index].wready});
     if (history_[index].size() > 3) history_[index].pop_front();
   }
   if (history_[0].size() < 3) return;
@@ -265,6 +269,58 @@ void KslTripleHarness::monitor_vote(const CoreInputs in[3]) {
     }
   }
   if (frame.field >= 0 && frames_.size() < FRAME_LIMIT) frames_.push_back(frame);
+
+  // Write channels taken in this frame: voted valid, core 0's ready in t, and a majority in every field
+  auto vote = [](uint64_t a, uint64_t b, uint64_t c, bool& agreed) {
+    agreed = agreed && (a == b || a == c || b == c);
+    return a == b || a == c ? a : b;
+  };
+  auto channel = [&](std::initializer_list<uint64_t> a, std::initializer_list<uint64_t> b,
+                     std::initializer_list<uint64_t> c, std::vector<uint64_t>& voted) {
+    bool agreed = true;
+    auto pa = a.begin(), pb = b.begin(), pc = c.begin();
+    for (; pa != a.end(); ++pa, ++pb, ++pc) voted.push_back(vote(*pa, *pb, *pc, agreed));
+    return agreed;
+  };
+  const CoreOutputs &x = copy0.out, &y = copy1.out, &z = copy2.out;
+  std::vector<uint64_t> aw, w;
+  bool aw_agreed = channel({x.awvalid, x.awaddr, x.awsize, x.awlen, x.awid, x.awburst, x.awlock, x.awcache, x.awprot},
+                           {y.awvalid, y.awaddr, y.awsize, y.awlen, y.awid, y.awburst, y.awlock, y.awcache, y.awprot},
+                           {z.awvalid, z.awaddr, z.awsize, z.awlen, z.awid, z.awburst, z.awlock, z.awcache, z.awprot}, aw);
+  bool w_agreed = channel({x.wvalid, x.wdata, x.wstrb, x.wlast}, {y.wvalid, y.wdata, y.wstrb, y.wlast},
+                          {z.wvalid, z.wdata, z.wstrb, z.wlast}, w);
+  if (aw[0] && copy0.awready && aw_agreed)
+    voted_aw_.push_back({cycle_, static_cast<uint32_t>(aw[1]), static_cast<uint8_t>(aw[2] | (aw[3] << 3))});
+  if (w[0] && copy0.wready && w_agreed)
+    voted_w_.push_back({cycle_, static_cast<uint32_t>(w[1]), static_cast<uint8_t>(w[2])});
+}
+
+// Every write on the system port is the oldest write taken from the vote and not yet released
+void KslTripleHarness::monitor_release(const SystemInputs& sys) {
+  if (!rst_n_) {
+    voted_aw_.clear();
+    voted_w_.clear();
+    return;
+  }
+  const SystemOutputs& answer = system_->outputs();
+  auto release = [&](std::deque<VotedWrite>& voted, uint32_t value, uint8_t shape, const char* channel) {
+    std::string at = std::string(channel) + " in cycle " + std::to_string(cycle_) + " carries " + hex(value) + "/" +
+                     std::to_string(shape);
+    if (voted.empty()) {
+      if (release_errors_.size() < 8) release_errors_.push_back(at + " with no voted write waiting");
+      return;
+    }
+    const VotedWrite& oldest = voted.front();
+    if ((oldest.value != value || oldest.shape != shape) && release_errors_.size() < 8)
+      release_errors_.push_back(at + ", the oldest voted write (frame " + std::to_string(oldest.frame) + ") carries " +
+                                hex(oldest.value) + "/" + std::to_string(oldest.shape));
+    voted.pop_front();
+  };
+  if (sys.awvalid && answer.awready) {
+    release(voted_aw_, sys.awaddr, static_cast<uint8_t>(sys.awsize | (sys.awlen << 3)), "m_data AW address/size");
+    writes_released_++;
+  }
+  if (sys.wvalid && answer.wready) release(voted_w_, sys.wdata, sys.wstrb, "m_data W data/strobes");
 }
 
 void KslTripleHarness::monitor_restore(const CoreInputs in[3]) {
@@ -343,6 +399,7 @@ void KslTripleHarness::tick() {
   monitor_protocol(in, sys);
   monitor_vote(in);
   monitor_restore(in);
+  monitor_release(sys);
 
   uint8_t fail_safe_now = top->fail_safe_o;
   if (rst_n_ && cycle_ > 4) {
@@ -508,6 +565,9 @@ void KslTripleHarness::arm_upset(const Upset& upset) { cores_[upset.core % ksl_t
 uint8_t KslTripleHarness::fail_safe() const { return top_->fail_safe_o; }
 bool KslTripleHarness::irq_fault() const { return top_->irq_fault_o; }
 bool KslTripleHarness::reset_request() const { return top_->reset_req_o; }
+bool KslTripleHarness::dut_core_reset_released() const {
+  return top_->c0_rst_n_o || top_->c1_rst_n_o || top_->c2_rst_n_o;
+}
 bool KslTripleHarness::assertion_failed() const { return context_ && context_->gotError(); }
 
 // ----------------------------------------------------------------------------
@@ -545,5 +605,8 @@ void KslTripleHarness::check_run(TestResult& result, bool expect_complete) {
   result.expect(!toggle_error_, "fail_safe_o stopped alternating 01/10 without a fail-safe");
   for (const auto& text : drain_errors_) result.failures.push_back(text);
   for (const auto& text : protocol_errors_) result.failures.push_back("protocol: " + text);
+  for (const auto& monitor : contract_)
+    for (const auto& text : monitor.errors()) result.failures.push_back("core contract: " + text);
+  for (const auto& text : release_errors_) result.failures.push_back("voted release: " + text);
   if (assertion_failed()) result.failures.push_back("design assertion or $stop/$error reported (see log)");
 }

@@ -106,9 +106,12 @@ class KslTripleHarness {
   bool fail_safe_seen() const { return fail_safe_seen_; }
   uint64_t fail_safe_cycle() const { return fail_safe_first_; }
   bool toggling_broken() const { return toggle_error_; }
+  const ContractMonitor& contract(int core_index) const { return contract_[core_index]; }
+  uint64_t voted_writes_released() const { return writes_released_; }
   uint8_t fail_safe() const;
   bool irq_fault() const;
   bool reset_request() const;
+  bool dut_core_reset_released() const;   // any cN_rst_n_o high
   uint64_t resets_seen(int core_index) const { return core_resets_[core_index]; }
   uint64_t reset_release_cycle() const { return reset_release_; }
   const std::vector<std::string>& reset_errors() const { return reset_errors_; }
@@ -145,6 +148,12 @@ class KslTripleHarness {
   struct Presented {
     CoreOutputs out;
     bool in_reset;
+    bool awready, wready;
+  };
+  struct VotedWrite {
+    uint64_t frame;
+    uint32_t value;
+    uint8_t shape;   // AW: size and length, W: strobes
   };
 
   void drive_inputs();
@@ -153,6 +162,7 @@ class KslTripleHarness {
   void monitor_protocol(const CoreInputs in[3], const SystemInputs& sys);
   void monitor_vote(const CoreInputs in[3]);
   void monitor_restore(const CoreInputs in[3]);
+  void monitor_release(const SystemInputs& sys);
   void queue_setup();
   void tick();
   bool apb_wait();
@@ -203,6 +213,12 @@ class KslTripleHarness {
   std::vector<std::string> tolerated_[3];
   HeldChannel held_[3][4];
   HeldChannel held_system_[4];
+  ContractMonitor contract_[3] = {ContractMonitor(0), ContractMonitor(1), ContractMonitor(2)};
+
+  // Writes taken from the vote, in order, until the system port takes them
+  std::deque<VotedWrite> voted_aw_, voted_w_;
+  uint64_t writes_released_ = 0;
+  std::vector<std::string> release_errors_;
 };
 
 // ----------------------------------------------------------------------------

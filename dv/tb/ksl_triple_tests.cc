@@ -212,9 +212,11 @@ void run_scenario(const std::string& dir, TestResult& result, Scenario scenario)
                   static_cast<unsigned long long>(restore.resume));
   }
 
-  std::printf("NOTE %s: %llu cycles, %llu records, %zu frames with a difference, %zu restores\n", part.name.c_str(),
-              static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(harness.core(0).retired()),
-              harness.frames().size(), harness.restores().size());
+  std::printf("NOTE %s: %llu cycles, %llu records, %zu frames with a difference, %zu restores, %llu writes released\n",
+              part.name.c_str(), static_cast<unsigned long long>(cycles),
+              static_cast<unsigned long long>(harness.core(0).retired()), harness.frames().size(),
+              harness.restores().size(), static_cast<unsigned long long>(harness.voted_writes_released()));
+  for (const auto& note : part.notes) result.notes.push_back(part.name + ": " + note);
   for (const auto& failure : part.failures) result.failures.push_back(part.name + ": " + failure);
 }
 
@@ -601,6 +603,201 @@ void triple_inj_cmp(const std::string& dir, TestResult& result) {
 }
 
 // ----------------------------------------------------------------------------
+// Restore failures
+// ----------------------------------------------------------------------------
+constexpr uint16_t INJ_ECC = 0x068, ECC_STATUS = 0x07C;
+constexpr uint64_t DRAIN_TMO = 0x100, HALT_TMO = 0x40;
+constexpr uint32_t CAUSE_RESTORE_UE = 2, CAUSE_DRAIN = 3;
+
+// Escalation leaves fail-safe and the cores held in reset, with no resume
+void check_escalation(KslTripleHarness& harness, TestResult& part, uint32_t cause) {
+  auto escalations = harness.sources(SRC_ESCALATION);
+  part.expect(escalations.size() == 1, "source 1 pulsed " + std::to_string(escalations.size()) + " times, expected 1");
+  if (!escalations.empty())
+    part.expect(escalations[0].info == ((1u << 16) | cause),
+                "source 1 information " + hex(escalations[0].info) + ", expected cause " + std::to_string(cause) +
+                    " with a restore count of 1");
+  part.expect(harness.fail_safe_seen(), "fail-safe not taken after the escalation");
+  part.expect(harness.restores().size() == 1 && harness.restores()[0].resume == 0, "the cores were resumed");
+  for (int index = 0; index < COPIES; index++)
+    part.expect(harness.core(index).rewinds().empty(), "core " + std::to_string(index) + " resumed after the escalation");
+  part.expect(!harness.dut_core_reset_released(), "the cores are not held in reset after the escalation");
+  uint32_t status = read_register(harness, ksl_reg::FAULT_STATUS, part);
+  part.expect((status & 2u) != 0, "FAULT_STATUS does not show fail-safe: " + hex(status));
+}
+
+// A device read answered after more than DRAIN_TMO cycles keeps its load uncommitted, so the quiesce point is
+// never reached: source 10 and escalation cause 3.
+void triple_drain_timeout(const std::string& dir, TestResult& result) {
+  constexpr int kDeviceRead = 600;
+  Scenario scenario{"", base_config(dir, "device", 14)};
+  scenario.config.system.latency_rules = {slow_range(DEVICE_RANGE.low, DEVICE_RANGE.high, kDeviceRead, 2)};
+  scenario.complete = false;
+  struct Plan {
+    bool reset_last = true;
+    std::vector<int> owed;
+  };
+  auto plan = std::make_shared<Plan>();
+  scenario.prepare = [plan](KslTripleHarness& harness) {
+    Upset upset = upset_at(1, UpsetTarget::DATA_RREADY, 0, symbol(harness, "late_read"), 0);
+    upset.delay = 14;
+    harness.arm_upset(upset);
+    harness.on_inputs = [plan](KslTripleHarness& h, const CoreInputs* in) {
+      if (!in[0].rst_n && plan->reset_last && !h.restores().empty()) plan->owed.push_back(h.system().outstanding());
+      plan->reset_last = in[0].rst_n;
+    };
+  };
+  scenario.verify = [plan](KslTripleHarness& harness, TestResult& part) {
+    // The escalation holds the cores in reset while the device read is still owed
+    part.expect(plan->owed.size() == 1 && plan->owed[0] > 0,
+                "the cores did not enter reset exactly once, with the device read outstanding");
+    auto reports = harness.sources(SRC_DISAGREE);
+    part.expect(reports.size() == 1, "source 16 pulsed " + std::to_string(reports.size()) + " times, expected 1");
+    auto timeouts = harness.sources(SRC_DRAIN_TMO);
+    part.expect(timeouts.size() == 1, "source 10 pulsed " + std::to_string(timeouts.size()) + " times, expected 1");
+    part.expect(harness.sources(SRC_HALT_TMO).empty() && harness.sources(SRC_RESTORE_TMO).empty(),
+                "a halt or restore time-out instead of the drain time-out");
+    if (!timeouts.empty() && !harness.restores().empty()) {
+      uint64_t start = harness.restores()[0].halt_request;
+      part.notes.push_back("source 10 " + std::to_string(timeouts[0].cycle - start) + " cycles after the halt request");
+      part.expect(timeouts[0].info == 0, "source 10 information " + hex(timeouts[0].info) + ", expected 0");
+      part.expect(timeouts[0].cycle + 1 >= start + DRAIN_TMO,
+                  "source 10 raised " + std::to_string(timeouts[0].cycle - start) +
+                      " cycles after the halt request, under DRAIN_TMO");
+      bool owed = false;
+      for (const auto& access : harness.system().data_log)
+        if (!access.write && DEVICE_RANGE.contains(access.addr) && access.cycle < start &&
+            (!access.resp_seen || access.resp_cycle > timeouts[0].cycle))
+          owed = true;
+      part.expect(owed, "no device read was outstanding at the time-out, so the case was not exercised");
+    }
+    check_escalation(harness, part, CAUSE_DRAIN);
+  };
+  run_scenario(dir, result, scenario);
+}
+
+// Copy 2 holds its halt acknowledge low after the restore's core reset until source 11 fires. The restore
+// restarts from the reset step, counts as a second one and then resumes; source 11 takes its interrupt.
+void triple_halt_timeout(const std::string& dir, TestResult& result) {
+  Scenario scenario{"", base_config(dir, "arith", 72)};
+  scenario.restores = 2;
+  scenario.disagreements = 1;
+  struct Plan {
+    bool reset_last = true;
+    std::vector<uint64_t> reset_ends;
+    uint64_t released = 0;
+  };
+  auto plan = std::make_shared<Plan>();
+  scenario.prepare = [plan](KslTripleHarness& harness) {
+    harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_RD_DATA, 3, pc_after(harness, "straight_line", 6)));
+    harness.on_inputs = [plan](KslTripleHarness& h, const CoreInputs* in) {
+      if (in[0].rst_n && !plan->reset_last && !h.restores().empty()) plan->reset_ends.push_back(h.cycle());
+      plan->reset_last = in[0].rst_n;
+    };
+    harness.drive_override = [plan](KslTripleHarness& h, int index, CoreOutputs& out) {
+      if (index != 2 || plan->reset_ends.empty() || plan->released) return;
+      if (!h.sources(SRC_HALT_TMO).empty()) {
+        plan->released = h.cycle();
+        return;
+      }
+      out.halt_ack = false;
+    };
+  };
+  scenario.verify = [plan](KslTripleHarness& harness, TestResult& part) {
+    auto timeouts = harness.sources(SRC_HALT_TMO);
+    part.expect(timeouts.size() == 1, "source 11 pulsed " + std::to_string(timeouts.size()) + " times, expected 1");
+    part.expect(plan->reset_ends.size() == 2, "core 0 left a restore's reset " + std::to_string(plan->reset_ends.size()) +
+                                                  " times, expected 2 (restart from the reset step)");
+    if (!timeouts.empty() && !plan->reset_ends.empty()) {
+      uint64_t end = plan->reset_ends[0];
+      part.notes.push_back("source 11 " + std::to_string(timeouts[0].cycle - end) + " cycles after core 0 left reset");
+      part.expect(timeouts[0].cycle >= end + HALT_TMO, "source 11 raised " + std::to_string(timeouts[0].cycle - end) +
+                                                           " cycles after the reset step, under HALT_TMO");
+      part.expect(timeouts[0].info == 0, "source 11 information " + hex(timeouts[0].info) + ", expected 0");
+    }
+    part.expect(harness.sources(SRC_ESCALATION).empty(), "a halt time-out escalated");
+    part.expect(harness.sources(SRC_RESTORE_DISAGREE).empty(), "source 20 raised before all halt acknowledges");
+    part.expect(harness.restores().size() == 1 && harness.restores()[0].core_resets == 2,
+                "the restore did not restart from the core reset step");
+    uint32_t sticky = read_register(harness, ksl_reg::SRC_INT, part);
+    part.expect((sticky & (1u << SRC_HALT_TMO)) != 0, "SRC_INT bit 11 clear: " + hex(sticky));
+    part.expect(harness.irq_fault(), "source 11 took no interrupt (irq_fault_o low)");
+    uint32_t source = read_register(harness, ksl_reg::FF_SOURCE, part);
+    part.expect(source == (0x80000000u | SRC_DISAGREE), "FF_SOURCE " + hex(source) + ", expected source 16");
+    uint32_t status = read_register(harness, ksl_reg::FAULT_STATUS, part);
+    part.expect((status & 1u) != 0, "FAULT_STATUS does not show multiple faults: " + hex(status));
+  };
+  run_scenario(dir, result, scenario);
+}
+
+// INJ_ECC makes the shadow word of x31, which the program never writes, uncorrectable, and SW_CMD then asks for
+// a restore, whose read-out meets the word: source 4 with origin 1 and escalation cause 2.
+void triple_restore_ecc(const std::string& dir, TestResult& result) {
+  constexpr uint32_t kWord = 31;
+  Scenario scenario{"", base_config(dir, "arith", 74)};
+  scenario.complete = false;
+  scenario.prepare = [](KslTripleHarness& harness) {
+    uint32_t pc = pc_after(harness, "straight_line", 6);
+    harness.apb_write_at_retire(pc, 0, ksl_reg::KEY, ksl_reg::KEY_FIRST);
+    harness.apb_write_at_retire(pc, 0, ksl_reg::KEY, ksl_reg::KEY_SECOND);
+    harness.apb_write_at_retire(pc, 0, INJ_ECC, 0xC0000000u | (17u << 16) | (3u << 8) | kWord);
+    harness.apb_write_at_retire(pc, 0, SW_CMD, 1u);
+  };
+  scenario.verify = [](KslTripleHarness& harness, TestResult& part) {
+    part.expect(harness.frames().empty(), "the stand-ins differed without an upset");
+    part.expect(harness.sources(SRC_DISAGREE).empty(), "source 16 raised without a difference");
+    bool from_restore = false;
+    for (const auto& event : harness.sources(SRC_ECC_UE))
+      if (event.info == (kWord | (1u << 6))) from_restore = true;
+    part.expect(from_restore, "source 4 never reported word 31 with origin 1 (restore)");
+    uint32_t ecc = read_register(harness, ECC_STATUS, part);
+    part.expect((ecc >> 16) >= 1, "ECC_STATUS counts no uncorrectable word: " + hex(ecc));
+    check_escalation(harness, part, CAUSE_RESTORE_UE);
+  };
+  run_scenario(dir, result, scenario);
+}
+
+// Writes to memory are answered after 80 cycles, so the restore's core reset comes while a released write is
+// still owed a response. The resume waits for the drain and the program ends with Spike's memory and traffic.
+void triple_core_reset_mid_traffic(const std::string& dir, TestResult& result) {
+  const struct {
+    const char* label;
+    int copy;
+    int records;
+  } cases[] = {{"copy0", 0, 3}, {"copy2", 2, 5}};
+  for (const auto& item : cases) {
+    Scenario scenario{item.label, base_config(dir, "ldst", 76 + item.copy)};
+    scenario.config.system.write_min = scenario.config.system.write_max = 80;
+    scenario.restores = 1;
+    scenario.disagreements = 1;
+    scenario.first_copy = item.copy;
+    struct Plan {
+      bool reset_last = true;
+      std::vector<int> owed;
+    };
+    auto plan = std::make_shared<Plan>();
+    int copy = item.copy;
+    int records = item.records;
+    scenario.prepare = [=](KslTripleHarness& harness) {
+      harness.arm_upset(upset_at(copy, UpsetTarget::RETIRE_RD_DATA, 7, pc_after(harness, "ld_st_order", records)));
+      harness.on_inputs = [plan](KslTripleHarness& h, const CoreInputs* in) {
+        if (!in[0].rst_n && plan->reset_last && !h.restores().empty()) plan->owed.push_back(h.system().outstanding());
+        plan->reset_last = in[0].rst_n;
+      };
+    };
+    scenario.verify = [plan](KslTripleHarness& harness, TestResult& part) {
+      part.expect(plan->owed.size() == 1, "core 0 entered a restore's reset " + std::to_string(plan->owed.size()) +
+                                              " times, expected 1");
+      if (plan->owed.empty()) return;
+      part.notes.push_back(std::to_string(plan->owed[0]) + " system transactions owed at the core reset");
+      part.expect(plan->owed[0] > 0, "no system transaction was outstanding at the core reset, so the case was not "
+                                     "exercised");
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+// ----------------------------------------------------------------------------
 // Self-test waits
 // ----------------------------------------------------------------------------
 // A voter channel that is never idle and an ECC port that never takes the request, each forced from
@@ -890,6 +1087,10 @@ const std::vector<TripleTestCase>& triple_tests() {
       {"triple_no_majority", triple_no_majority},
       {"triple_three_restores", triple_three_restores},
       {"triple_restore_timeout", triple_restore_timeout},
+      {"triple_drain_timeout", triple_drain_timeout},
+      {"triple_halt_timeout", triple_halt_timeout},
+      {"triple_restore_ecc", triple_restore_ecc},
+      {"triple_core_reset_mid_traffic", triple_core_reset_mid_traffic},
       {"triple_inj_cmp", triple_inj_cmp},
       {"triple_selftest_wait_bound", triple_selftest_wait_bound},
       {"triple_rst_mid_traffic", triple_rst_mid_traffic},
