@@ -757,7 +757,7 @@ void triple_restore_ecc(const std::string& dir, TestResult& result) {
   run_scenario(dir, result, scenario);
 }
 
-// Writes to memory are answered after 80 cycles, so the restore's core reset comes while a released write is
+// Writes to memory are answered after 80 cycles, to reach the restore's core reset while a released write is
 // still owed a response. The resume waits for the drain and the program ends with Spike's memory and traffic.
 void triple_core_reset_mid_traffic(const std::string& dir, TestResult& result) {
   const struct {
