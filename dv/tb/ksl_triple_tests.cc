@@ -576,9 +576,9 @@ void triple_restore_timeout(const std::string& dir, TestResult& result) {
     part.expect(harness.fail_safe_seen(), "fail-safe not taken after the restore time-out");
     part.expect(harness.restores().size() == 1 && harness.restores()[0].resume == 0, "a resume was given");
     if (!timeouts.empty() && !harness.restores().empty()) {
-      // RESTORE_TMO is 128 cycles after reset; the step starts after all halt acknowledges
+      // RESTORE_TMO is 256 cycles after reset, counted from the restore step, which follows the halt request
       uint64_t start = harness.restores()[0].halt_request;
-      part.expect(timeouts[0].cycle > start + 128, "source 19 raised " + std::to_string(timeouts[0].cycle - start) +
+      part.expect(timeouts[0].cycle > start + 256, "source 19 raised " + std::to_string(timeouts[0].cycle - start) +
                                                        " cycles after the halt request, before the time-out could run");
     }
   };
