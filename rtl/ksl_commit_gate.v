@@ -507,6 +507,7 @@ module ksl_commit_gate (
   wire                          fetch_protocol;
   wire [       `KSL_ADDR_W-1:0] fetch_protocol_info;
   wire                          fetch_idle;
+  wire [  `KSL_OUTSTANDING-1:0] drop_slots;
 
   assign hold_alloc = (ar_handshake && !ar_direct) || write_handshake;
 
@@ -542,6 +543,7 @@ module ksl_commit_gate (
       .discard_i           (discard),
       .resume_i            (resume_i),
       .flush_i             (core_flush_i),
+      .drop_slots_o        (drop_slots),
       .fwd_addr_i          (s_data_araddr[`KSL_ADDR_W-1:2]),
       .fwd_mask_o          (fwd_mask),
       .fwd_data_o          (fwd_data),
@@ -620,7 +622,7 @@ module ksl_commit_gate (
       .rst_n           (rst_n),
       .enable_i        (enable),
       .frozen_i        (frozen),
-      .discard_i       (discard),
+      .drop_slots_i    (drop_slots),
       .alloc_i         (ar_handshake),
       .alloc_issue_i   (ar_direct),
       .alloc_id_i      (s_data_arid),

@@ -38,6 +38,7 @@ module ksl_gate_hold (
     input  wire                          discard_i,
     input  wire                          resume_i,
     input  wire                          flush_i,
+    output reg  [  `KSL_OUTSTANDING-1:0] drop_slots_o,
     // forwarding lookup
     input  wire [       `KSL_ADDR_W-1:2] fwd_addr_i,
     output reg  [       `KSL_STRB_W-1:0] fwd_mask_o,
@@ -556,6 +557,18 @@ module ksl_gate_hold (
     integer k;
     for (k = 0; k < DEPTH; k = k + 1) begin
       check_diff[k] = check_count_reg - entry_order[k] - 1'b1;
+    end
+  end
+
+  // Read slots of discarded entries. A committed held read keeps its slot,
+  // because it is still released and its system response must be drained.
+  always @(*) begin : discarded_reads
+    integer k;
+    drop_slots_o = {`KSL_OUTSTANDING{1'b0}};
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      if (discard_i && valid_reg[k] && !released_reg[k] && !committed_reg[k] && !write_reg[k]) begin
+        drop_slots_o[entry_slot[k]] = 1'b1;
+      end
     end
   end
 

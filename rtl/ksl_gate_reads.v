@@ -4,82 +4,82 @@
 `include "ksl_defs.vh"
 
 module ksl_gate_reads (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       enable_i,
-    input  wire                       frozen_i,
-    input  wire                       discard_i,
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        enable_i,
+    input  wire                        frozen_i,
+    input  wire [`KSL_OUTSTANDING-1:0] drop_slots_i,
     // allocation at acceptance
-    input  wire                       alloc_i,
-    input  wire                       alloc_issue_i,
-    input  wire [      `KSL_ID_W-1:0] alloc_id_i,
-    input  wire [                3:0] alloc_seq_i,
-    input  wire [     `KSL_LEN_W-1:0] alloc_len_i,
-    input  wire [    `KSL_ADDR_W-1:0] alloc_addr_i,
-    input  wire [    `KSL_SIZE_W-1:0] alloc_size_i,
-    input  wire [   `KSL_BURST_W-1:0] alloc_burst_i,
-    input  wire                       alloc_lock_i,
-    input  wire [   `KSL_CACHE_W-1:0] alloc_cache_i,
-    input  wire [    `KSL_PROT_W-1:0] alloc_prot_i,
-    input  wire [    `KSL_STRB_W-1:0] alloc_mask_i,
-    input  wire [    `KSL_DATA_W-1:0] alloc_data_i,
-    output wire [`KSL_HOLD_IDX_W-1:0] alloc_slot_o,
-    output wire                       full_o,
-    output wire                       empty_o,
-    output wire                       issue_space_o,
+    input  wire                        alloc_i,
+    input  wire                        alloc_issue_i,
+    input  wire [       `KSL_ID_W-1:0] alloc_id_i,
+    input  wire [                 3:0] alloc_seq_i,
+    input  wire [      `KSL_LEN_W-1:0] alloc_len_i,
+    input  wire [     `KSL_ADDR_W-1:0] alloc_addr_i,
+    input  wire [     `KSL_SIZE_W-1:0] alloc_size_i,
+    input  wire [    `KSL_BURST_W-1:0] alloc_burst_i,
+    input  wire                        alloc_lock_i,
+    input  wire [    `KSL_CACHE_W-1:0] alloc_cache_i,
+    input  wire [     `KSL_PROT_W-1:0] alloc_prot_i,
+    input  wire [     `KSL_STRB_W-1:0] alloc_mask_i,
+    input  wire [     `KSL_DATA_W-1:0] alloc_data_i,
+    output wire [ `KSL_HOLD_IDX_W-1:0] alloc_slot_o,
+    output wire                        full_o,
+    output wire                        empty_o,
+    output wire                        issue_space_o,
     // device read release from the hold buffer
-    input  wire                       rel_ar_i,
-    input  wire [    `KSL_ADDR_W-1:0] rel_ar_addr_i,
-    input  wire [    `KSL_SIZE_W-1:0] rel_ar_size_i,
-    input  wire [   `KSL_BURST_W-1:0] rel_ar_burst_i,
-    input  wire                       rel_ar_lock_i,
-    input  wire [   `KSL_CACHE_W-1:0] rel_ar_cache_i,
-    input  wire [    `KSL_PROT_W-1:0] rel_ar_prot_i,
-    input  wire [      `KSL_ID_W-1:0] rel_ar_id_i,
-    input  wire [`KSL_HOLD_IDX_W-1:0] rel_ar_slot_i,
-    input  wire                       rel_ar_logged_i,
-    output wire                       rel_ar_space_o,
-    input  wire [ `KSL_LOG_PTR_W-1:0] log_push_idx_i,
+    input  wire                        rel_ar_i,
+    input  wire [     `KSL_ADDR_W-1:0] rel_ar_addr_i,
+    input  wire [     `KSL_SIZE_W-1:0] rel_ar_size_i,
+    input  wire [    `KSL_BURST_W-1:0] rel_ar_burst_i,
+    input  wire                        rel_ar_lock_i,
+    input  wire [    `KSL_CACHE_W-1:0] rel_ar_cache_i,
+    input  wire [     `KSL_PROT_W-1:0] rel_ar_prot_i,
+    input  wire [       `KSL_ID_W-1:0] rel_ar_id_i,
+    input  wire [ `KSL_HOLD_IDX_W-1:0] rel_ar_slot_i,
+    input  wire                        rel_ar_logged_i,
+    output wire                        rel_ar_space_o,
+    input  wire [  `KSL_LOG_PTR_W-1:0] log_push_idx_i,
     // answers made inside the gate
-    input  wire                       answer_valid_i,
-    input  wire [`KSL_HOLD_IDX_W-1:0] answer_slot_i,
-    input  wire [    `KSL_DATA_W-1:0] answer_data_i,
-    input  wire [    `KSL_RESP_W-1:0] answer_resp_i,
+    input  wire                        answer_valid_i,
+    input  wire [ `KSL_HOLD_IDX_W-1:0] answer_slot_i,
+    input  wire [     `KSL_DATA_W-1:0] answer_data_i,
+    input  wire [     `KSL_RESP_W-1:0] answer_resp_i,
     // system read channels
-    output wire                       m_data_arvalid,
-    input  wire                       m_data_arready,
-    output wire [      `KSL_ID_W-1:0] m_data_arid,
-    output wire [    `KSL_ADDR_W-1:0] m_data_araddr,
-    output wire [     `KSL_LEN_W-1:0] m_data_arlen,
-    output wire [    `KSL_SIZE_W-1:0] m_data_arsize,
-    output wire [   `KSL_BURST_W-1:0] m_data_arburst,
-    output wire                       m_data_arlock,
-    output wire [   `KSL_CACHE_W-1:0] m_data_arcache,
-    output wire [    `KSL_PROT_W-1:0] m_data_arprot,
-    input  wire                       m_data_rvalid,
-    output wire                       m_data_rready,
-    input  wire [      `KSL_ID_W-1:0] m_data_rid,
-    input  wire [    `KSL_DATA_W-1:0] m_data_rdata,
-    input  wire [    `KSL_RESP_W-1:0] m_data_rresp,
+    output wire                        m_data_arvalid,
+    input  wire                        m_data_arready,
+    output wire [       `KSL_ID_W-1:0] m_data_arid,
+    output wire [     `KSL_ADDR_W-1:0] m_data_araddr,
+    output wire [      `KSL_LEN_W-1:0] m_data_arlen,
+    output wire [     `KSL_SIZE_W-1:0] m_data_arsize,
+    output wire [    `KSL_BURST_W-1:0] m_data_arburst,
+    output wire                        m_data_arlock,
+    output wire [    `KSL_CACHE_W-1:0] m_data_arcache,
+    output wire [     `KSL_PROT_W-1:0] m_data_arprot,
+    input  wire                        m_data_rvalid,
+    output wire                        m_data_rready,
+    input  wire [       `KSL_ID_W-1:0] m_data_rid,
+    input  wire [     `KSL_DATA_W-1:0] m_data_rdata,
+    input  wire [     `KSL_RESP_W-1:0] m_data_rresp,
     // every system read is a single beat
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                       m_data_rlast,
+    input  wire                        m_data_rlast,
     /* verilator lint_on UNUSEDSIGNAL */
     // core read response
-    output wire                       s_data_rvalid,
-    input  wire                       s_data_rready,
-    output wire [      `KSL_ID_W-1:0] s_data_rid,
-    output wire [    `KSL_DATA_W-1:0] s_data_rdata,
-    output wire [    `KSL_RESP_W-1:0] s_data_rresp,
-    output wire                       s_data_rlast,
+    output wire                        s_data_rvalid,
+    input  wire                        s_data_rready,
+    output wire [       `KSL_ID_W-1:0] s_data_rid,
+    output wire [     `KSL_DATA_W-1:0] s_data_rdata,
+    output wire [     `KSL_RESP_W-1:0] s_data_rresp,
+    output wire                        s_data_rlast,
     // log response
-    output reg                        log_resp_valid_o,
-    output reg  [ `KSL_LOG_PTR_W-1:0] log_resp_idx_o,
-    output reg  [    `KSL_DATA_W-1:0] log_resp_data_o,
-    output reg  [    `KSL_RESP_W-1:0] log_resp_resp_o,
+    output reg                         log_resp_valid_o,
+    output reg  [  `KSL_LOG_PTR_W-1:0] log_resp_idx_o,
+    output reg  [     `KSL_DATA_W-1:0] log_resp_data_o,
+    output reg  [     `KSL_RESP_W-1:0] log_resp_resp_o,
     // load error vector update
-    output wire                       err_set_o,
-    output wire [                3:0] err_idx_o
+    output wire                        err_set_o,
+    output wire [                 3:0] err_idx_o
 );
 
   // ---------------------------------------------------------------------------
@@ -290,12 +290,10 @@ module ksl_gate_reads (
       count_reg   <= {(IDX_W + 1) {1'b0}};
       beat_reg    <= {`KSL_LEN_W{1'b0}};
     end else begin
-      // slots that will never see a response are dropped once settled
-      if (discard_i) begin
-        for (k = 0; k < SLOTS; k = k + 1) begin
-          if (valid_reg[k] && !issued_reg[k]) begin
-            arrived_reg[k] <= 1'b1;
-          end
+      // slots of discarded reads will never see a response
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        if (drop_slots_i[k]) begin
+          arrived_reg[k] <= 1'b1;
         end
       end
 

@@ -70,6 +70,7 @@ module ksl_commit_gate_sva (
     input wire                          replay_active_i,
     input wire [        `KSL_SEQ_W-1:0] replay_seq_i,
     input wire [        `KSL_SEQ_W-1:0] commit_mem_count_i,
+    input wire                          drain_done_o,
     input wire                          rq_valid_o,
     input wire [       `KSL_KIND_W-1:0] rq_kind_o,
     input wire [       `KSL_STRB_W-1:0] rq_strb_o,
@@ -425,6 +426,13 @@ module ksl_commit_gate_sva (
   assert property (@(posedge clk) disable iff (!rst_n) reads_count == $countones(
       reads_valid
   ) && reads_count <= 3'd4);
+
+  // a drained gate has no system read left to answer
+  a_drain_reads_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frozen && $past(
+      frozen
+  ) && drain_done_o |-> data_reads_open_reg == 4'd0 && !m_data_arvalid);
 
   // ---------------------------------------------------------------------------
   // Cover points

@@ -138,6 +138,7 @@ struct SystemConfig {
     unsigned ready_pct   = 100;
     unsigned latency_min = 1, latency_max = 1;
     unsigned reorder_pct = 0;
+    unsigned write_latency = 0;        // when set, every write response takes this long
 };
 
 // -----------------------------------------------------------------------------
@@ -165,6 +166,7 @@ struct GateOptions {
     unsigned checked_pct = 50;         // chance per cycle that the next store record is checked
     bool     fetch_enable = false;
     unsigned wq_high_pct = 0;
+    bool     early_load_commit = false; // a load may commit before its read data arrives
 };
 
 class GateBench {
@@ -324,6 +326,7 @@ public:
         unsigned guard = 0;
         for (unsigned i = 0; i < 40 || (!dut_->drain_done_o && guard < 2000); i++, guard++) cycle();
         check_.expect(dut_->drain_done_o, "drain completed");
+        check_.expect(sys_reads_.empty() && !dut_->m_data_arvalid, "no system data read open after the drain");
         resume_ = true;
         cycle();
         resume_ = false;
@@ -701,7 +704,8 @@ void GateBench::drive_sequencer_and_shadow() {
         bool replay_hold = r.write && replay_pos_ < replay_end_ && !seq_older(commit_count_, log_[replay_pos_].seq);
         bool eligible = !replay_hold && accept_cycle[commit_ptr_] >= 0 && seq_older(commit_count_, next_seq_) &&
                         (r.write ? checked_cycle[commit_ptr_] >= 0 && t >= checked_cycle[commit_ptr_] + 2
-                                 : answered_[commit_ptr_] && t >= answer_cycle[commit_ptr_] + 5);
+                                 : (answered_[commit_ptr_] && t >= answer_cycle[commit_ptr_] + 5) ||
+                                       (options.early_load_commit && t >= accept_cycle[commit_ptr_] + 5));
         if (eligible && rng_.pct(options.commit_pct)) {
             commit_ptr_++;
             commit_count_ = (commit_count_ + 1) & 0xFF;
@@ -1019,7 +1023,7 @@ void GateBench::update_models() {
         aw_queue_.pop_front();
         w_queue_.pop_front();
         job.resp = is_error_address(job.addr) ? kSlvErr : kOkay;
-        job.due = t + rng_.range(ds.latency_min, ds.latency_max);
+        job.due = t + (ds.write_latency ? ds.write_latency : rng_.range(ds.latency_min, ds.latency_max));
         // writes reach the system once each, in program order
         while (next_system_write_ < program_.size() &&
                (!program_[next_system_write_].write || program_[next_system_write_].illegal))
@@ -1550,6 +1554,34 @@ KSL_TEST(gate_random, 2000000) {
             bench.run_to_completion(20000);
             bench.final_checks();
         }
+    }
+}
+
+// A device read that the core retires before its data commits while it waits
+// behind an older device write. The rollback must release it and drain its
+// system response before the resume.
+KSL_TEST(gate_committed_held_read, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 300;
+    bench.options.early_load_commit = true;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 100;
+    bench.reset();
+    for (unsigned round = 0; round < 4; round++) {
+        std::vector<DataRequest> program;
+        program.push_back(make_access(rng, true, kDeviceBase + 4 * rng.below(4), 2));
+        program.push_back(make_access(rng, false, kDeviceBase + 0x20 + 4 * rng.below(4), 2));
+        for (unsigned n = 0; n < 6; n++)
+            program.push_back(make_access(rng, rng.pct(50), kNormalBase + 4 * rng.below(8), 2));
+        bench.load_program(program);
+        uint64_t start = bench.now();
+        while (bench.commit_point() < 2 && bench.now() - start < 200) bench.cycle();
+        check.expect(bench.commit_point() >= 2 && bench.system_cycle[1] < 0,
+                     "device read committed while still held");
+        bench.rollback();
+        bench.run_to_completion(5000);
+        bench.final_checks();
     }
 }
 
