@@ -587,9 +587,38 @@ module ksl_gate_release (
   end
 
   // ---------------------------------------------------------------------------
+  // Waiting requests
+  // ---------------------------------------------------------------------------
+  // The gate decides its readies from the valids of earlier cycles and
+  // classifies a read before it takes it, so the harness keeps a waiting
+  // valid high and a waiting read's fields stable, as AXI does. A core flush
+  // may withdraw a request.
+  localparam int AR_FIELDS_W = `KSL_ID_W + `KSL_ADDR_W + `KSL_LEN_W + `KSL_SIZE_W;
+
+  logic                   ar_wait_reg = 1'b0;
+  logic                   aw_wait_reg = 1'b0;
+  logic                   w_wait_reg = 1'b0;
+  logic [AR_FIELDS_W-1:0] ar_fields_reg;
+  logic [AR_FIELDS_W-1:0] ar_fields;
+
+  assign ar_fields = {s_data_arid, s_data_araddr, s_data_arlen, s_data_arsize};
+
+  always_ff @(posedge clk) begin
+    ar_wait_reg   <= rst_n && s_data_arvalid && !s_data_arready && !core_flush_i;
+    ar_fields_reg <= ar_fields;
+    aw_wait_reg   <= rst_n && s_data_awvalid && !s_data_awready && !core_flush_i;
+    w_wait_reg    <= rst_n && s_data_wvalid && !s_data_wready && !core_flush_i;
+  end
+
+  // ---------------------------------------------------------------------------
   // Assumptions
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
+    // a waiting read stays presented and unchanged
+    assume (!ar_wait_reg || core_flush_i || (s_data_arvalid && ar_fields == ar_fields_reg));
+    assume (!aw_wait_reg || core_flush_i || s_data_awvalid);
+    assume (!w_wait_reg || core_flush_i || s_data_wvalid);
+
     // reset in the first cycle only
     assume (rst_n == !first_reg);
 
