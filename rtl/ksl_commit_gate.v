@@ -180,6 +180,7 @@ module ksl_commit_gate (
   localparam integer IDX_W = `KSL_HOLD_IDX_W;
   localparam integer ID_N = (1 << `KSL_ID_W);
   localparam integer BQ_W = `KSL_ID_W;
+  localparam [`KSL_SEQ_W-1:0] SEQ_WINDOW = (1 << (`KSL_SEQ_W - 1)) - 1;
 
   function automatic in_window;
     input [`KSL_ADDR_W-1:12] addr;
@@ -275,6 +276,9 @@ module ksl_commit_gate (
   wire [               2:0] bq_count_full;
   wire                      bq_space;
   wire [         IDX_W-1:0] read_slot;
+  wire [    `KSL_SEQ_W-1:0] hold_head_seq;
+  wire [    `KSL_SEQ_W-1:0] seq_distance;
+  wire                      seq_window_open;
 
   assign write_present = s_data_awvalid || s_data_wvalid;
 
@@ -337,7 +341,15 @@ module ksl_commit_gate (
   assign aw_normal_region = normal_region;
   assign aw_legal = (s_data_awlen == {`KSL_LEN_W{1'b0}}) && (s_data_awsize <= 3'd2);
 
-  assign accept_open = enable && !frozen && !core_flush_i && !sink_reg;
+  // Sequence numbers are ordered modulo 256, so no request is taken while the
+  // oldest hold entry lies 127 or more numbers behind the next one. A
+  // committed write that the system neither takes nor answers would
+  // otherwise count as uncommitted again and could be discarded. Entries
+  // behind the head are younger.
+  assign seq_distance = next_seq_reg - hold_head_seq;
+  assign seq_window_open = hold_empty || (seq_distance < SEQ_WINDOW);
+
+  assign accept_open = enable && !frozen && !core_flush_i && !sink_reg && seq_window_open;
 
   // A normal read waits while an older read with its ID is still held.
   assign read_ok = accept_open && ar_known_reg && !write_first && !reads_full &&
@@ -534,6 +546,7 @@ module ksl_commit_gate (
       .empty_o             (hold_empty),
       .occupancy_o         (hold_occ_o),
       .held_read_ids_o     (held_read_ids),
+      .head_seq_o          (hold_head_seq),
       .cmp_eq_data_aw_i    (cmp_eq_data_aw_i),
       .cmp_eq_data_w_i     (cmp_eq_data_w_i),
       .cmp_eq_data_ar_i    (cmp_eq_data_ar_i),

@@ -28,6 +28,7 @@ module ksl_gate_hold (
     output wire                          empty_o,
     output wire [                   2:0] occupancy_o,
     output wire [    (1<<`KSL_ID_W)-1:0] held_read_ids_o,
+    output wire [        `KSL_SEQ_W-1:0] head_seq_o,
     // compare and commit
     input  wire                          cmp_eq_data_aw_i,
     input  wire                          cmp_eq_data_w_i,
@@ -484,6 +485,7 @@ module ksl_gate_hold (
     end
   end
   assign held_read_ids_o = held_ids;
+  assign head_seq_o = entry_seq[head_reg];
 
   assign full_o = (count_reg == DEPTH[IDX_W:0]);
   assign empty_o = (count_reg == {(IDX_W + 1) {1'b0}});

@@ -70,6 +70,7 @@ module ksl_commit_gate_sva (
     input wire                          replay_active_i,
     input wire [        `KSL_SEQ_W-1:0] replay_seq_i,
     input wire [        `KSL_SEQ_W-1:0] commit_mem_count_i,
+    input wire [        `KSL_SEQ_W-1:0] next_seq_o,
     input wire                          drain_done_o,
     input wire                          rq_valid_o,
     input wire [       `KSL_KIND_W-1:0] rq_kind_o,
@@ -82,6 +83,7 @@ module ksl_commit_gate_sva (
     input wire [     `KSL_HOLD_IDX_W:0] hold_count,
     input wire [   `KSL_HOLD_IDX_W-1:0] hold_head,
     input wire [   `KSL_HOLD_IDX_W-1:0] hold_tail,
+    input wire [        `KSL_SEQ_W-1:0] hold_head_seq,
     input wire                          hold_alloc,
     input wire                          hold_pop,
     input wire                          cand_valid,
@@ -365,6 +367,15 @@ module ksl_commit_gate_sva (
   a_hold_done_released :
   assert property (@(posedge clk) disable iff (!rst_n)
       (hold_valid & hold_done & ~hold_released) == {`KSL_HOLD_DEPTH{1'b0}});
+
+  // The oldest entry stays less than half the sequence range behind the next
+  // number, so every modular compare of held numbers keeps program order.
+  wire [`KSL_SEQ_W-1:0] seq_gap;
+  assign seq_gap = next_seq_o - hold_head_seq;
+
+  a_seq_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_count != 3'd0 |-> seq_gap != {`KSL_SEQ_W{1'b0}} && !seq_gap[`KSL_SEQ_W-1]);
 
   // nothing leaves before both copies agree on it
   a_release_compared :
@@ -669,6 +680,7 @@ bind ksl_commit_gate ksl_commit_gate_sva u_sva (
     .hold_count      (u_hold.count_reg),
     .hold_head       (u_hold.head_reg),
     .hold_tail       (u_hold.tail_reg),
+    .hold_head_seq   (hold_head_seq),
     .hold_alloc      (u_hold.alloc_i),
     .hold_pop        (u_hold.pop),
     .cand_valid      (u_hold.cand_valid),

@@ -1557,6 +1557,36 @@ KSL_TEST(gate_random, 2000000) {
     }
 }
 
+// A committed device write waits behind an older write whose response the
+// system holds back for 900 cycles, while normal loads keep coming. The gate
+// must take no request 127 or more numbers after the oldest held one, and the
+// rollback that follows must keep the committed write.
+KSL_TEST(gate_seq_window, 400000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.write_latency = 900;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 100;
+    bench.reset();
+    for (unsigned round = 0; round < 2; round++) {
+        std::vector<DataRequest> program;
+        program.push_back(make_access(rng, true, kNormalBase + 0x40, 2));
+        program.push_back(make_access(rng, true, kDeviceBase + 4 * rng.below(4), 2));
+        for (unsigned n = 0; n < 200; n++)
+            program.push_back(make_access(rng, false, kNormalBase + 4 * rng.below(32), rng.below(3)));
+        bench.load_program(program);
+        uint64_t start = bench.now();
+        while (bench.commit_point() < 140 && bench.now() - start < 600) bench.cycle();
+        size_t accepted = 0;
+        for (int64_t cycle : bench.accept_cycle)
+            if (cycle >= 0) accepted++;
+        check.eq("requests accepted up to the sequence window", accepted, size_t(127));
+        bench.rollback();
+        bench.run_to_completion(8000);
+        bench.final_checks();
+    }
+}
+
 // A device read that the core retires before its data commits while it waits
 // behind an older device write. The rollback must release it and drain its
 // system response before the resume.
