@@ -583,7 +583,19 @@ reset.
 
 At most one data request is accepted per cycle. Each accepted request gets the
 next 8-bit sequence number, which ``next_seq_o`` shows. Sequence numbers are
-compared modulo 256 within a window of 128. Acceptance also needs a free read
+compared modulo 256, which keeps program order only while every number in use
+lies less than 128 behind the next one. Acceptance therefore stops while the
+hold buffer is not empty and ``next_seq - seq`` of its head entry, modulo 256,
+is 127 or more. The head is the oldest entry, because the buffer is empty at
+every resume and is filled in sequence order. A number outside the buffer
+stays close to ``commit_mem_count_i``: an uncommitted one is bounded by the
+contract's four requests in flight and the shadow state's nine records, and a
+committed log entry is freed within the log depth in cycles. Without the stop,
+a committed write that the system neither takes nor answers while 128 younger
+loads are accepted would count as uncommitted again, lose its commit turn and
+be discarded by the next freeze. The test reads registers only (the next
+number and the head entry's payload), so ARREADY and AWREADY still depend on
+no input of the same cycle. Acceptance also needs a free read
 tracker slot for a read, a free hold entry for a held request, a free slot in
 the 4-entry posted-response queue for a write, and a free entry in the 2-entry
 system read queue for a normal read sent at once. A read is never accepted
@@ -791,9 +803,13 @@ While frozen:
 * a held fetch is dropped.
 
 From the second frozen cycle on, every unreleased hold entry that is not
-committed is discarded, and every read tracker slot that was never sent is
+committed is discarded, and the read tracker slot of every discarded read is
 dropped. The wait lets ``commit_mem_count_i`` settle, because the shadow state
-may still commit in the first cycle of a freeze started by ``freeze_i``.
+may still commit in the first cycle of a freeze started by ``freeze_i``. The
+hold buffer names the slots to drop, one bit per slot. A held read that has
+committed keeps its slot, because it is still released and its system
+response must be taken before the drain ends. A core can commit such a read
+by retiring a load before its data, which the contract allows.
 
 ``drain_done_o`` is a register that is high when the hold buffer and the read
 tracker are empty and no fetch is outstanding. ``core_flush_i`` clears the posted-response queue, the
@@ -884,8 +900,11 @@ outstanding reads and writes per port, on the hold-buffer and tracker counts,
 on release only after the compare and the store check, on no uncommitted
 release while frozen, on device releases behind older write responses, on a
 write leaving only in its commit turn, on every read being held during replay,
-on no request at or after the replay entry being sent during replay, and on
-the response order toward the core. A reset check starts at the first edge
+on no request at or after the replay entry being sent during replay, on the
+response order toward the core, on the hold buffer's head lying less than 128
+numbers behind the next sequence number (``a_seq_window``), and on no system
+read being open once a frozen gate reports its drain done
+(``a_drain_reads_closed``). A reset check starts at the first edge
 that samples ``rst_n`` low, never before it.
 
 I/O log

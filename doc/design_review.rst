@@ -21,7 +21,9 @@ to S3 from working the self-test's, and the rows T1 to T4 from the triple
 build's directed tests, random tests and upset campaign. The rows R19 and
 R21 come from the synthesis figures of the alarm network and from working
 its latent faults through the self-test. The row R23 comes from a hang of the
-dual upset campaign. Each finding below
+dual upset campaign. The row R24 comes from an induction counterexample of
+the gate proof, and R25 from working the discard rule through a load that
+retires before its data. Each finding below
 was worked through the plan with a concrete case, and the plan now carries
 the fix. The last column names the test or
 run that would fail without the fix. The state of each test is in the
@@ -270,6 +272,33 @@ The findings are listed in the table below.
        the stores retired before it. The checker asserts both sides of the
        rule.
      - ``top_fetch_store_ahead``, ``top_upset_campaign``
+   * - R24
+     - A committed write waits in the hold buffer because the system holds
+       an older write's AW or B, while 128 younger normal loads are accepted
+       and commit. The modulo-256 compare then counts the write as
+       uncommitted again, it loses its commit turn, and the next freeze
+       discards it, so memory misses a committed store.
+     - high
+     - No data request is accepted while the hold buffer's head lies 127 or
+       more numbers behind the next sequence number, so every number in use
+       stays within half the range whatever the system's latency. The core
+       sees a stalled data port until the system answers the write. The
+       checker asserts the bound (``a_seq_window``).
+     - ``gate_seq_window``
+   * - R25
+     - A core retires a load before its read data, and the held device read
+       commits while it waits behind an older write's response. A freeze
+       then marks its read slot answered, the read is released without a
+       slot, its system response is dropped, and the drain ends with the
+       read still open. After the resume a younger read with the same ID can
+       take that response.
+     - high
+     - The hold buffer names the read slots of the entries it discards, and
+       only those are dropped. A committed held read keeps its slot, is
+       released during the freeze, and its response is drained. The checker
+       asserts that no system read is open when a frozen gate reports its
+       drain done (``a_drain_reads_closed``).
+     - ``gate_committed_held_read``
    * - M1
      - An illegal-shape read with ARID 0 is answered locally while the core
        holds RREADY low, and a younger normal load with ARID 0 goes out and

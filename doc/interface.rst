@@ -189,9 +189,10 @@ comes from the valids of the previous cycle, never from AWVALID and WVALID
 of the same cycle. A load whose AR is presented while a store waits for its
 partner waits until the store is accepted. This relies on the contract rule
 that a load's AR and a store's AW or W are never first presented in the same
-cycle. A core that breaks the rule has its load taken first. In the triple
-build the readies toward core 0 come from the fill state of the input queues
-alone.
+cycle. A core that breaks the rule has its load taken first. The readies
+are also held low while the sequence window is closed (section Sequence
+numbers and the I/O log). In the triple build the readies toward core 0 come
+from the fill state of the input queues alone.
 
 No output depends in the same cycle on an input of another interface
 either. The system-side responses reach the cores through the gate's
@@ -255,6 +256,11 @@ Response readies   RREADY of the instruction port is high in every cycle
                    triple build RREADY of the data port and BREADY are high
                    in every cycle outside the core's own reset as well.
 =================  ===========================================================
+
+A load may retire before its read data arrives, for example a load to x0.
+The contract leaves this open, because the gate handles it at no cost to the
+core. A held read that has committed is still released during a rollback's
+freeze, and the drain waits for its system response, which is dropped.
 
 Retire Records
 ==============
@@ -420,6 +426,16 @@ Sequence numbers and the I/O log
 --------------------------------
 
 Every accepted data request gets an 8-bit sequence number in program order.
+Sequence numbers are compared modulo 256, so every number still in use must
+lie less than 128 behind the next one. The gate therefore accepts no data
+request while the oldest entry of its hold buffer lies 127 or more numbers
+behind the next sequence number. This can only happen to a committed write
+that the system has neither taken nor answered, because every other number
+in use is bounded by the contract's limit on requests in flight. Core 0 then
+sees its data port stall after at most 126 younger requests, for as long as
+the system keeps the write, and the write keeps its order whatever the
+system's latency.
+
 The shadow state counts committed memory instructions, which are committed
 loads and stores and load-access-fault trap records of loads that Kaslo-DCLS
 answered with an error. The I/O log records every write and device read
@@ -1285,6 +1301,12 @@ Mismatch in the cycle of a halt           Absorbed if both cores are not yet hel
                                           the rollback restarts from reset and counts.
 Device read answered after the mismatch   The response is logged and replayed to the re-executed
                                           read.
+Write held by the system while younger    The write keeps its order. At most 126 younger data
+loads run                                 requests are accepted, and the data port then stalls
+                                          until the write's system response.
+Load retired before its read data, then   The read is committed, so it is still released during
+a mismatch while its read is held         the freeze. Its system response is taken and dropped,
+                                          and the drain completes only after it.
 Alarm and loopback at one leaf            Both are delivered as separate packets. An alarm
                                           that already waits goes first, and a pin edge
                                           during the test follows the loopback.
