@@ -59,16 +59,29 @@ export PRE_FLOORPLAN_TCL  = $(KSL_ROOT)/syn/floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(KSL_ROOT)/syn/floorplan_post.tcl
 
 # -----------------------------------------------------------------------------
+# Clock tree
+# -----------------------------------------------------------------------------
+# The tree takes the clock gates and the SRAM as macro sinks and by default
+# clusters them in fours across the whole core, and the latency balancing then
+# delays every other branch to match. Tight clusters of gates shorten the
+# insertion delay, which every input's hold padding equals.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
+                  -macro_clustering_size 10 -macro_clustering_max_diameter 150
+
+# -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
 export HOLD_SLACK_MARGIN ?= 0.2
 export TNS_END_PERCENT    = 100
 
-# The repair after the clock tree runs in the hook, which first splits
-# hold-violating register inputs off nets shared with tight setup paths.
-export SKIP_CTS_REPAIR_TIMING = 1
-export POST_CTS_TCL           = $(KSL_ROOT)/syn/cts_post.tcl
-export PRE_GLOBAL_ROUTE_TCL   = $(KSL_ROOT)/syn/repair_limits.tcl
+# Timing is repaired once, in the hook after the clock tree, which pads the
+# inputs for hold. The incremental route after a second repair at global
+# routing stopped on congestion in the triple build although the first route
+# had no overflow, so that repair is skipped and the hold margin covers the
+# step from placement to routed parasitics.
+export SKIP_CTS_REPAIR_TIMING  = 1
+export POST_CTS_TCL            = $(KSL_ROOT)/syn/cts_post.tcl
+export SKIP_INCREMENTAL_REPAIR = 1
 
 # -----------------------------------------------------------------------------
 # Reports
