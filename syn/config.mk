@@ -47,10 +47,11 @@ export ADDITIONAL_GDS       = $(SRAM_DIR)/gds/$(SRAM).gds
 # Floorplan and power
 # -----------------------------------------------------------------------------
 # The power ring sits in the 20 um between core and die.
-export CORE_UTILIZATION ?= 45
-export CORE_MARGIN       = 20
-export PLACE_DENSITY    ?= 0.60
-export PDN_TCL           = $(KSL_ROOT)/syn/pdn.tcl
+export CORE_UTILIZATION   ?= 45
+export CORE_MARGIN         = 20
+export PLACE_DENSITY      ?= 0.60
+export PDN_TCL             = $(KSL_ROOT)/syn/pdn.tcl
+export MACRO_PLACEMENT_TCL = $(KSL_ROOT)/syn/macro_place.tcl
 
 # The reset input reaches every register unbuffered until placement, so the
 # floorplan repair would only size up its loads. It is left out of timing
@@ -82,6 +83,11 @@ export TNS_END_PERCENT    = 100
 export SKIP_CTS_REPAIR_TIMING  = 1
 export POST_CTS_TCL            = $(KSL_ROOT)/syn/cts_post.tcl
 export SKIP_INCREMENTAL_REPAIR = 1
+
+# -----------------------------------------------------------------------------
+# Routing
+# -----------------------------------------------------------------------------
+export PRE_GLOBAL_ROUTE_TCL = $(KSL_ROOT)/syn/grt_pre.tcl
 
 # -----------------------------------------------------------------------------
 # Reports
