@@ -63,14 +63,16 @@ puts "Split $split_count hold-violating loads off their nets"
 # -----------------------------------------------------------------------------
 # Repair and legalize
 # -----------------------------------------------------------------------------
-# Hold is first repaired within the setup slack, which pads a net at its
-# driver where every load can take the delay and further down the path where
-# not. Without this pass the padding for the many short paths through a deep
-# input cone, such as the APB decode, piles up on its long paths. The rest of
-# the hold repair may cost setup slack, and setup is repaired again after it.
+# Where an input reaches an output, hold is first repaired within the setup
+# slack, which pads each split-off load behind its own buffer. That pass is
+# slow (half of the dual build's endpoints in 12 minutes), so it is run only
+# then. The rest of the hold repair may cost setup slack, and setup is
+# repaired again after it.
 estimate_parasitics -placement
 repair_timing_helper -setup
-repair_timing_helper -hold -max_buffer_percent 40
+if {$through_count > 0} {
+  repair_timing_helper -hold -max_buffer_percent 40
+}
 repair_timing_helper -hold -allow_setup_violations -max_buffer_percent 40
 repair_timing_helper -setup
 detailed_placement
