@@ -24,17 +24,17 @@ yosys proc
 # Signals the dual harness reads inside the design
 # -----------------------------------------------------------------------------
 # Each is taken from the Q pins of the registers that drive it in the RTL,
-# whose instance names the layout keeps. Bits are listed from bit 0 up.
+# whose instance names the layout keeps with the cell type of synthesis
+# appended ($_DFF_P_, $_SDFF_PN0_). Bits are listed from bit 0 up.
 set probes {}
 if {$top eq "ksl_dual_top"} {
   set probes {
-    mismatch_valid {u_compare.mm_valid_o$_SDFF_PN0_}
-    rollback_busy  {u_rollback.busy_o$_SDFF_PN0_}
+    mismatch_valid {u_compare.mm_valid_o}
+    rollback_busy  {u_rollback.busy_o}
     mismatch_code  {
-      u_compare.mm_code_o[0]$_SDFF_PN0_ u_compare.mm_code_o[1]$_SDFF_PN0_
-      u_compare.mm_code_o[2]$_SDFF_PN0_ u_compare.mm_code_o[3]$_SDFF_PN0_
-      u_compare.mm_code_o[4]$_SDFF_PN0_ u_compare.mm_code_o[5]$_SDFF_PN0_
-      u_compare.mm_code_o[6]$_SDFF_PN0_
+      u_compare.mm_code_o[0] u_compare.mm_code_o[1] u_compare.mm_code_o[2]
+      u_compare.mm_code_o[3] u_compare.mm_code_o[4] u_compare.mm_code_o[5]
+      u_compare.mm_code_o[6]
     }
   }
 }
@@ -43,7 +43,7 @@ yosys cd $top
 foreach {probe registers} $probes {
   set bits {}
   foreach register $registers {
-    set pattern [string map {$ \\$ [ \\[ ] \\]} $register]
+    set pattern "[string map {[ \\[ ] \\]} $register]\\\$_*"
     set nets [tee -q -s result.string select -list c:$pattern %co:+\[Q\] w:* %i]
     set nets [lsearch -all -inline -not [split [string trim $nets] "\n"] ""]
     if {[llength $nets] != 1} {
