@@ -78,8 +78,8 @@ export TNS_END_PERCENT    = 100
 # Timing is repaired once, in the hook after the clock tree, which pads the
 # inputs for hold. The incremental route after a second repair at global
 # routing stopped on congestion in the triple build although the first route
-# had no overflow, so that repair is skipped and the hold margin covers the
-# step from placement to routed parasitics.
+# had no overflow, so that repair is skipped and the hold margin is meant to
+# cover the step from placement to routed parasitics.
 export SKIP_CTS_REPAIR_TIMING  = 1
 export POST_CTS_TCL            = $(KSL_ROOT)/syn/cts_post.tcl
 export SKIP_INCREMENTAL_REPAIR = 1
