@@ -71,6 +71,36 @@ struct TestResult {
   bool pass() const { return failures.empty(); }
 };
 
+// One response beat seen at a core's port
+struct ResponseBeat {
+  uint64_t cycle;
+  uint8_t  id, resp;
+  uint32_t data;
+  bool     last;
+};
+
+// Single-beat read answered once, with its ID, OKAY and the word
+inline void expect_read_answer(TestResult& part, const std::string& name, const std::vector<ResponseBeat>& beats,
+                               uint8_t id, uint32_t word) {
+  part.expect(beats.size() == 1, name + "got " + std::to_string(beats.size()) + " data read beats, expected 1");
+  if (beats.size() == 1)
+    part.expect(beats[0].id == id && beats[0].resp == 0 && beats[0].last && beats[0].data == word,
+                name + "data read answered with the wrong ID, response or data");
+}
+
+// Fetch burst from the reset pc answered beat by beat from the image
+inline void expect_fetch_answer(TestResult& part, const std::string& name, const std::vector<ResponseBeat>& beats,
+                                uint8_t id, size_t count, const std::vector<uint8_t>& image) {
+  part.expect(beats.size() == count,
+              name + "got " + std::to_string(beats.size()) + " fetch beats, expected " + std::to_string(count));
+  for (size_t beat = 0; beat < beats.size() && beat < count; beat++) {
+    uint32_t word = ksl::read_image_word(image, ksl::RESET_PC + 4u * static_cast<uint32_t>(beat));
+    part.expect(beats[beat].id == id && beats[beat].resp == 0 && beats[beat].data == word &&
+                    beats[beat].last == (beat + 1 == count),
+                name + "fetch beat " + std::to_string(beat) + " has the wrong ID, response, data or RLAST");
+  }
+}
+
 // ----------------------------------------------------------------------------
 // Harness
 // ----------------------------------------------------------------------------

@@ -1080,16 +1080,10 @@ void top_rst_first_cycle(const std::string& dir, TestResult& result) {
 
     constexpr uint32_t PROBE_ADDRESS = ksl::RAM_BASE + 0x40;
     constexpr uint8_t DATA_ID = 1, FETCH_ID = 2, FETCH_BEATS = 4;
-    struct Beat {
-      uint64_t cycle;
-      uint8_t id, resp;
-      uint32_t data;
-      bool last;
-    };
     struct Probe {
       bool data_pending[2] = {true, true}, fetch_pending[2] = {true, true};
       uint64_t data_accepted[2] = {0, 0}, fetch_accepted[2] = {0, 0};
-      std::vector<Beat> data[2], fetch[2];
+      std::vector<ResponseBeat> data[2], fetch[2];
     };
     auto probe = std::make_shared<Probe>();
     uint64_t at = item.at;
@@ -1162,20 +1156,8 @@ void top_rst_first_cycle(const std::string& dir, TestResult& result) {
                     name + "data read presented from its first cycle not accepted in that cycle or the next");
         part.expect(probe->fetch_accepted[core] >= first && probe->fetch_accepted[core] <= first + 1,
                     name + "fetch presented from its first cycle not accepted in that cycle or the next");
-        const auto& data = probe->data[core];
-        part.expect(data.size() == 1, name + "got " + std::to_string(data.size()) + " data read beats, expected 1");
-        if (data.size() == 1)
-          part.expect(data[0].id == DATA_ID && data[0].resp == 0 && data[0].last && data[0].data == data_word,
-                      name + "data read answered with the wrong ID, response or data");
-        const auto& fetch = probe->fetch[core];
-        part.expect(fetch.size() == FETCH_BEATS,
-                    name + "got " + std::to_string(fetch.size()) + " fetch beats, expected " + std::to_string(FETCH_BEATS));
-        for (size_t beat = 0; beat < fetch.size() && beat < FETCH_BEATS; beat++) {
-          uint32_t word = ksl::read_image_word(harness.trace().image, ksl::RESET_PC + 4u * static_cast<uint32_t>(beat));
-          part.expect(fetch[beat].id == FETCH_ID && fetch[beat].resp == 0 && fetch[beat].data == word &&
-                          fetch[beat].last == (beat + 1 == FETCH_BEATS),
-                      name + "fetch beat " + std::to_string(beat) + " has the wrong ID, response, data or RLAST");
-        }
+        expect_read_answer(part, name, probe->data[core], DATA_ID, data_word);
+        expect_fetch_answer(part, name, probe->fetch[core], FETCH_ID, FETCH_BEATS, harness.trace().image);
       }
       // Core 1 sees every response two cycles after core 0
       for (size_t index = 0; index < probe->data[1].size() && index < probe->data[0].size(); index++)

@@ -494,17 +494,11 @@ void run_held_transfers(const std::string& dir, TestResult& result, const std::v
       continue;
     }
 
-    struct Beat {
-      uint64_t cycle;
-      uint8_t id, resp;
-      uint32_t data;
-      bool last;
-    };
     struct Probe {
       bool read_pending[2] = {true, true}, fetch_pending[2] = {true, true};
       bool aw_pending[2] = {true, true}, w_pending[2] = {true, true};
       uint64_t read_accepted[2] = {0, 0}, fetch_accepted[2] = {0, 0}, aw_accepted[2] = {0, 0}, w_accepted[2] = {0, 0};
-      std::vector<Beat> read[2], fetch[2], response[2];
+      std::vector<ResponseBeat> read[2], fetch[2], response[2];
       bool apb_queued = false;
       uint64_t apb_done = 0;
       uint32_t apb_data = 0;
@@ -630,20 +624,8 @@ void run_held_transfers(const std::string& dir, TestResult& result, const std::v
                     name + channels[channel] + " accepted in cycle " + std::to_string(accepted[channel]) +
                         ", before rst_n was high at the core");
       }
-      const auto& read = probe->read[core];
-      part.expect(read.size() == 1, name + "got " + std::to_string(read.size()) + " data read beats, expected 1");
-      if (read.size() == 1)
-        part.expect(read[0].id == READ_ID && read[0].resp == 0 && read[0].last && read[0].data == read_word,
-                    name + "data read answered with the wrong ID, response or data");
-      const auto& fetch = probe->fetch[core];
-      part.expect(fetch.size() == FETCH_BEATS,
-                  name + "got " + std::to_string(fetch.size()) + " fetch beats, expected " + std::to_string(FETCH_BEATS));
-      for (size_t beat = 0; beat < fetch.size() && beat < FETCH_BEATS; beat++) {
-        uint32_t word = ksl::read_image_word(harness.trace().image, ksl::RESET_PC + 4u * static_cast<uint32_t>(beat));
-        part.expect(fetch[beat].id == FETCH_ID && fetch[beat].resp == 0 && fetch[beat].data == word &&
-                        fetch[beat].last == (beat + 1 == FETCH_BEATS),
-                    name + "fetch beat " + std::to_string(beat) + " has the wrong ID, response, data or RLAST");
-      }
+      expect_read_answer(part, name, probe->read[core], READ_ID, read_word);
+      expect_fetch_answer(part, name, probe->fetch[core], FETCH_ID, FETCH_BEATS, harness.trace().image);
       const auto& response = probe->response[core];
       part.expect(response.size() == 1 && response[0].id == WRITE_ID && response[0].resp == 0,
                   name + "write not answered once with OKAY and its ID (" + std::to_string(response.size()) + " responses)");
