@@ -1023,7 +1023,7 @@ void ContractMonitor::clock(const CoreOutputs& out, const CoreInputs& in, bool c
     write_shapes_.clear();
     write_strobes_.clear();
     halt_requested_ = left_reset_halted_ = in.halt_req;
-    halt_record_ = halt_acked_ = halt_ack_last_ = false;
+    halt_record_ = halt_acked_ = halt_ack_last_ = halt_ack_dropped_ = false;
     first_cycle_ = true;
     return;
   }
@@ -1113,15 +1113,14 @@ void ContractMonitor::clock_ports(const CoreOutputs& out, const CoreInputs& in, 
   if (fetch_outstanding_ > 4 || data_outstanding_ > 4)
     report("has more than four requests outstanding on one port" + at);
 
-  // response readies of the triple build
+  // response readies, the data port's in the triple build only
   // The first cycle after a core reset still shows the outputs of reset, because the reset is synchronous.
-  if (readies_high_ && !first_cycle_ && (!out.irready || !out.rready || !out.bready))
+  if (!first_cycle_ && (!out.irready || (readies_high_ && (!out.rready || !out.bready))))
     report("held a response ready low" + at + " (instruction RREADY " + std::to_string(out.irready) +
            ", data RREADY " + std::to_string(out.rready) + ", BREADY " + std::to_string(out.bready) + ")");
 
   // halt
-  // Only the first acknowledge after a halt request needs its halt record. A dropped acknowledge is left to
-  // the design's time-outs, because tests drop it on purpose to reach them.
+  // Only the first acknowledge after a halt request needs its halt record.
   if (in.halt_req) halt_requested_ = true;
   if (out.retire_valid && out.retire_trap && out.retire_cause == ksl::CAUSE_HALT) {
     if (!halt_requested_) report("presented a halt record without a halt request" + at);
@@ -1132,9 +1131,13 @@ void ContractMonitor::clock_ports(const CoreOutputs& out, const CoreInputs& in, 
     else if (!halt_record_ && !left_reset_halted_) report("raised halt acknowledge before its halt record" + at);
     halt_acked_ = true;
   }
+  if (halt_ack_held_ && halt_acked_ && !out.halt_ack && !in.resume && !halt_ack_dropped_) {
+    report("dropped halt acknowledge before resume" + at);
+    halt_ack_dropped_ = true;
+  }
   if (out.halt_ack && halt_ack_last_ && out.retire_valid) report("presented a record while halted" + at);
   if (out.halt_ack && halt_ack_last_ && new_load) report("presented a data read while halted" + at);
   halt_ack_last_ = out.halt_ack;
-  if (in.resume) halt_requested_ = halt_record_ = halt_acked_ = left_reset_halted_ = false;
+  if (in.resume) halt_requested_ = halt_record_ = halt_acked_ = left_reset_halted_ = halt_ack_dropped_ = false;
   first_cycle_ = false;
 }

@@ -157,12 +157,16 @@ class ContractMonitor {
  public:
   explicit ContractMonitor(int core) : core_(core) {}
 
-  // Port rules: request shapes, write pairing, outstanding requests, halt and, in the triple build, the
-  // response readies. The triple harness turns them on.
+  // Port rules: request shapes, write pairing, outstanding requests, instruction RREADY, halt and, in the
+  // triple build, the data port's response readies. Both harnesses turn them on.
   void check_ports(bool on, bool readies_high) {
     port_rules_ = on;
     readies_high_ = readies_high;
   }
+
+  // Halt acknowledge held from its rise until resume or core reset. Off by default, because tests that
+  // drop it on purpose must name the break as planted first.
+  void check_halt_ack_held(bool on) { halt_ack_held_ = on; }
 
   void clock(const CoreOutputs& out, const CoreInputs& in, bool core_reset, bool upset, uint64_t cycle);
   const std::vector<std::string>& errors() const { return errors_; }
@@ -193,7 +197,9 @@ class ContractMonitor {
   int fetch_outstanding_ = 0, data_outstanding_ = 0;
   std::deque<std::pair<uint32_t, uint8_t>> write_shapes_;   // accepted AW address and size
   std::deque<uint8_t> write_strobes_;                       // accepted W strobes
+  bool halt_ack_held_ = false;
   bool halt_requested_ = false, halt_record_ = false, halt_acked_ = false, halt_ack_last_ = false;
+  bool halt_ack_dropped_ = false;
   bool left_reset_halted_ = false;
   bool first_cycle_ = true;
 };

@@ -53,6 +53,10 @@ KslHarness::KslHarness(const HarnessConfig& config) : config_(config) {
   core_config.seed = config.seed * 2654435761u + 1;
   cores_[0] = std::make_unique<CoreStandIn>(0, &trace_, core_config);
   cores_[1] = std::make_unique<CoreStandIn>(1, &trace_, core_config);
+  for (auto& monitor : contract_) {
+    monitor.check_ports(true, false);
+    monitor.check_halt_ack_held(true);
+  }
   SystemConfig system_config = config.system;
   system_config.seed = config.seed * 40503u + 11;
   system_ = std::make_unique<SystemModel>(system_config);
@@ -76,13 +80,14 @@ void KslHarness::reload_memory() {
 void KslHarness::drive_inputs() {
   Vksl_dual_top* top = top_.get();
   top->rst_n = rst_n_;
-  CoreOutputs driven[2] = {cores_[0]->outputs(), cores_[1]->outputs()};
+  driven_[0] = cores_[0]->outputs();
+  driven_[1] = cores_[1]->outputs();
   if (drive_override) {
-    drive_override(*this, 0, driven[0]);
-    drive_override(*this, 1, driven[1]);
+    drive_override(*this, 0, driven_[0]);
+    drive_override(*this, 1, driven_[1]);
   }
-  KSL_DRIVE_CORE(0, top, driven[0]);
-  KSL_DRIVE_CORE(1, top, driven[1]);
+  KSL_DRIVE_CORE(0, top, driven_[0]);
+  KSL_DRIVE_CORE(1, top, driven_[1]);
 
   const SystemOutputs& sys = system_->outputs();
   top->m_instr_arready = sys.instr_arready;
@@ -160,20 +165,23 @@ void KslHarness::check_held(HeldChannel& channel, bool valid, bool ready, uint64
 void KslHarness::monitor_protocol(const CoreInputs in[2], const SystemInputs& sys) {
   auto pack = [](uint64_t a, uint64_t b, uint64_t c, uint64_t d) { return a ^ (b << 32) ^ (c << 40) ^ (d << 48); };
 
-  // Stand-ins: the contract the design relies on, checked while no upset has touched that copy
+  // Core ports as driven: the core contract, checked on a copy while no upset has touched it since the core
+  // reset of its last restore.
   for (int index = 0; index < 2; index++) {
-    const CoreOutputs& out = cores_[index]->outputs();
-    contract_[index].clock(out, in[index], !rst_n_ || !in[index].rst_n || config_.park_cores,
-                           cores_[index]->upset_presented() != 0, cycle_);
-    if (!in[index].rst_n) {
+    const CoreOutputs& out = driven_[index];
+    uint64_t stamp = cores_[index]->upset_presented();
+    if (stamp && stamp != upset_stamp_[index]) {
+      upset_stamp_[index] = stamp;
+      upset_open_[index] = true;
+    }
+    bool parked = config_.park_cores && !check_parked_;
+    contract_[index].clock(out, in[index], !rst_n_ || !in[index].rst_n || parked, upset_open_[index], cycle_);
+    if (upset_open_[index] && rst_n_ && !in[index].rst_n && cycle_ >= upset_stamp_[index]) upset_open_[index] = false;
+    if (!rst_n_ || !in[index].rst_n) {
       for (auto& channel : held_[index]) channel = HeldChannel();
-      outstanding_fetch_[index] = outstanding_data_[index] = 0;
       continue;
     }
     std::string core = "core " + std::to_string(index) + " ";
-    auto first = [](bool valid, const HeldChannel& before) { return valid && (!before.valid || before.ready); };
-    bool new_ar = first(out.arvalid, held_[index][3]);
-    bool new_write = first(out.awvalid, held_[index][1]) || first(out.wvalid, held_[index][2]);
     check_held(held_[index][0], out.iarvalid, in[index].iarready,
                pack(out.iaraddr, out.iarlen, out.iarsize | (out.iarburst << 3), out.iarid), (core + "fetch AR").c_str());
     check_held(held_[index][1], out.awvalid, in[index].awready, pack(out.awaddr, out.awsize, out.awid, out.awlen),
@@ -182,17 +190,6 @@ void KslHarness::monitor_protocol(const CoreInputs in[2], const SystemInputs& sy
                (core + "W").c_str());
     check_held(held_[index][3], out.arvalid, in[index].arready, pack(out.araddr, out.arsize, out.arid, out.arlen),
                (core + "data AR").c_str());
-    if (cores_[index]->upset_presented()) continue;
-    if (new_ar && new_write && protocol_errors_.size() < 8)
-      protocol_errors_.push_back(core + "presented a load and a store first in the same cycle " + std::to_string(cycle_));
-    if (out.iarvalid && in[index].iarready) outstanding_fetch_[index]++;
-    if (in[index].irvalid && out.irready && in[index].irlast) outstanding_fetch_[index]--;
-    if (out.arvalid && in[index].arready) outstanding_data_[index]++;
-    if (out.awvalid && in[index].awready) outstanding_data_[index]++;
-    if (in[index].rvalid && out.rready) outstanding_data_[index]--;
-    if (in[index].bvalid && out.bready) outstanding_data_[index]--;
-    if ((outstanding_fetch_[index] > 4 || outstanding_data_[index] > 4) && protocol_errors_.size() < 8)
-      protocol_errors_.push_back(core + "has more than four requests outstanding in cycle " + std::to_string(cycle_));
   }
 
   // Design as the system-side manager
@@ -411,6 +408,8 @@ void KslHarness::tick() {
   cores_[0]->clock(in[0], cycle_);
   cores_[1]->clock(in[1], cycle_);
   system_->clock(sys, cycle_);
+  // The system side is reset with the block, so a handshake at the first edge of rst_n low is dropped too
+  if (!rst_n_) system_->drop_transactions();
   cycle_++;
   if (on_cycle) on_cycle(*this);
 }
@@ -522,8 +521,17 @@ void KslHarness::check_run(TestResult& result, bool expect_complete) {
   result.expect(!toggle_error_, "fail_safe_o stopped alternating 01/10 without a fail-safe");
   for (const auto& text : drain_errors_) result.failures.push_back(text);
   for (const auto& text : protocol_errors_) result.failures.push_back("protocol: " + text);
+  std::vector<bool> planted_seen(config_.planted_breaks.size(), false);
   for (const auto& monitor : contract_)
-    for (const auto& text : monitor.errors()) result.failures.push_back("core contract: " + text);
+    for (const auto& text : monitor.errors()) {
+      bool planted = false;
+      for (size_t index = 0; index < config_.planted_breaks.size(); index++)
+        if (text.find(config_.planted_breaks[index]) != std::string::npos) planted = planted_seen[index] = true;
+      if (planted) result.notes.push_back("planted contract break flagged: " + text);
+      else result.failures.push_back("core contract: " + text);
+    }
+  for (size_t index = 0; index < config_.planted_breaks.size(); index++)
+    result.expect(planted_seen[index], "planted contract break \"" + config_.planted_breaks[index] + "\" was not flagged");
   if (context_->gotError()) result.failures.push_back("design assertion or $stop/$error reported (see log)");
 }
 

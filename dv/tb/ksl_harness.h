@@ -47,6 +47,9 @@ struct HarnessConfig {
   bool        poll_occupancy = false;  // OCC_STATUS read whenever APB is idle, highest values kept
   bool        park_cores = false;      // stand-ins held in reset, core ports driven by drive_override alone
   std::vector<std::string> plusargs;   // design plusargs, such as those of the test-only faults in dv/faults
+  // Contract breaks that a test plants on purpose (text of the contract check's message). They must be
+  // flagged, and are then reported as notes.
+  std::vector<std::string> planted_breaks;
 };
 
 struct MismatchEvent {
@@ -136,6 +139,8 @@ class KslHarness {
   // Read that starts while rst_n is low and waits for PREADY, result in captured_reads
   void queue_read_across_reset(uint16_t address) { apb_queue_.push_front({false, address, 0, true, false, true}); }
   void park_cores(bool on) { config_.park_cores = on; }
+  // A parked copy counts as in its reset for the contract check, unless the test drives its ports itself
+  void check_parked_ports(bool on) { check_parked_ = on; }
   void set_extra_irq(uint64_t lines) { extra_irq_ = lines; }
   void set_alarm_pins(const uint32_t pins[4]) { for (int word = 0; word < 4; word++) alarm_pins_[word] = pins[word]; }
   void answer_inside(uint32_t pc) { config_.answered_inside.push_back(pc); }
@@ -164,6 +169,7 @@ class KslHarness {
   int max_log_occupancy() const { return max_log_; }     // OCC_STATUS[11:8]
   uint64_t occupancy_reads() const { return occupancy_reads_; }
   const ContractMonitor& contract(int core_index) const { return contract_[core_index]; }
+  const CoreOutputs& driven(int core_index) const { return driven_[core_index]; }   // after drive_override
 
   // APB reads made in the first cycle after a scheduled rst_n pulse (ID register)
   struct CapturedRead {
@@ -267,9 +273,11 @@ class KslHarness {
   std::vector<std::string> protocol_errors_;
   HeldChannel held_[2][4];          // stand-in fetch AR, AW, W, data AR
   HeldChannel held_system_[4];      // design m_instr AR, m_data AW, W, AR
-  int outstanding_fetch_[2] = {0, 0};
-  int outstanding_data_[2] = {0, 0};
+  CoreOutputs driven_[2];
+  bool check_parked_ = false;
   ContractMonitor contract_[2] = {ContractMonitor(0), ContractMonitor(1)};
+  bool upset_open_[2] = {false, false};        // upset presented and no restore since
+  uint64_t upset_stamp_[2] = {0, 0};
   int max_hold_ = 0;
   int max_log_ = 0;
   uint64_t occupancy_reads_ = 0;

@@ -121,6 +121,7 @@ void run_scenario(const std::string& dir, TestResult& result, Scenario scenario)
   std::printf("NOTE %s: %llu cycles, %llu records, %zu mismatch events, %zu rollbacks\n", part.name.c_str(),
               static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(harness.core(0).retired()),
               harness.mismatches().size(), harness.rollbacks().size());
+  for (const auto& note : part.notes) result.notes.push_back(part.name + ": " + note);
   for (const auto& failure : part.failures) result.failures.push_back(part.name + ": " + failure);
 }
 
@@ -743,6 +744,7 @@ void top_model_answer_order(const std::string& dir, TestResult& result) {
   for (uint32_t seed : {30u, 31u}) {
     Scenario scenario{"seed" + std::to_string(seed), base_config(dir, "protocol", seed)};
     scenario.config.core.rotate_data_ids = false;
+    scenario.config.planted_breaks = {"presented a data read of length 1 and size 3"};
     scenario.rollbacks = 0;
 
     // Answers toward core 0 from the error load onwards, and how long the first one waited for RREADY
@@ -1001,6 +1003,7 @@ void top_restore_timeout(const std::string& dir, TestResult& result) {
   for (const auto& item : cases) {
     Scenario scenario{item.label, base_config(dir, "arith", 43)};
     if (item.write) scenario.config.setup_writes = {{ksl_reg::RESTORE_TMO, item.timeout}};
+    scenario.config.planted_breaks = {"dropped halt acknowledge"};
     scenario.config.watchdog = 20000;
     scenario.complete = false;
     uint32_t timeout = item.timeout;
@@ -1088,13 +1091,14 @@ void top_rst_first_cycle(const std::string& dir, TestResult& result) {
     auto probe = std::make_shared<Probe>();
     uint64_t at = item.at;
     scenario.prepare = [probe, at](KslHarness& harness) {
+      harness.check_parked_ports(true);
       harness.schedule_reset(at, 3);
       auto start = [](KslHarness& h, int core) {
         uint64_t release = h.reset_release_cycle();
         return release && h.cycle() >= release + 2u * static_cast<uint64_t>(core);
       };
       harness.drive_override = [probe, start](KslHarness& h, int core, CoreOutputs& out) {
-        if (!h.reset_release_cycle()) return;
+        if (!h.reset_release_cycle() && !h.config().park_cores) return;
         h.park_cores(true);
         out = CoreOutputs();
         out.rready = out.irready = out.bready = true;
@@ -1410,7 +1414,8 @@ const std::vector<TestCase>& top_tests() {
       {"top_nmi_during_rollback", top_nmi_during_rollback},
   };
   static const bool joined = [] {
-    for (const auto* more : {&alarm_tests(), &selftest_tests(), &fetchbound_tests()}) tests.insert(tests.end(), more->begin(), more->end());
+    for (const auto* more : {&alarm_tests(), &selftest_tests(), &fetchbound_tests()})
+      tests.insert(tests.end(), more->begin(), more->end());
     return true;
   }();
   (void)joined;

@@ -480,6 +480,9 @@ void run_held_transfers(const std::string& dir, TestResult& result, const std::v
     HarnessConfig config = slow_config(dir, "ldst", 67);
     config.park_cores = true;
     config.watchdog = RELEASE + 1500;
+    // The read is presented while the core is still in its reset and held into its first cycle, where the write
+    // joins it, so the core's own view has both first presented together.
+    config.planted_breaks = {"presented a load and a store first in the same cycle"};
     if (item.system_ready) {
       config.system.read_min = config.system.read_max = 1;
       config.system.write_min = config.system.write_max = 1;
@@ -510,6 +513,7 @@ void run_held_transfers(const std::string& dir, TestResult& result, const std::v
     bool across = item.apb;
 
     harness.reset();
+    harness.check_parked_ports(true);
     harness.schedule_reset(RESET_AT, RESET_LENGTH);
     // The write follows the read by one cycle at the earliest and never before rst_n, so that the
     // gate sees the read first (a core never presents both first in one cycle)
