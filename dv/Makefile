@@ -70,10 +70,11 @@ RTL_F      ?= rtl/ksl_dual.f rtl/ksl_sim.f rtl/ksl_sva.f
 TOP_DIR    := $(abspath $(BUILD))/top
 TOP_BIN    := $(TOP_DIR)/Vksl_dual_top
 TB_SOURCES := $(addprefix $(abspath $(TB_DIR))/,ksl_main.cc ksl_tests.cc ksl_harness.cc ksl_core.cc ksl_trace.cc ksl_system.cc \
-              ksl_probe.cc ksl_tests_alarm.cc ksl_tests_selftest.cc ksl_tests_fetchbound.cc)
+              ksl_probe.cc ksl_tests_alarm.cc ksl_tests_selftest.cc ksl_tests_fetchbound.cc ksl_traffic.cc ksl_tests_rate.cc) \
+              $(abspath model)/ksl_ref_model.cpp
 # Test-only SystemVerilog: the collector probe and the faults that tests switch on by plusarg
 TB_SV      := $(abspath $(TB_DIR))/ksl_collector_probe.sv $(sort $(wildcard $(abspath faults)/*.sv))
-TB_HEADERS := $(wildcard $(TB_DIR)/*.h)
+TB_HEADERS := $(wildcard $(TB_DIR)/*.h) model/ksl_ref_model.h
 TEST_LIST  ?= $(TB_DIR)/top_tests.list
 TEST_SEED  ?= 1
 
@@ -81,7 +82,7 @@ TEST_SEED  ?= 1
 # (ksl_link.ld).
 VERILATOR_FLAGS = --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique -Wno-fatal \
                   --top-module ksl_dual_top -GNMI_VECTOR=32\'h80000100 -GRESET_VECTOR=32\'h80000000 \
-                  -CFLAGS "-O2 -std=c++17 -I$(abspath $(TB_DIR))" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1"
+                  -CFLAGS "-O2 -std=c++17 -I$(abspath $(TB_DIR)) -I$(abspath model)" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1"
 
 # Coverage of lines, branches and cover points, shared with the tests: the
 # models are built instrumented, and a run writes its data only when

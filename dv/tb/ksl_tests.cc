@@ -1375,6 +1375,7 @@ void top_nmi_during_rollback(const std::string& dir, TestResult& result) {
 const std::vector<TestCase>& alarm_tests();
 const std::vector<TestCase>& selftest_tests();
 const std::vector<TestCase>& fetchbound_tests();
+const std::vector<TestCase>& rate_tests();
 
 const std::vector<TestCase>& top_tests() {
   static std::vector<TestCase> tests = {
@@ -1414,7 +1415,7 @@ const std::vector<TestCase>& top_tests() {
       {"top_nmi_during_rollback", top_nmi_during_rollback},
   };
   static const bool joined = [] {
-    for (const auto* more : {&alarm_tests(), &selftest_tests(), &fetchbound_tests()})
+    for (const auto* more : {&alarm_tests(), &selftest_tests(), &fetchbound_tests(), &rate_tests()})
       tests.insert(tests.end(), more->begin(), more->end());
     return true;
   }();

@@ -1,0 +1,767 @@
+// ============================================================================
+// ksl_tests_rate.cc : data-port rate, order and reset tests
+// ============================================================================
+#include <algorithm>
+#include <cstdio>
+#include <memory>
+#include <type_traits>
+
+#include "Vksl_dual_top.h"
+#include "ksl_harness.h"
+#include "ksl_ref_model.h"
+#include "ksl_traffic.h"
+
+namespace {
+
+constexpr int IN_FLIGHT = 4;                            // requests per port, from the core contract
+constexpr uint32_t DATA_BASE = ksl::RAM_BASE + 0xC000;   // normal memory, clear of program and tohost
+constexpr uint32_t CODE_BASE = ksl::RAM_BASE + 0x2000;
+
+std::string number(double value) {
+  char text[32];
+  std::snprintf(text, sizeof text, "%.3f", value);
+  return text;
+}
+
+// ----------------------------------------------------------------------------
+// Scripts
+// ----------------------------------------------------------------------------
+TrafficOp load_at(uint32_t offset) {
+  TrafficOp op;
+  op.kind = TrafficOp::LOAD;
+  op.address = DATA_BASE + offset;
+  return op;
+}
+
+TrafficOp store_at(uint32_t offset, uint32_t data) {
+  TrafficOp op;
+  op.kind = TrafficOp::STORE;
+  op.address = DATA_BASE + offset;
+  op.data = data;
+  return op;
+}
+
+std::vector<TrafficOp> load_stream(int count) {
+  std::vector<TrafficOp> script;
+  for (int index = 0; index < count; index++) script.push_back(load_at(4u * static_cast<uint32_t>(index)));
+  return script;
+}
+
+std::vector<TrafficOp> store_stream(int count, int burst, int gap) {
+  std::vector<TrafficOp> script;
+  for (int index = 0; index < count; index++) {
+    TrafficOp op = store_at(0x400 + 4u * static_cast<uint32_t>(index), 0xA5000000u + static_cast<uint32_t>(index));
+    if (burst && index % burst == 0 && index) op.gap = gap;
+    script.push_back(op);
+  }
+  return script;
+}
+
+// lw from a word, sw of that word to the next one, whose store data waits for the load. The next pair's
+// load reads the word just stored, so it finds the older store's bytes.
+std::vector<TrafficOp> pair_stream(int pairs) {
+  std::vector<TrafficOp> script;
+  for (int index = 0; index < pairs; index++) {
+    script.push_back(load_at(0x800 + 4u * static_cast<uint32_t>(index)));
+    TrafficOp store = store_at(0x800 + 4u * static_cast<uint32_t>(index + 1), 0x00010000u * static_cast<uint32_t>(index + 1));
+    store.w_from_load = static_cast<int>(script.size()) - 1;
+    store.next_after_aw = true;
+    script.push_back(store);
+  }
+  return script;
+}
+
+// Loads and stores over a small set of words, so that loads often read words that older stores wrote
+std::vector<TrafficOp> mixed_stream(int count, uint32_t seed) {
+  std::vector<TrafficOp> script;
+  uint32_t state = seed;
+  auto next = [&state]() {
+    state = state * 1664525u + 1013904223u;
+    return state >> 8;
+  };
+  for (int index = 0; index < count; index++) {
+    uint32_t offset = 0xC00 + 4u * (next() % 16u);
+    if (next() % 100 < 45) {
+      TrafficOp store = store_at(offset, next());
+      if (next() % 4 == 0) store.strobe = static_cast<uint8_t>(1u + next() % 15u);
+      script.push_back(store);
+    } else {
+      script.push_back(load_at(offset));
+    }
+  }
+  return script;
+}
+
+// AW shown first, W some cycles later, and a load of the same word behind the AW
+std::vector<TrafficOp> aw_first_stream() {
+  std::vector<TrafficOp> script;
+  const uint8_t strobes[] = {0xF, 0x3, 0xC, 0x1, 0x6};
+  for (int delay = 1; delay <= 8; delay++) {
+    uint32_t offset = 0xE00 + 4u * static_cast<uint32_t>(delay);
+    TrafficOp store = store_at(offset, 0x5EED0000u | static_cast<uint32_t>(delay) * 0x111u);
+    store.w_delay = delay;
+    store.strobe = strobes[delay % 5];
+    store.next_after_aw = true;
+    store.gap = 6;
+    script.push_back(store);
+    script.push_back(load_at(offset));
+  }
+  return script;
+}
+
+// ----------------------------------------------------------------------------
+// Reference prediction
+// ----------------------------------------------------------------------------
+// Every load returns memory as the older stores of the script left it, in program order.
+std::vector<uint32_t> predict_loads(const std::vector<TrafficOp>& script, const std::vector<uint8_t>& image,
+                                    ksl_model::MemoryImage& memory) {
+  // Every word the script touches starts as the program image holds it
+  for (const auto& op : script) memory.write_lanes(op.address & ~3u, ksl::read_image_word(image, op.address & ~3u), 0xF);
+  std::vector<uint32_t> loads(script.size(), 0);
+  for (size_t index = 0; index < script.size(); index++) {
+    const TrafficOp& op = script[index];
+    if (op.kind == TrafficOp::LOAD) {
+      loads[index] = memory.read_word(op.address & ~3u);
+    } else {
+      uint32_t data = op.data ^ (op.w_from_load >= 0 ? loads[op.w_from_load] : 0u);
+      memory.write_lanes(op.address & ~3u, data, op.strobe);
+    }
+  }
+  return loads;
+}
+
+// ----------------------------------------------------------------------------
+// Port watch of core 0's data port
+// ----------------------------------------------------------------------------
+struct RateWatch {
+  // state after the previous cycle
+  int loads_out = 0;              // taken, not answered at core 0
+  int stores_held = 0;            // first half taken, system write response not yet seen
+  int aw_taken = 0, w_taken = 0;  // halves taken, in order
+  bool store_waiting = false;     // an AW or W shown and not taken in the previous cycle
+  bool load_waiting = false;
+
+  // results
+  uint64_t first = 0, last = 0;
+  int loads = 0, stores = 0;
+  int lost = 0, full = 0, ready_paths = 0, lone_waits = 0;
+  int load_behind_store = 0;      // cycles a load was shown behind an older store half still open
+  bool early = false;              // a request before the window setup had finished
+  std::vector<std::string> lost_text;
+  std::vector<uint64_t> load_taken;        // cycle each load was taken, in order
+  std::vector<uint64_t> store_done;        // cycle each store's second half was taken
+};
+
+void check_registered(KslHarness& h, RateWatch& watch) {
+  Vksl_dual_top* top = h.dut();
+  uint8_t ready = static_cast<uint8_t>(top->s_c0_data_arready | (top->s_c0_data_awready << 1) |
+                                       (top->s_c0_data_wready << 2));
+  auto probe = [&](auto& field, uint64_t flip, const char* name) {
+    auto saved = field;
+    field = static_cast<std::remove_reference_t<decltype(field)>>(field ^ flip);
+    top->eval();
+    uint8_t seen = static_cast<uint8_t>(top->s_c0_data_arready | (top->s_c0_data_awready << 1) |
+                                        (top->s_c0_data_wready << 2));
+    field = saved;
+    top->eval();
+    if (seen != ready) {
+      watch.ready_paths++;
+      if (watch.lost_text.size() < 8)
+        watch.lost_text.push_back(std::string("a data-port ready of core 0 follows ") + name + " in cycle " +
+                                  std::to_string(h.cycle()));
+    }
+  };
+  probe(top->s_c0_data_arvalid, 1, "ARVALID");
+  probe(top->s_c0_data_awvalid, 1, "AWVALID");
+  probe(top->s_c0_data_wvalid, 1, "WVALID");
+  probe(top->s_c0_data_araddr, 0x40, "ARADDR");
+  probe(top->s_c0_data_awaddr, 0x40, "AWADDR");
+  probe(top->s_c0_data_arid, 1, "ARID");
+  probe(top->s_c0_data_wstrb, 0x3, "WSTRB");
+  probe(top->s_c0_data_rready, 1, "RREADY");
+  probe(top->s_c0_data_bready, 1, "BREADY");
+  probe(top->m_data_awready, 1, "m_data_awready");
+  probe(top->m_data_wready, 1, "m_data_wready");
+  probe(top->m_data_arready, 1, "m_data_arready");
+  probe(top->m_data_bvalid, 1, "m_data_bvalid");
+  probe(top->m_data_rvalid, 1, "m_data_rvalid");
+  probe(top->rst_n, 1, "rst_n");
+}
+
+void watch_cycle(KslHarness& h, const CoreInputs* in, RateWatch& watch, bool paths) {
+  Vksl_dual_top* top = h.dut();
+  if (!top->rst_n || !in[0].rst_n) return;
+  if (paths) check_registered(h, watch);
+  const CoreOutputs& out = h.driven(0);
+  uint64_t cycle = h.cycle();
+  int in_flight = watch.loads_out + watch.stores_held;
+  bool entry_open = watch.aw_taken != watch.w_taken;
+
+  // A request refused while the rules say it is taken is a cycle lost to the ready registers
+  auto lose = [&](const char* what) {
+    watch.lost++;
+    if (watch.lost_text.size() < 8)
+      watch.lost_text.push_back(std::string(what) + " refused in cycle " + std::to_string(cycle) + " with " +
+                                std::to_string(in_flight) + " in flight");
+  };
+  bool load_free = in_flight < IN_FLIGHT && !entry_open && !watch.store_waiting;
+  if (out.arvalid && !in[0].arready && load_free) lose("load");
+  // A lone first half may wait for its partner, but AW and W together, and the second half, are taken
+  bool store_room = in_flight < IN_FLIGHT && !watch.load_waiting;
+  bool aw_second = watch.w_taken > watch.aw_taken, w_second = watch.aw_taken > watch.w_taken;
+  bool together = out.awvalid && out.wvalid && !aw_second && !w_second;
+  if (out.awvalid && !in[0].awready && (aw_second || (together && store_room))) lose("store AW");
+  if (out.wvalid && !in[0].wready && (w_second || (together && store_room))) lose("store W");
+  if ((out.awvalid != out.wvalid) && !aw_second && !w_second && !(in[0].awready && out.awvalid) &&
+      !(in[0].wready && out.wvalid))
+    watch.lone_waits++;
+  if ((out.arvalid || out.awvalid || out.wvalid) && in_flight >= IN_FLIGHT) watch.full++;
+  if (out.arvalid && (entry_open || watch.store_waiting)) watch.load_behind_store++;
+
+  // handshakes of this cycle, seen by the registered state from the next cycle
+  bool ar = out.arvalid && in[0].arready, aw = out.awvalid && in[0].awready, w = out.wvalid && in[0].wready;
+  if (ar) {
+    watch.loads_out++;
+    watch.loads++;
+    watch.load_taken.push_back(cycle);
+  }
+  if (aw && !w_second) watch.stores_held++;
+  else if (w && !aw && !aw_second) watch.stores_held++;
+  if (aw) watch.aw_taken++;
+  if (w) watch.w_taken++;
+  if ((aw || w) && watch.aw_taken == watch.w_taken) {
+    watch.stores++;
+    watch.store_done.push_back(cycle);
+  }
+  if (in[0].rvalid && out.rready) watch.loads_out--;
+  if (top->m_data_bvalid && top->m_data_bready) watch.stores_held--;
+  watch.store_waiting = (out.awvalid && !aw) || (out.wvalid && !w);
+  watch.load_waiting = out.arvalid && !ar;
+  if ((ar || aw || w) && !watch.first && !h.apb_idle()) watch.early = true;
+  if (ar || aw || w) {
+    if (!watch.first) watch.first = cycle;
+    watch.last = cycle;
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Run of one script on both copies
+// ----------------------------------------------------------------------------
+struct TrafficRun {
+  std::string label;
+  std::vector<TrafficOp> script;
+  int read_latency = 3;
+  bool watch_rate = true;
+  bool needs_load_behind_store = false;
+};
+
+struct TrafficResult {
+  RateWatch watch;
+  std::vector<uint64_t> retired;      // record cycle of each op on core 0
+  bool finished = false;
+};
+
+TrafficResult run_traffic(const std::string& dir, TestResult& result, const TrafficRun& run) {
+  TrafficResult outcome;
+  HarnessConfig config;
+  config.program_dir = dir;
+  config.program = "ldst";
+  config.seed = 71;
+  config.park_cores = true;
+  config.watchdog = 20000;
+  config.system.read_min = config.system.read_max = run.read_latency;
+  config.system.write_min = config.system.write_max = 1;
+  config.system.ready_percent = 100;
+  config.system.valid_percent = 100;
+  config.system.reorder = false;
+  KslHarness harness(config);
+  TestResult part;
+  part.name = result.name + "/" + run.label;
+  if (!harness.loaded()) {
+    result.failures.push_back(part.name + ": program not loaded: " + harness.load_error());
+    return outcome;
+  }
+  auto cores = std::make_shared<std::vector<std::unique_ptr<TrafficCore>>>();
+  cores->push_back(std::make_unique<TrafficCore>(0, run.script, CODE_BASE));
+  cores->push_back(std::make_unique<TrafficCore>(1, run.script, CODE_BASE));
+  auto watch = std::make_shared<RateWatch>();
+  bool rate = run.watch_rate;
+
+  harness.reset();
+  harness.check_parked_ports(true);
+  harness.drive_override = [cores](KslHarness&, int core, CoreOutputs& out) { out = (*cores)[core]->outputs(); };
+  harness.on_inputs = [cores, watch, rate](KslHarness& h, const CoreInputs* in) {
+    watch_cycle(h, in, *watch, rate);
+    for (int core = 0; core < 2; core++) (*cores)[core]->clock(in[core], h.cycle());
+  };
+  uint64_t start = harness.cycle();
+  while (!((*cores)[0]->finished() && (*cores)[1]->finished()) && harness.cycle() - start < config.watchdog)
+    harness.step();
+  harness.step(40);
+  outcome.finished = (*cores)[0]->finished() && (*cores)[1]->finished();
+  harness.drive_override = nullptr;
+  harness.on_inputs = nullptr;
+  harness.check_run(part, false);
+  part.expect(outcome.finished, "cycle watchdog expired after " + std::to_string(config.watchdog) +
+                                    " cycles with " + std::to_string((*cores)[0]->retired()) + " of " +
+                                    std::to_string(run.script.size()) + " records retired (hang)");
+  part.expect(harness.mismatches().empty() && harness.rollbacks().empty(), "a mismatch or rollback in a fault-free run");
+  part.expect(!harness.fail_safe_seen(), "fail-safe entered in a fault-free run");
+  part.expect(!watch->early, "a data request was taken before the normal-memory window was set");
+  part.expect(!run.needs_load_behind_store || watch->load_behind_store > 0,
+              "no load was shown behind an open store half, so the order case was not exercised");
+  std::printf("NOTE %s: %d cycles with a load shown behind an open store half\n", part.name.c_str(),
+              watch->load_behind_store);
+  for (const auto& core : *cores)
+    for (const auto& text : core->errors()) part.failures.push_back(text);
+
+  // Data from the reference model
+  ksl_model::MemoryImage memory;
+  std::vector<uint32_t> expected = predict_loads(run.script, harness.trace().image, memory);
+  int wrong = 0;
+  for (size_t index = 0; index < run.script.size(); index++) {
+    if (run.script[index].kind != TrafficOp::LOAD) continue;
+    for (int core = 0; core < 2; core++) {
+      const TrafficCore& traffic = *(*cores)[core];
+      if (!traffic.load_answered(static_cast<int>(index))) continue;
+      if (traffic.load_data(static_cast<int>(index)) != expected[index] && wrong++ < 4) {
+        char text[160];
+        std::snprintf(text, sizeof text, "core %d load %zu from 0x%08x returned 0x%08x, the model predicts 0x%08x", core,
+                      index, run.script[index].address, traffic.load_data(static_cast<int>(index)), expected[index]);
+        part.failures.push_back(text);
+      }
+    }
+  }
+  for (const auto& op : run.script) {
+    uint32_t word = op.address & ~3u;
+    uint32_t offset = word - ksl::RAM_BASE;
+    uint32_t seen = 0;
+    for (int byte = 0; byte < 4; byte++) seen |= static_cast<uint32_t>(harness.system().ram[offset + byte]) << (8 * byte);
+    if (seen != memory.read_word(word) && wrong++ < 8) {
+      char text[128];
+      std::snprintf(text, sizeof text, "memory word 0x%08x holds 0x%08x at the end, the model predicts 0x%08x", word, seen,
+                    memory.read_word(word));
+      part.failures.push_back(text);
+    }
+  }
+  for (size_t index = 0; index < run.script.size(); index++)
+    outcome.retired.push_back((*cores)[0]->retire_cycle(static_cast<int>(index)));
+  outcome.watch = *watch;
+  for (const auto& note : part.notes) result.notes.push_back(part.name + ": " + note);
+  for (const auto& failure : part.failures) result.failures.push_back(part.name + ": " + failure);
+  return outcome;
+}
+
+// ----------------------------------------------------------------------------
+// Rate
+// ----------------------------------------------------------------------------
+// Figures of one stream, printed for the README, and checked against the rules: no cycle lost to the ready
+// registers, no ready that follows an input of its cycle, loads back to back up to four in flight.
+void top_rate_data_port(const std::string& dir, TestResult& result) {
+  const struct {
+    const char* label;
+    std::vector<TrafficOp> script;
+  } streams[] = {{"loads", load_stream(64)},
+                 {"stores", store_stream(64, 0, 0)},
+                 {"store_bursts", store_stream(32, IN_FLIGHT, 24)},
+                 {"lw_sw", pair_stream(24)},
+                 {"mixed", mixed_stream(96, 5)}};
+  for (int latency : {3, 8}) {
+    for (const auto& stream : streams) {
+      TrafficRun run;
+      run.label = std::string(stream.label) + "_read" + std::to_string(latency);
+      run.script = stream.script;
+      run.read_latency = latency;
+      TrafficResult outcome = run_traffic(dir, result, run);
+      const RateWatch& watch = outcome.watch;
+      std::string name = result.name + "/" + run.label;
+      auto fail = [&](const std::string& text) { result.failures.push_back(name + ": " + text); };
+      for (const auto& text : watch.lost_text) fail(text);
+      if (watch.lost) fail(std::to_string(watch.lost) + " cycles lost to the ready registers (rule: none)");
+      if (watch.ready_paths) fail(std::to_string(watch.ready_paths) + " same-cycle paths into a data-port ready");
+
+      double span = watch.last >= watch.first ? static_cast<double>(watch.last - watch.first + 1) : 0.0;
+      double stores_per_cycle = span > 0 ? watch.stores / span : 0.0;
+
+      // Read round trip: from the load's AR handshake to its record, when its place frees at the core
+      double round_trip = 0;
+      int counted = 0;
+      std::vector<uint64_t> load_records;
+      for (size_t index = 0; index < run.script.size(); index++)
+        if (run.script[index].kind == TrafficOp::LOAD) load_records.push_back(outcome.retired[index]);
+      for (size_t index = 0; index < watch.load_taken.size() && index < load_records.size(); index++) {
+        if (!load_records[index]) continue;
+        round_trip += static_cast<double>(load_records[index] - watch.load_taken[index]);
+        counted++;
+      }
+      if (counted) round_trip /= counted;
+
+      // Loads taken within one round trip of each load of an unbroken load stream: one per cycle up to four
+      double loads_per_trip = 0;
+      int windows = 0, short_windows = 0;
+      if (std::string(stream.label) == "loads") {
+        for (size_t index = 0; index + IN_FLIGHT < watch.load_taken.size() && index < load_records.size(); index++) {
+          uint64_t open = watch.load_taken[index], close = load_records[index];
+          int inside = 0;
+          for (uint64_t taken : watch.load_taken) inside += taken >= open && taken < close;
+          int rule = std::min<int>(IN_FLIGHT, static_cast<int>(close - open));
+          loads_per_trip += inside;
+          windows++;
+          if (inside < rule) short_windows++;
+        }
+        if (windows) loads_per_trip /= windows;
+        if (short_windows)
+          fail(std::to_string(short_windows) + " of " + std::to_string(windows) +
+               " read round trips took fewer loads than the rule (one per cycle up to four in flight)");
+        if (!windows) fail("no complete read round trip in the load stream");
+      }
+      if (std::string(stream.label) == "store_bursts") {
+        // Each burst of four starts with an empty hold buffer, so its stores are taken in consecutive cycles
+        for (size_t index = 0; index + IN_FLIGHT <= watch.store_done.size(); index += IN_FLIGHT)
+          if (watch.store_done[index + IN_FLIGHT - 1] - watch.store_done[index] != IN_FLIGHT - 1)
+            fail("a burst of four stores with AW and W together took " +
+                 std::to_string(watch.store_done[index + IN_FLIGHT - 1] - watch.store_done[index] + 1) +
+                 " cycles (rule: one per cycle)");
+      }
+      std::printf("RATE %s: loads %d, stores %d over %.0f cycles, stores per cycle %s, read round trip %s cycles, "
+                  "loads per read round trip %s, cycles lost to the ready registers %d, cycles with four in flight %d, "
+                  "same-cycle ready paths %d, cycles a lone first store half waited %d\n",
+                  name.c_str(), watch.loads, watch.stores, span, number(stores_per_cycle).c_str(),
+                  number(round_trip).c_str(), windows ? number(loads_per_trip).c_str() : "n/a", watch.lost, watch.full,
+                  watch.ready_paths, watch.lone_waits);
+    }
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Order rules
+// ----------------------------------------------------------------------------
+// A lw/sw pair stream at full rate: the store's W waits for its load's data while the next load waits behind
+// the store's open entry, so the loop must close without a deadlock.
+void top_order_lw_sw(const std::string& dir, TestResult& result) {
+  for (int latency : {1, 6}) {
+    TrafficRun run;
+    run.label = "read" + std::to_string(latency);
+    run.script = pair_stream(32);
+    run.read_latency = latency;
+    run.watch_rate = false;
+    run.needs_load_behind_store = true;
+    run_traffic(dir, result, run);
+  }
+}
+
+// A store's AW comes first and a load of the same word follows it: the load waits for the store's W and
+// returns the store's bytes merged with memory.
+void top_order_aw_first(const std::string& dir, TestResult& result) {
+  for (int latency : {1, 6}) {
+    TrafficRun run;
+    run.label = "read" + std::to_string(latency);
+    run.script = aw_first_stream();
+    run.read_latency = latency;
+    run.watch_rate = false;
+    run.needs_load_behind_store = true;
+    run_traffic(dir, result, run);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Requests at the first cycle a core can hand one over
+// ----------------------------------------------------------------------------
+// Core 0 presents a data read or a store with AW and W together, and a
+// four-beat fetch, from the first cycle in which its reset is over, core 1
+// the same two cycles later. Each must be taken in the cycle it is first
+// presented, and answered from the image. No record follows, so the store
+// stays held and is answered by its posted response alone.
+struct PortProbe {
+  bool read = false;       // data read, or a store with AW and W together
+  uint64_t from[2] = {0, 0};
+  bool data_pending[2] = {true, true}, fetch_pending[2] = {true, true};
+  uint64_t data_taken[2] = {0, 0}, fetch_taken[2] = {0, 0};
+  std::vector<ResponseBeat> data[2], fetch[2], response[2];
+  int reset_presented = 0, reset_taken = 0;
+};
+
+constexpr uint32_t PROBE_READ = ksl::RAM_BASE + 0x40, PROBE_WRITE = ksl::RAM_BASE + 0x240;
+constexpr uint32_t PROBE_DATA = 0x5A5AC3C3u;
+constexpr uint8_t PROBE_DATA_ID = 1, PROBE_FETCH_ID = 2, PROBE_WRITE_ID = 3, PROBE_BEATS = 4;
+
+void present_probe(const PortProbe& probe, int core, CoreOutputs& out) {
+  out = CoreOutputs();
+  out.rready = out.irready = out.bready = true;
+  if (probe.data_pending[core] && probe.read) {
+    out.arvalid = true;
+    out.arid = PROBE_DATA_ID;
+    out.araddr = PROBE_READ;
+    out.arsize = 2;
+    out.arburst = 1;
+    out.arcache = 2;
+  }
+  if (probe.data_pending[core] && !probe.read) {
+    out.awvalid = out.wvalid = out.wlast = true;
+    out.awid = PROBE_WRITE_ID;
+    out.awaddr = PROBE_WRITE;
+    out.awsize = 2;
+    out.awburst = 1;
+    out.awcache = 2;
+    out.wdata = PROBE_DATA;
+    out.wstrb = 0xF;
+  }
+  if (probe.fetch_pending[core]) {
+    out.iarvalid = true;
+    out.iarid = PROBE_FETCH_ID;
+    out.iaraddr = ksl::RESET_PC;
+    out.iarlen = PROBE_BEATS - 1;
+    out.iarsize = 2;
+    out.iarburst = 1;
+    out.iarcache = 2;
+    out.iarprot = 4;
+  }
+}
+
+void observe_probe(KslHarness& h, const CoreInputs* in, PortProbe& probe) {
+  for (int core = 0; core < 2; core++) {
+    if (!probe.from[core] || h.cycle() < probe.from[core]) continue;
+    const CoreOutputs& out = h.driven(core);
+    bool data_ready = probe.read ? in[core].arready : in[core].awready && in[core].wready;
+    if (probe.data_pending[core] && (out.arvalid || out.awvalid) && data_ready) {
+      probe.data_pending[core] = false;
+      probe.data_taken[core] = h.cycle();
+    }
+    if (!probe.read && probe.data_pending[core] && (in[core].awready != in[core].wready))
+      probe.data_pending[core] = false;   // taken apart, reported by the cycle check
+    if (probe.fetch_pending[core] && out.iarvalid && in[core].iarready) {
+      probe.fetch_pending[core] = false;
+      probe.fetch_taken[core] = h.cycle();
+    }
+    if (in[core].rvalid) probe.data[core].push_back({h.cycle(), in[core].rid, in[core].rresp, in[core].rdata, in[core].rlast});
+    if (in[core].irvalid)
+      probe.fetch[core].push_back({h.cycle(), in[core].irid, in[core].irresp, in[core].irdata, in[core].irlast});
+    if (in[core].bvalid) probe.response[core].push_back({h.cycle(), in[core].bid, in[core].bresp, 0, true});
+  }
+}
+
+void expect_probe(KslHarness& h, const PortProbe& probe, TestResult& part) {
+  uint32_t word = ksl::read_image_word(h.trace().image, PROBE_READ);
+  for (int core = 0; core < 2; core++) {
+    std::string name = "core " + std::to_string(core) + " ";
+    const char* data = probe.read ? "data read" : "store with AW and W together";
+    std::printf("NOTE %s: %spresented from cycle %llu, %s taken in %llu, fetch taken in %llu\n", part.name.c_str(),
+                name.c_str(), static_cast<unsigned long long>(probe.from[core]), data,
+                static_cast<unsigned long long>(probe.data_taken[core]),
+                static_cast<unsigned long long>(probe.fetch_taken[core]));
+    part.expect(probe.from[core] != 0, name + "never reached the cycle in which it presents");
+    part.expect(probe.data_taken[core] == probe.from[core],
+                name + data + " presented in cycle " + std::to_string(probe.from[core]) + " taken in cycle " +
+                    std::to_string(probe.data_taken[core]) + " (rule: the cycle it is presented)");
+    part.expect(probe.fetch_taken[core] == probe.from[core],
+                name + "fetch presented in cycle " + std::to_string(probe.from[core]) + " taken in cycle " +
+                    std::to_string(probe.fetch_taken[core]) + " (rule: the cycle it is presented)");
+    if (probe.read) expect_read_answer(part, name, probe.data[core], PROBE_DATA_ID, word);
+    else
+      part.expect(probe.response[core].size() == 1 && probe.response[core][0].id == PROBE_WRITE_ID &&
+                      probe.response[core][0].resp == 0,
+                  name + "store not answered once with OKAY and its ID (" +
+                      std::to_string(probe.response[core].size()) + " responses)");
+    expect_fetch_answer(part, name, probe.fetch[core], PROBE_FETCH_ID, PROBE_BEATS, h.trace().image);
+  }
+}
+
+void top_rst_first_cycle_ports(const std::string& dir, TestResult& result) {
+  const struct {
+    const char* label;
+    uint64_t at;
+    bool traffic, read;
+  } cases[] = {{"read_alone", 60, false, true},
+               {"store_alone", 60, false, false},
+               {"read_mid_traffic", 700, true, true},
+               {"store_mid_traffic", 700, true, false}};
+  for (const auto& item : cases) {
+    HarnessConfig config;
+    config.program_dir = dir;
+    config.program = "ldst";
+    config.seed = 45;
+    config.system.read_min = 4;
+    config.system.read_max = 32;
+    config.system.write_max = 32;
+    config.park_cores = !item.traffic;
+    config.watchdog = item.at + 600;
+    KslHarness harness(config);
+    TestResult part;
+    part.name = result.name + "/" + item.label;
+    if (!harness.loaded()) {
+      result.failures.push_back(part.name + ": program not loaded: " + harness.load_error());
+      continue;
+    }
+    auto probe = std::make_shared<PortProbe>();
+    probe->read = item.read;
+    struct Apb {
+      uint64_t done = 0, core_awake[2] = {0, 0};
+      uint32_t data = 0;
+      bool error = false;
+    };
+    auto apb = std::make_shared<Apb>();
+
+    harness.reset();
+    harness.check_parked_ports(true);
+    harness.schedule_reset(item.at, 3);
+    // Cycle 0 is the first with rst_n high. The cores' resets end in cycles 1 and 3, so they present from there.
+    harness.drive_override = [probe](KslHarness& h, int core, CoreOutputs& out) {
+      uint64_t release = h.reset_release_cycle();
+      if (!release && !h.config().park_cores) return;
+      h.park_cores(true);
+      if (release && !probe->from[core]) probe->from[core] = release + 1 + 2u * static_cast<uint64_t>(core);
+      if (!release || h.cycle() < probe->from[core]) {
+        out = CoreOutputs();
+        out.rready = out.irready = out.bready = true;
+        return;
+      }
+      present_probe(*probe, core, out);
+    };
+    harness.on_inputs = [probe, apb](KslHarness& h, const CoreInputs* in) {
+      observe_probe(h, in, *probe);
+      Vksl_dual_top* top = h.dut();
+      uint64_t release = h.reset_release_cycle();
+      if (!release) return;
+      for (int core = 0; core < 2; core++)
+        if (!apb->core_awake[core] && in[core].rst_n) apb->core_awake[core] = h.cycle();
+      if (!apb->done && top->s_apb_psel && top->s_apb_penable && top->s_apb_pready) {
+        apb->done = h.cycle();
+        apb->data = top->s_apb_prdata;
+        apb->error = top->s_apb_pslverr;
+      }
+    };
+    harness.run();
+    harness.drive_override = nullptr;
+    harness.on_inputs = nullptr;
+    harness.check_run(part, false);
+
+    uint64_t release = harness.reset_release_cycle();
+    part.expect(release == item.at + 3, "rst_n rose in cycle " + std::to_string(release));
+    part.expect(apb->core_awake[0] == release + 1 && apb->core_awake[1] == release + 3,
+                "core resets ended in cycles " + std::to_string(apb->core_awake[0]) + " and " +
+                    std::to_string(apb->core_awake[1]) + ", expected " + std::to_string(release + 1) + " and " +
+                    std::to_string(release + 3));
+    const auto& reads = harness.captured_reads();
+    part.expect(!reads.empty() && reads[0].setup_cycle == release, "APB setup phase not in the first cycle with rst_n high");
+    part.expect(apb->done == release + 1 && !apb->error && apb->data == ksl_reg::ID_VALUE,
+                "APB read of ID set up in cycle 0 completed in cycle " +
+                    std::to_string(apb->done > release ? apb->done - release : 0) + " (rule: cycle 1, with ID)");
+    expect_probe(harness, *probe, part);
+    for (const auto& text : harness.reset_errors()) part.failures.push_back(text);
+    for (const auto& failure : part.failures) result.failures.push_back(part.name + ": " + failure);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Core reset of a rollback
+// ----------------------------------------------------------------------------
+// While the rollback holds a core in reset, its ports present a read, a write
+// address and write data, which must be neither taken nor sent to the system.
+// In the first cycle after resume each core presents a data read and a fetch,
+// and both must be taken in that cycle.
+void top_core_reset_ports(const std::string& dir, TestResult& result) {
+  constexpr uint32_t STRAY_READ = ksl::RAM_BASE + 0xFF00, STRAY_WRITE = ksl::RAM_BASE + 0xFF40;
+  for (uint32_t seed : {43u, 44u}) {
+    HarnessConfig config;
+    config.program_dir = dir;
+    config.program = "arith";
+    config.seed = seed;
+    config.watchdog = 6000;
+    KslHarness harness(config);
+    TestResult part;
+    part.name = result.name + "/seed" + std::to_string(seed);
+    if (!harness.loaded()) {
+      result.failures.push_back(part.name + ": program not loaded: " + harness.load_error());
+      continue;
+    }
+    int start = harness.trace().find_pc(harness.trace().symbol("straight_line"));
+    if (start < 0 || start + 10 >= static_cast<int>(harness.trace().entries.size())) {
+      result.failures.push_back(part.name + ": label straight_line not executed");
+      continue;
+    }
+    Upset upset;
+    upset.core = 1;
+    upset.target = UpsetTarget::RETIRE_RD_DATA;
+    upset.bit = 3;
+    upset.at_pc = harness.trace().entries[start + 10].pc;
+    auto probe = std::make_shared<PortProbe>();
+    probe->read = true;
+    auto stray = std::make_shared<std::vector<std::string>>();
+
+    harness.reset();
+    harness.check_parked_ports(true);
+    harness.arm_upset(upset);
+    harness.drive_override = [probe](KslHarness& h, int core, CoreOutputs& out) {
+      Vksl_dual_top* top = h.dut();
+      bool core_reset = core ? !top->c1_rst_n_o : !top->c0_rst_n_o;
+      uint64_t resume = h.rollbacks().empty() ? 0 : h.rollbacks().front().resume;
+      if (resume) {
+        if (!probe->from[0])
+          for (int index = 0; index < 2; index++) probe->from[index] = resume + 1 + 2u * static_cast<uint64_t>(index);
+        // Core 1's stand-in runs on until its own resume has been compared
+        if (h.cycle() >= probe->from[1]) h.park_cores(true);
+        if (h.cycle() >= probe->from[core]) present_probe(*probe, core, out);
+        return;
+      }
+      if (!top->rst_n || !core_reset || h.rollbacks().empty()) return;
+      out.arvalid = true;
+      out.arid = 1;
+      out.araddr = STRAY_READ;
+      out.arsize = 2;
+      out.arburst = 1;
+      out.awvalid = out.wvalid = out.wlast = true;
+      out.awid = 2;
+      out.awaddr = STRAY_WRITE;
+      out.awsize = 2;
+      out.awburst = 1;
+      out.wdata = 0xDEADBEEFu;
+      out.wstrb = 0xF;
+    };
+    harness.on_inputs = [probe, stray](KslHarness& h, const CoreInputs* in) {
+      observe_probe(h, in, *probe);
+      for (int core = 0; core < 2; core++) {
+        const CoreOutputs& out = h.driven(core);
+        if (in[core].rst_n || h.rollbacks().empty() || !(out.arvalid || out.awvalid || out.wvalid)) continue;
+        probe->reset_presented++;
+        if ((out.arvalid && in[core].arready) || (out.awvalid && in[core].awready) || (out.wvalid && in[core].wready)) {
+          probe->reset_taken++;
+          if (stray->size() < 4)
+            stray->push_back("core " + std::to_string(core) + " took a request in cycle " + std::to_string(h.cycle()) +
+                             " while held in reset");
+        }
+      }
+    };
+    uint64_t limit = harness.cycle() + config.watchdog;
+    while (harness.cycle() < limit && !(probe->from[1] && harness.cycle() > probe->from[1] + 300)) harness.step();
+    harness.drive_override = nullptr;
+    harness.on_inputs = nullptr;
+    harness.check_run(part, false);
+
+    part.expect(harness.rollbacks().size() == 1 && harness.rollbacks().front().resume != 0,
+                "expected one rollback that resumes, saw " + std::to_string(harness.rollbacks().size()));
+    part.expect(harness.resets_seen(0) == 1 && harness.resets_seen(1) == 1, "core resets seen " +
+                std::to_string(harness.resets_seen(0)) + "/" + std::to_string(harness.resets_seen(1)) + ", expected 1/1");
+    part.expect(probe->reset_presented > 0, "no request was presented while a core was held in reset");
+    for (const auto& text : *stray) part.failures.push_back(text);
+    for (const auto& access : harness.system().data_log)
+      part.expect(access.addr != STRAY_READ && access.addr != STRAY_WRITE,
+                  "a request presented in core reset reached the system in cycle " + std::to_string(access.cycle));
+    std::printf("NOTE %s: %d request cycles presented in core reset, %d taken\n", part.name.c_str(),
+                probe->reset_presented, probe->reset_taken);
+    expect_probe(harness, *probe, part);
+    for (const auto& failure : part.failures) result.failures.push_back(part.name + ": " + failure);
+  }
+}
+
+}  // namespace
+
+const std::vector<TestCase>& rate_tests() {
+  static const std::vector<TestCase> tests = {
+      {"top_rate_data_port", top_rate_data_port},
+      {"top_order_lw_sw", top_order_lw_sw},
+      {"top_order_aw_first", top_order_aw_first},
+      {"top_rst_first_cycle_ports", top_rst_first_cycle_ports},
+      {"top_core_reset_ports", top_core_reset_ports},
+  };
+  return tests;
+}
