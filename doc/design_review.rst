@@ -23,7 +23,9 @@ R21 come from the synthesis figures of the alarm network and from working
 its latent faults through the self-test. The row R23 comes from a hang of the
 dual upset campaign. The row R24 comes from an induction counterexample of
 the gate proof, and R25 from working the discard rule through a load that
-retires before its data. Each finding below
+retires before its data. The row R26 comes from a reset test whose APB
+stimulus starts during reset, and R27 from working the data port's
+registered readies through store and load order. Each finding below
 was worked through the plan with a concrete case, and the plan now carries
 the fix. The last column names the test or
 run that would fail without the fix. The state of each test is in the
@@ -299,6 +301,36 @@ The findings are listed in the table below.
        asserts that no system read is open when a frozen gate reports its
        drain done (``a_drain_reads_closed``).
      - ``gate_committed_held_read``
+   * - R26
+     - An APB read of ID has its setup phase in the second cycle with
+       ``rst_n`` low and holds it into the access phase after the reset. The
+       read completes with ID, but the configuration checker's
+       ``a_access_once`` fires in the cycle after ``rst_n`` rises, because
+       the setup phase was never sampled.
+     - low
+     - The system-side AXI4 subordinates and the APB4 manager share
+       ``rst_n`` with the block, as AMBA resets both ends of an interface,
+       so every interface is cleared at once. A transfer presented while
+       ``rst_n`` is low lies outside the specification, and the case is
+       kept as a failing test of stimulus outside it. The legal cases (a
+       reset in mid-traffic with the system reset with the block, and a
+       transfer on every port in the first cycle after reset) must pass.
+     - ``top_rst_apb_in_reset`` (outside the specification),
+       ``top_rst_mid_traffic``, ``top_rst_first_cycle_ports``
+   * - R27
+     - A registered ready of the data port can only look at the valids of
+       the cycle before. A store's W that waits for an older load's data
+       while a younger load is presented behind the store's AW, or a load of
+       the word that an older store's AW has announced, can then be taken in
+       the wrong order or not at all.
+     - high
+     - The order of a load and a store comes from the cycle in which each
+       valid first rose. A load is not taken while an older store half
+       waits or a store's hold-buffer entry is incomplete, a store half is
+       not taken while an older load waits, and the second half of a store
+       that has been taken is always taken. A lw/sw pair stream therefore
+       cannot deadlock, and a younger load finds the older store's bytes.
+     - ``top_order_lw_sw``, ``top_order_aw_first``, ``top_rate_data_port``
    * - M1
      - An illegal-shape read with ARID 0 is answered locally while the core
        holds RREADY low, and a younger normal load with ARID 0 goes out and

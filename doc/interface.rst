@@ -1330,12 +1330,24 @@ From the first edge at which it is sampled low until it is sampled high
 again, every valid and ready toward the cores and the system is low,
 ``cN_rst_n_o`` is low, PREADY is low and no transfer is accepted. The
 readies and PREADY come from registers, so a transfer whose handshake falls
-on the edge at which ``rst_n`` is first sampled low is discarded by the
-reset. Every manager connected to the block must therefore be reset by the
-same ``rst_n``. Payload fields and the interrupt lines toward a core are
-undefined while its ``cN_rst_n_o`` is low, and a core in reset must ignore
-them. The configuration returns to its reset values and the lock closes.
-The fail-safe pair restarts toggling.
+on the edge at which ``rst_n`` is first sampled low completes and is then
+discarded by the reset. Payload fields and the interrupt lines toward a core
+are undefined while its ``cN_rst_n_o`` is low, and a core in reset must
+ignore them. The configuration returns to its reset values and the lock
+closes. The fail-safe pair restarts toggling.
+
+AMBA resets both ends of an interface together, so the system-side AXI4
+subordinates and the APB4 manager share ``rst_n`` with the block (as
+ARESETn and PRESETn), and the block resets the cores itself. A reset
+therefore clears every transfer on every interface at once. An interconnect
+that kept a burst across the reset would hand stale beats to the next fetch
+with the same ID, and a write whose AW was taken at the reset edge would
+wait for ever for its W. A transfer that the system side or the APB4
+manager presents while ``rst_n`` is low (a response beat, or an APB4 setup
+or access phase) lies outside this specification, and the block's
+behaviour for it is not defined. A request that a core presents while its
+``cN_rst_n_o`` is low is not accepted, as described below for the core
+resets of a rollback.
 
 The first cycles after reset are listed in the table below. Cycle 0 is the
 first cycle in which ``rst_n`` is high.
