@@ -427,7 +427,7 @@ void top_rate_data_port(const std::string& dir, TestResult& result) {
                   "loads per read round trip %s, cycles lost to the ready registers %d, cycles with four in flight %d, "
                   "same-cycle ready paths %d, cycles a lone first store half waited %d\n",
                   name.c_str(), watch.loads, watch.stores, span, number(stores_per_cycle).c_str(),
-                  number(round_trip).c_str(), windows ? number(loads_per_trip).c_str() : "n/a", watch.lost, watch.full,
+                  counted ? number(round_trip).c_str() : "n/a", windows ? number(loads_per_trip).c_str() : "n/a", watch.lost, watch.full,
                   watch.ready_paths, watch.lone_waits);
     }
   }
