@@ -230,3 +230,4 @@ struct TripleTestCase {
 };
 
 const std::vector<TripleTestCase>& triple_tests();
+const std::vector<TripleTestCase>& triple_port_tests();

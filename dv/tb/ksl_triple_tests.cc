@@ -1056,7 +1056,7 @@ bool run_isolated(const TripleTestCase& test, const std::string& program_dir, in
 }  // namespace
 
 const std::vector<TripleTestCase>& triple_tests() {
-  static const std::vector<TripleTestCase> tests = {
+  static std::vector<TripleTestCase> tests = {
       {"triple_smoke", triple_smoke},
       {"triple_upset_copy0", triple_upset_copy0},
       {"triple_upset_copy1", triple_upset_copy1},
@@ -1078,6 +1078,11 @@ const std::vector<TripleTestCase>& triple_tests() {
       {"triple_rst_mid_traffic", triple_rst_mid_traffic},
       {"triple_rst_first_cycle", triple_rst_first_cycle},
   };
+  static bool joined = false;
+  if (!joined) {
+    tests.insert(tests.end(), triple_port_tests().begin(), triple_port_tests().end());
+    joined = true;
+  }
   return tests;
 }
 

@@ -1,0 +1,137 @@
+// ============================================================================
+// ksl_traffic_core.h : core stand-in issuing a fixed list of accesses
+// ============================================================================
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "ksl_core.h"
+
+// ----------------------------------------------------------------------------
+// Accesses
+// ----------------------------------------------------------------------------
+struct MemoryOp {
+  bool     store = false;
+  uint32_t address = 0;
+  uint32_t data = 0;     // store data, added to the source load's value when source is set
+  int      source = -1;  // older load whose value the store writes; its W waits for that value
+};
+
+// Value each load returns and each store writes, in program order from the image
+void op_values(const std::vector<MemoryOp>& ops, const std::vector<uint8_t>& image, std::vector<uint32_t>& values);
+
+// Record pc of access index; the pc after the last access is that of the halt
+namespace ksl_traffic {
+constexpr uint32_t BASE_PC = 0x80000400u;
+constexpr uint32_t FETCH_BASE = 0x80000000u;
+constexpr int FETCH_BEATS = 16;
+constexpr int FETCH_BURSTS = 2;    // bursts kept outstanding
+inline uint32_t op_pc(int index) { return BASE_PC + 4u * static_cast<uint32_t>(index); }
+}  // namespace ksl_traffic
+
+// ----------------------------------------------------------------------------
+// Stand-in
+// ----------------------------------------------------------------------------
+// Issues the accesses in program order, one request at a time, each as early
+// as the core contract allows: at most four accepted and not retired, at most
+// four without a response, records in order after their data. A store's AW
+// and W go together unless its data comes from a load, in which case the AW
+// goes first. Fetches keep two 16-beat bursts outstanding so that records are
+// never held by the fetch-ahead rule while beats flow. Halts at the next
+// access boundary and resumes at the restored pc.
+class TrafficCore {
+ public:
+  TrafficCore(const std::vector<MemoryOp>* ops, const std::vector<uint32_t>* values, int start_delay);
+
+  const CoreOutputs& outputs() const { return out_; }
+  void clock(const CoreInputs& in, uint64_t cycle);
+
+  // Observation, per access
+  struct OpTiming {
+    uint64_t presented = 0;   // first cycle of its request
+    uint64_t taken = 0;       // cycle its request (both halves of a store) was taken
+    uint64_t answered = 0;    // read data or write response
+    uint64_t retired = 0;     // cycle of its record
+  };
+  const std::vector<OpTiming>& timing() const { return timing_; }
+  int retired() const { return retire_; }
+  bool finished() const { return retire_ == static_cast<int>(ops_->size()); }
+  bool halted() const { return state_ == State::HALTED; }
+  uint64_t first_cycle_out_of_reset() const { return out_of_reset_; }
+  uint64_t resumes() const { return resumes_; }
+  const std::vector<std::string>& errors() const { return errors_; }
+
+ private:
+  enum class State { RESET, RUN, HALTING, HALT_RECORD, HALTED };
+  struct Pending {
+    int op;
+    uint8_t id;
+  };
+
+  void error(const std::string& text);
+  void take_responses(const CoreInputs& in, uint64_t cycle);
+  void next_outputs(const CoreInputs& in, uint64_t cycle);
+  bool record_due(uint64_t cycle) const;
+  void present_record(int index);
+  void present_request(int index, uint64_t cycle);
+
+  const std::vector<MemoryOp>* ops_;
+  const std::vector<uint32_t>* values_;
+  int start_delay_;
+  CoreOutputs out_;
+  State state_ = State::RESET;
+  bool halt_after_reset_ = false;
+  bool started_ = false;
+  uint64_t out_of_reset_ = 0;
+  uint64_t cycles_run_ = 0;
+  uint64_t resumes_ = 0;
+
+  int next_ = 0;          // next access to present
+  int retire_ = 0;        // next access to retire
+  int current_ = -1;      // access presented and not yet fully taken
+  bool aw_done_ = false, w_done_ = false;
+  std::deque<Pending> reads_, writes_;   // taken, waiting for a response
+  std::vector<OpTiming> timing_;
+  std::vector<uint32_t> loaded_;
+
+  int fetch_outstanding_ = 0;
+  uint32_t fetch_address_ = ksl_traffic::FETCH_BASE;
+  int since_beat_ = 0;
+  uint32_t restored_pc_ = 0;
+  bool restored_pc_valid_ = false;
+  std::vector<std::string> errors_;
+};
+
+// ----------------------------------------------------------------------------
+// Port timing of the triple build with every queue empty
+// ----------------------------------------------------------------------------
+// Readies always high, a read answered READ_ROUND_TRIP cycles after its
+// handshake, a write answered WRITE_ROUND_TRIP cycles after its second half
+// and fetch beats one per cycle from FETCH_ROUND_TRIP on, as the
+// specification's latency tables give them.
+class IdealPorts {
+ public:
+  IdealPorts(int read_round_trip, int write_round_trip, int fetch_round_trip, const std::vector<uint32_t>* values,
+             const std::vector<MemoryOp>* ops);
+  CoreInputs inputs(const CoreOutputs& out, uint64_t cycle);
+
+ private:
+  struct Due {
+    uint64_t cycle;
+    uint8_t id;
+    uint32_t data;
+    bool last;
+  };
+  int read_, write_, fetch_;
+  const std::vector<uint32_t>* values_;
+  const std::vector<MemoryOp>* ops_;
+  std::deque<Due> reads_, writes_, beats_;
+  std::deque<uint32_t> read_addresses_;
+  bool aw_taken_ = false, w_taken_ = false;
+  uint8_t aw_id_ = 0;
+  int loads_seen_ = 0;
+  std::vector<int> load_index_;
+};

@@ -1,0 +1,655 @@
+// ============================================================================
+// ksl_triple_tests_ports.cc : port rate and reset tests of the triple build
+// ============================================================================
+#include <algorithm>
+#include <initializer_list>
+#include <cstdio>
+#include <memory>
+#include <stdexcept>
+
+#include "Vksl_triple_top.h"
+#include "ksl_traffic_core.h"
+#include "ksl_triple_harness.h"
+
+namespace {
+
+using namespace ksl_triple;
+
+// ----------------------------------------------------------------------------
+// Latencies of the specification, every queue empty
+// ----------------------------------------------------------------------------
+constexpr int VOTED_RELEASE = 4;    // normal read or fetch on the system port in t+4
+constexpr int BEAT_TO_CORE = 1;     // system read or fetch beat to the core
+constexpr int POSTED_WRITE = 3;     // write response posted in T+1, T = t+2
+constexpr int MEMORY_LATENCY = 1;   // the system model's read latency in these tests
+constexpr int READ_ROUND_TRIP = VOTED_RELEASE + MEMORY_LATENCY + BEAT_TO_CORE;
+
+// Hold buffer: a write enters the gate in T+1, three cycles after core 0's handshake, and leaves on the system
+// port five cycles after that at the earliest, and once its record is checked and every older access has
+// committed (both two cycles after the record reaches the shadow state, three cycles after core 0 shows it). It
+// keeps its entry until the system's response, two cycles after release with this system model, and the entry
+// is allocated again in the cycle after.
+constexpr int HOLD_ENTRIES = 4;
+constexpr int GATE_ENTRY = 3;
+constexpr int WRITE_RELEASE = 5;
+constexpr int RECORD_TO_RELEASE = 3 + 2;
+constexpr int SYSTEM_WRITE_RESPONSE = 2;
+constexpr int HOLD_CYCLES = WRITE_RELEASE + SYSTEM_WRITE_RESPONSE + 1;
+constexpr int START_DELAY = 40;     // cycles out of reset before the accesses, for the window setup
+
+constexpr uint32_t DATA_BASE = ksl::RAM_BASE + 0xC000u;
+constexpr uint32_t JUNK_ADDRESS = ksl::RAM_BASE + 0xF000u;
+
+std::string hex(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
+
+HarnessConfig fast_system(const std::string& dir, uint32_t seed) {
+  HarnessConfig config;
+  config.program_dir = dir;
+  config.program = "ldst";
+  config.seed = seed;
+  config.park_cores = true;
+  config.system.read_min = config.system.read_max = MEMORY_LATENCY;
+  config.system.write_min = config.system.write_max = 1;
+  config.system.ready_percent = 100;
+  config.system.valid_percent = 100;
+  config.system.reorder = false;
+  return config;
+}
+
+bool dut_core_rst_n(KslTripleHarness& harness, int core) {
+  Vksl_triple_top* top = harness.dut();
+  return core == 0 ? top->c0_rst_n_o : core == 1 ? top->c1_rst_n_o : top->c2_rst_n_o;
+}
+
+// ----------------------------------------------------------------------------
+// Three traffic stand-ins in place of the parked Spike stand-ins
+// ----------------------------------------------------------------------------
+struct TrafficBench {
+  std::vector<MemoryOp> ops;
+  std::vector<uint32_t> values;
+  std::unique_ptr<TrafficCore> cores[COPIES];
+  ContractMonitor contract[COPIES] = {ContractMonitor(0), ContractMonitor(1), ContractMonitor(2)};
+  CoreOutputs driven[COPIES];
+  std::function<void(KslTripleHarness&, int, CoreOutputs&)> also_drive;
+  std::function<void(KslTripleHarness&, const CoreInputs*)> also_watch;
+
+  // core 0's data port
+  uint64_t request_cycles = 0;   // cycles with a data request presented
+  uint64_t refused_cycles = 0;   // of those, cycles in which no half was taken
+  std::vector<std::string> reset_takes;
+
+  bool finished() const {
+    for (const auto& core : cores)
+      if (!core->finished()) return false;
+    return true;
+  }
+};
+
+std::shared_ptr<TrafficBench> attach_traffic(KslTripleHarness& harness, std::vector<MemoryOp> ops) {
+  auto bench = std::make_shared<TrafficBench>();
+  bench->ops = std::move(ops);
+  op_values(bench->ops, harness.trace().image, bench->values);
+  for (int index = 0; index < COPIES; index++) {
+    bench->cores[index] = std::make_unique<TrafficCore>(&bench->ops, &bench->values, START_DELAY);
+    bench->contract[index].check_ports(true, true);
+  }
+  harness.drive_override = [bench](KslTripleHarness& h, int index, CoreOutputs& out) {
+    out = bench->cores[index]->outputs();
+    if (bench->also_drive) bench->also_drive(h, index, out);
+    bench->driven[index] = out;
+  };
+  harness.on_inputs = [bench](KslTripleHarness& h, const CoreInputs* in) {
+    bool block_reset = !h.dut()->rst_n;
+    for (int index = 0; index < COPIES; index++) {
+      CoreInputs inputs = in[index];
+      if (block_reset) inputs.rst_n = inputs.halt_req = false;
+      const CoreOutputs& out = bench->driven[index];
+      bench->contract[index].clock(out, inputs, !inputs.rst_n, false, h.cycle());
+      if (!inputs.rst_n && ((out.arvalid && inputs.arready) || (out.awvalid && inputs.awready) ||
+                            (out.wvalid && inputs.wready) || (out.iarvalid && inputs.iarready)) &&
+          bench->reset_takes.size() < 8)
+        bench->reset_takes.push_back("core " + std::to_string(index) + " had a request taken in its reset in cycle " +
+                                     std::to_string(h.cycle()));
+      if (index == 0 && inputs.rst_n && (out.arvalid || out.awvalid || out.wvalid)) {
+        bench->request_cycles++;
+        bool taken = (out.arvalid && inputs.arready) || (out.awvalid && inputs.awready) || (out.wvalid && inputs.wready);
+        if (!taken) bench->refused_cycles++;
+      }
+      bench->cores[index]->clock(inputs, h.cycle());
+    }
+    if (bench->also_watch) bench->also_watch(h, in);
+  };
+  return bench;
+}
+
+// Checks shared by every run of the traffic stand-ins
+void check_traffic(KslTripleHarness& harness, TrafficBench& bench, TestResult& part) {
+  harness.check_run(part, false);
+  for (int index = 0; index < COPIES; index++) {
+    for (const auto& text : bench.cores[index]->errors()) part.failures.push_back("core " + std::to_string(index) + ": " + text);
+    for (const auto& text : bench.contract[index].errors()) part.failures.push_back("core contract: " + text);
+    part.expect(bench.cores[index]->finished(), "core " + std::to_string(index) + " retired " +
+                                                    std::to_string(bench.cores[index]->retired()) + " of " +
+                                                    std::to_string(bench.ops.size()) + " accesses");
+  }
+  for (const auto& text : bench.reset_takes) part.failures.push_back(text);
+  part.expect(harness.frames().empty(), "the traffic stand-ins differed");
+  part.expect(!harness.fail_safe_seen(), "fail-safe entered");
+  for (int source : {SRC_ESCALATION, SRC_DISAGREE, SRC_NO_MAJORITY, SRC_RESTORE_TMO, SRC_DRAIN_TMO, SRC_HALT_TMO})
+    part.expect(harness.sources(source).empty(), "source " + std::to_string(source) + " raised");
+
+  // Every store reached memory, the youngest per word last
+  std::vector<uint32_t> seen;
+  for (size_t index = bench.ops.size(); index-- > 0;) {
+    if (!bench.ops[index].store) continue;
+    uint32_t word = bench.ops[index].address & ~3u;
+    if (std::find(seen.begin(), seen.end(), word) != seen.end()) continue;
+    seen.push_back(word);
+    uint32_t memory = ksl::read_image_word(harness.system().ram, word);
+    part.expect(memory == bench.values[index], "memory at " + hex(word) + " holds " + hex(memory) + ", the last store wrote " +
+                                                   hex(bench.values[index]));
+  }
+}
+
+// Hold entries that the writes of a run occupy at once, with every queue empty
+int hold_entries_needed(const std::vector<MemoryOp>& ops, const TrafficCore& core) {
+  std::vector<std::pair<uint64_t, uint64_t>> held;
+  uint64_t last_release = 0;
+  for (size_t index = 0; index < ops.size(); index++) {
+    if (!ops[index].store) continue;
+    const auto& timing = core.timing()[index];
+    uint64_t entry = timing.taken + GATE_ENTRY;
+    uint64_t release = std::max({entry + WRITE_RELEASE, timing.retired + RECORD_TO_RELEASE, last_release + 1});
+    last_release = release;
+    held.push_back({entry, release + SYSTEM_WRITE_RESPONSE + 1});
+  }
+  int most = 0;
+  for (const auto& write : held) {
+    int overlap = 0;
+    for (const auto& other : held) overlap += other.first <= write.first && write.first < other.second;
+    most = std::max(most, overlap);
+  }
+  return most;
+}
+
+// Cycles from the first request taken to the last at core 0's data port
+uint64_t request_span(const TrafficCore& core) {
+  const auto& timing = core.timing();
+  if (timing.empty() || !timing.front().taken || !timing.back().taken) return 0;
+  return timing.back().taken - timing.front().taken;
+}
+
+// ----------------------------------------------------------------------------
+// Streams
+// ----------------------------------------------------------------------------
+std::vector<MemoryOp> load_stream(int count) {
+  std::vector<MemoryOp> ops;
+  for (int index = 0; index < count; index++) ops.push_back({false, DATA_BASE + 4u * static_cast<uint32_t>(index % 64), 0, -1});
+  return ops;
+}
+
+std::vector<MemoryOp> store_stream(int count) {
+  std::vector<MemoryOp> ops;
+  for (int index = 0; index < count; index++)
+    ops.push_back({true, DATA_BASE + 4u * static_cast<uint32_t>(index % 64), 0x5A000000u + static_cast<uint32_t>(index), -1});
+  return ops;
+}
+
+// Each store writes the value of the load before it plus one, to the next word
+std::vector<MemoryOp> load_store_pairs(int pairs) {
+  std::vector<MemoryOp> ops;
+  for (int index = 0; index < pairs; index++) {
+    uint32_t word = static_cast<uint32_t>(index % 32);
+    ops.push_back({false, DATA_BASE + 4u * word, 0, -1});
+    ops.push_back({true, DATA_BASE + 4u * (word + 1), 1, static_cast<int>(ops.size()) - 1});
+  }
+  return ops;
+}
+
+// Loads, stores and lw/sw pairs over 16 words, so that loads meet held writes. At most two of any four accesses
+// are stores, so that the hold buffer does not fill with every queue empty.
+std::vector<MemoryOp> mixed_stream(int count, uint32_t seed) {
+  std::vector<MemoryOp> ops;
+  uint32_t state = seed;
+  auto draw = [&state](uint32_t limit) {
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state % limit;
+  };
+  while (static_cast<int>(ops.size()) < count) {
+    uint32_t address = DATA_BASE + 4u * draw(16);
+    uint32_t kind = draw(10);
+    int recent = 0;
+    for (size_t back = ops.size() >= 4 ? ops.size() - 4 : 0; back < ops.size(); back++) recent += ops[back].store;
+    if (kind < 6 || recent >= 2) {
+      ops.push_back({false, address, 0, -1});
+    } else if (kind < 8) {
+      ops.push_back({true, address, 0x3C000000u + static_cast<uint32_t>(ops.size()), -1});
+    } else {
+      ops.push_back({false, address, 0, -1});
+      ops.push_back({true, DATA_BASE + 4u * draw(16), 7, static_cast<int>(ops.size()) - 1});
+    }
+  }
+  return ops;
+}
+
+// ----------------------------------------------------------------------------
+// Rate of core 0's data port
+// ----------------------------------------------------------------------------
+// The input queues never set the rate: the stream takes no more cycles than it does against ports with every
+// ready high and the specification's latencies, where four accesses are outstanding per read round trip.
+// A stream of stores alone fills the hold buffer, which then sets the rate at four writes per HOLD_CYCLES.
+void rate_run(const std::string& dir, TestResult& result, const std::string& label, std::vector<MemoryOp> ops,
+              bool hold_bound = false) {
+  std::string name = result.name + "/" + label;
+  HarnessConfig config = fast_system(dir, 5);
+  config.watchdog = 20 * ops.size() + 2000;
+  KslTripleHarness harness(config);
+  TestResult part;
+  if (!harness.loaded()) {
+    result.failures.push_back(name + ": program not loaded: " + harness.load_error());
+    return;
+  }
+  auto bench = attach_traffic(harness, ops);
+  harness.reset();
+  while (!bench->finished() && harness.cycle() < config.watchdog) harness.step();
+  part.expect(bench->finished(), "the stream did not finish within " + std::to_string(config.watchdog) + " cycles");
+  harness.step(200);
+  check_traffic(harness, *bench, part);
+
+  TrafficCore ideal(&bench->ops, &bench->values, START_DELAY);
+  IdealPorts ports(READ_ROUND_TRIP, POSTED_WRITE, VOTED_RELEASE + MEMORY_LATENCY + BEAT_TO_CORE, &bench->values, &bench->ops);
+  for (uint64_t cycle = 0; !ideal.finished() && cycle < config.watchdog; cycle++) ideal.clock(ports.inputs(ideal.outputs(), cycle), cycle);
+  for (const auto& text : ideal.errors()) part.failures.push_back("ideal run: " + text);
+
+  uint64_t span = request_span(*bench->cores[0]);
+  uint64_t ideal_span = request_span(ideal);
+  int entries = hold_entries_needed(bench->ops, ideal);
+  if (hold_bound) {
+    uint64_t bound = (bench->ops.size() - 1) * HOLD_CYCLES / HOLD_ENTRIES;
+    std::printf("NOTE %s: with every ready high the writes would need %d hold entries; the hold buffer allows %d "
+                "writes per %d cycles, %llu cycles for the stream\n",
+                name.c_str(), entries, HOLD_ENTRIES, HOLD_CYCLES, static_cast<unsigned long long>(bound));
+    ideal_span = std::max(ideal_span, bound);
+  } else {
+    part.expect(entries <= HOLD_ENTRIES, "the stream needs " + std::to_string(entries) +
+                                             " hold entries with every queue empty, so its ideal run does not apply");
+  }
+  double requests = static_cast<double>(bench->ops.size() - 1);
+  double rate = span ? requests / static_cast<double>(span) : 0.0;
+  double ideal_rate = ideal_span ? requests / static_cast<double>(ideal_span) : 0.0;
+  std::printf("NOTE %s: %zu accesses, core 0 data port %.3f requests per cycle (%.2f per %d-cycle read round trip), "
+              "%llu cycles; ideal ports %.3f (%.2f), %llu cycles; %llu of %llu cycles with a request refused\n",
+              name.c_str(), bench->ops.size(), rate, rate * READ_ROUND_TRIP, READ_ROUND_TRIP,
+              static_cast<unsigned long long>(span), ideal_rate, ideal_rate * READ_ROUND_TRIP,
+              static_cast<unsigned long long>(ideal_span), static_cast<unsigned long long>(bench->refused_cycles),
+              static_cast<unsigned long long>(bench->request_cycles));
+  part.expect(ideal_span != 0 && span != 0 && span <= ideal_span,
+              "core 0's data port took " + std::to_string(span) + " cycles for the stream, the specification's latencies "
+              "and hold buffer with no input-queue limit give " + std::to_string(ideal_span));
+  for (const auto& failure : part.failures) result.failures.push_back(name + ": " + failure);
+}
+
+void triple_rate_loads(const std::string& dir, TestResult& result) { rate_run(dir, result, "loads", load_stream(400)); }
+void triple_rate_stores(const std::string& dir, TestResult& result) {
+  rate_run(dir, result, "stores", store_stream(400), true);
+}
+void triple_rate_lw_sw(const std::string& dir, TestResult& result) { rate_run(dir, result, "lw_sw", load_store_pairs(100)); }
+void triple_rate_mixed(const std::string& dir, TestResult& result) {
+  rate_run(dir, result, "mixed_a", mixed_stream(400, 11));
+  rate_run(dir, result, "mixed_b", mixed_stream(400, 29));
+}
+
+// ----------------------------------------------------------------------------
+// Requests at a core reset of a restore
+// ----------------------------------------------------------------------------
+// SW_CMD starts a restore while a stream runs. Every copy presents AR, AW and W at a junk address in every
+// cycle of its restore reset. Nothing of it may be taken or reach the system. After resume, core 0 presents its
+// next access and a fetch in its first cycle. The data readies stay low in every cycle after a frame whose
+// voted halt acknowledge is high. Core k drops the acknowledge k cycles after core 0, from the cycle after
+// its resume, so frame r+2 is the last with a voted acknowledge for a resume in r, and both requests are taken
+// in r+4 with the input queues empty.
+void triple_core_reset_requests(const std::string& dir, TestResult& result) {
+  const struct {
+    const char* label;
+    bool stores;
+    uint64_t restore_at;
+  } cases[] = {{"loads", false, 150}, {"stores", true, 170}};
+  for (const auto& item : cases) {
+    std::string name = result.name + "/" + item.label;
+    HarnessConfig config = fast_system(dir, 9);
+    config.watchdog = 6000;
+    KslTripleHarness harness(config);
+    TestResult part;
+    if (!harness.loaded()) {
+      result.failures.push_back(name + ": program not loaded: " + harness.load_error());
+      return;
+    }
+    auto bench = attach_traffic(harness, item.stores ? store_stream(300) : load_stream(300));
+    struct Watch {
+      uint64_t resume = 0;
+      int resumed_at_op = -1;
+      uint64_t fetch_presented = 0, fetch_taken = 0;
+      uint64_t junk_cycles = 0;
+      std::vector<std::string> early;
+    };
+    auto watch = std::make_shared<Watch>();
+    bench->also_drive = [](KslTripleHarness& h, int index, CoreOutputs& out) {
+      if (h.restores().empty() || h.restores().back().resume || !h.dut()->rst_n || dut_core_rst_n(h, index)) return;
+      out.arvalid = out.awvalid = out.wvalid = true;
+      out.araddr = out.awaddr = JUNK_ADDRESS + 4u * static_cast<uint32_t>(index);
+      out.arsize = out.awsize = 2;
+      out.wdata = 0xDEAD0000u | static_cast<uint32_t>(index);
+      out.wstrb = 0xF;
+      out.wlast = true;
+    };
+    bench->also_watch = [bench, watch](KslTripleHarness& h, const CoreInputs* in) {
+      const CoreOutputs& out = bench->driven[0];
+      if (!in[0].rst_n && out.arvalid && out.awvalid) watch->junk_cycles++;
+      if (in[0].resume && !watch->resume) {
+        watch->resume = h.cycle();
+        watch->resumed_at_op = bench->cores[0]->retired();
+      }
+      if (!watch->resume || h.cycle() <= watch->resume) return;
+      uint64_t after = h.cycle() - watch->resume;
+      if (after < 4 && (in[0].arready || in[0].awready || in[0].wready || in[0].iarready) && watch->early.size() < 4)
+        watch->early.push_back("a ready toward core 0 is high in cycle r+" + std::to_string(after) +
+                               ", after a frame whose voted halt acknowledge is high");
+      if (after == 1 && out.iarvalid) watch->fetch_presented = h.cycle();
+      if (watch->fetch_presented && !watch->fetch_taken && out.iarvalid && in[0].iarready) watch->fetch_taken = h.cycle();
+    };
+    harness.on_cycle = [&item](KslTripleHarness& h) {
+      if (h.cycle() != item.restore_at) return;
+      h.unlock();
+      h.queue_write(SW_CMD, 1);
+    };
+    harness.reset();
+    while (!bench->finished() && harness.cycle() < config.watchdog) harness.step();
+    harness.step(200);
+    check_traffic(harness, *bench, part);
+
+    part.expect(harness.restores().size() == 1 && harness.restores()[0].resume != 0 &&
+                    harness.restores()[0].core_resets == 1,
+                "the software restore did not run once with one core reset");
+    part.expect(watch->junk_cycles >= 4, "core 0 presented requests in only " + std::to_string(watch->junk_cycles) +
+                                             " cycles of its reset");
+    for (const auto& access : harness.system().data_log)
+      if ((access.addr & ~0xFu) == JUNK_ADDRESS)
+        part.failures.push_back("a request presented in a core reset reached the system in cycle " +
+                                std::to_string(access.cycle));
+    for (const auto& text : watch->early) part.failures.push_back(text);
+    for (int index = 0; index < COPIES; index++)
+      part.expect(bench->cores[index]->resumes() == 1, "core " + std::to_string(index) + " resumed " +
+                                                           std::to_string(bench->cores[index]->resumes()) + " times");
+    if (watch->resume && watch->resumed_at_op >= 0 && watch->resumed_at_op < static_cast<int>(bench->ops.size())) {
+      const auto& first = bench->cores[0]->timing()[watch->resumed_at_op];
+      uint64_t expected = watch->resume + 4;
+      std::printf("NOTE %s: resume in %llu; access %d presented in %llu, taken in %llu; fetch presented in %llu, "
+                  "taken in %llu; expected both taken in %llu\n",
+                  name.c_str(), static_cast<unsigned long long>(watch->resume), watch->resumed_at_op,
+                  static_cast<unsigned long long>(first.presented), static_cast<unsigned long long>(first.taken),
+                  static_cast<unsigned long long>(watch->fetch_presented),
+                  static_cast<unsigned long long>(watch->fetch_taken), static_cast<unsigned long long>(expected));
+      part.expect(first.presented == watch->resume + 1, "core 0 did not present its access in its first cycle after resume");
+      part.expect(watch->fetch_presented == watch->resume + 1, "core 0 did not present a fetch in its first cycle after resume");
+      part.expect(first.taken == expected, "the access after resume was taken in cycle " + std::to_string(first.taken) +
+                                               ", expected " + std::to_string(expected));
+      part.expect(watch->fetch_taken == expected, "the fetch after resume was taken in cycle " +
+                                                      std::to_string(watch->fetch_taken) + ", expected " +
+                                                      std::to_string(expected));
+    } else {
+      part.failures.push_back("no access left to present after the resume");
+    }
+    for (const auto& failure : part.failures) result.failures.push_back(name + ": " + failure);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Transfers in the first cycle after rst_n
+// ----------------------------------------------------------------------------
+// The system model is reset with the block. Every copy presents a fetch and either a load or a store (AW and W
+// together) from its first cycle out of reset, and the harness sets up an APB read of ID in the first cycle
+// after rst_n. A load and a store never come first in one cycle, so each case takes one of them. The readies
+// toward the cores rise with the cores' resets, so both requests are taken in that first cycle. A store is
+// followed by its record and one of the next instruction, which commit it, and must reach memory.
+void triple_rst_first_cycle_ports(const std::string& dir, TestResult& result) {
+  const struct {
+    const char* label;
+    bool store;
+    uint64_t at;
+    bool traffic;
+  } cases[] = {{"load_alone", false, 40, false},
+               {"store_alone", true, 40, false},
+               {"load_mid_traffic", false, 700, true},
+               {"store_mid_traffic", true, 900, true}};
+  constexpr uint32_t PROBE_ADDRESS = ksl::RAM_BASE + 0x40;
+  constexpr uint32_t STORE_DATA = 0xC0DE5A5Au;
+  constexpr uint8_t DATA_ID = 1, FETCH_ID = 2, FETCH_BEATS = 4;
+  constexpr uint32_t INSN_SW = (6u << 20) | (10u << 15) | (2u << 12) | (0x40u << 7) | 0x23u;  // sw x6, 64(x10)
+  constexpr uint32_t INSN_NOP = 0x00000013u;
+  for (const auto& item : cases) {
+    std::string name = result.name + "/" + item.label;
+    HarnessConfig config;
+    config.program_dir = dir;
+    config.program = "ldst";
+    config.seed = 47;
+    config.system.read_min = 4;
+    config.system.read_max = 32;
+    config.system.write_max = 32;
+    config.park_cores = !item.traffic;
+    config.watchdog = item.at + 1500;
+    KslTripleHarness harness(config);
+    TestResult part;
+    if (!harness.loaded()) {
+      result.failures.push_back(name + ": program not loaded: " + harness.load_error());
+      return;
+    }
+    struct Copy {
+      uint64_t first = 0, data_taken = 0, fetch_taken = 0, aw_taken = 0, w_taken = 0;
+      int records = 0;
+      std::vector<ResponseBeat> data, fetch, writes;
+    };
+    auto copies = std::make_shared<std::vector<Copy>>(COPIES);
+    bool store = item.store;
+    harness.schedule_reset(item.at, 3);
+    harness.drive_override = [copies, store](KslTripleHarness& h, int core, CoreOutputs& out) {
+      if (!h.reset_release_cycle()) return;
+      h.park_cores(true);
+      out = CoreOutputs();
+      out.rready = out.irready = out.bready = true;
+      if (!dut_core_rst_n(h, core)) return;
+      Copy& copy = (*copies)[core];
+      if (!copy.fetch_taken) {
+        out.iarvalid = true;
+        out.iarid = FETCH_ID;
+        out.iaraddr = ksl::RESET_PC;
+        out.iarlen = FETCH_BEATS - 1;
+        out.iarsize = 2;
+        out.iarburst = 1;
+        out.iarcache = 2;
+        out.iarprot = 4;
+      }
+      if (!store && !copy.data_taken) {
+        out.arvalid = true;
+        out.arid = DATA_ID;
+        out.araddr = PROBE_ADDRESS;
+        out.arsize = 2;
+        out.arburst = 1;
+        out.arcache = 2;
+      }
+      if (store && !copy.aw_taken) {
+        out.awvalid = true;
+        out.awid = DATA_ID;
+        out.awaddr = PROBE_ADDRESS;
+        out.awsize = 2;
+        out.awburst = 1;
+        out.awcache = 2;
+      }
+      if (store && !copy.w_taken) {
+        out.wvalid = true;
+        out.wdata = STORE_DATA;
+        out.wstrb = 0xF;
+        out.wlast = true;
+      }
+      // the store's record from the cycle after both halves, then the next instruction's
+      if (store && copy.aw_taken && copy.w_taken && copy.records < 2) {
+        out.retire_valid = true;
+        out.retire_pc = ksl::RESET_PC + 4u * static_cast<uint32_t>(copy.records);
+        out.retire_insn = copy.records == 0 ? INSN_SW : INSN_NOP;
+      }
+    };
+    harness.on_inputs = [copies, store](KslTripleHarness& h, const CoreInputs* in) {
+      if (!h.reset_release_cycle() || !h.dut()->rst_n) return;
+      for (int core = 0; core < COPIES; core++) {
+        if (!in[core].rst_n) continue;
+        Copy& copy = (*copies)[core];
+        if (!copy.first) copy.first = h.cycle();
+        if (!copy.fetch_taken && in[core].iarready) copy.fetch_taken = h.cycle();
+        if (!store && !copy.data_taken && in[core].arready) copy.data_taken = h.cycle();
+        bool record = store && copy.aw_taken && copy.w_taken && copy.records < 2;
+        if (store && !copy.aw_taken && in[core].awready) copy.aw_taken = h.cycle();
+        if (store && !copy.w_taken && in[core].wready) copy.w_taken = h.cycle();
+        if (record) copy.records++;
+        if (in[core].rvalid) copy.data.push_back({h.cycle(), in[core].rid, in[core].rresp, in[core].rdata, in[core].rlast});
+        if (in[core].irvalid)
+          copy.fetch.push_back({h.cycle(), in[core].irid, in[core].irresp, in[core].irdata, in[core].irlast});
+        if (in[core].bvalid) copy.writes.push_back({h.cycle(), in[core].bid, in[core].bresp, 0, true});
+      }
+    };
+    harness.reset();
+    harness.run();
+    harness.check_run(part, false);
+
+    uint64_t release = harness.reset_release_cycle();
+    part.expect(release != 0, "the rst_n pulse was not applied");
+    const auto& reads = harness.captured_reads();
+    part.expect(!reads.empty() && reads[0].setup_cycle == release && !reads[0].slverr && reads[0].data == ksl_reg::ID_VALUE,
+                "APB read of ID did not start and complete from the first cycle after rst_n");
+    for (const auto& text : harness.reset_errors()) part.failures.push_back(text);
+    uint32_t data_word = ksl::read_image_word(harness.trace().image, PROBE_ADDRESS);
+    const Copy& lead = (*copies)[0];
+    for (int core = 0; core < COPIES; core++) {
+      const Copy& copy = (*copies)[core];
+      std::string label = "core " + std::to_string(core) + " ";
+      uint64_t taken = store ? std::max(copy.aw_taken, copy.w_taken) : copy.data_taken;
+      std::printf("NOTE %s: %sfirst cycle out of reset %llu, %s taken in %llu, fetch taken in %llu\n", name.c_str(),
+                  label.c_str(), static_cast<unsigned long long>(copy.first), store ? "AW and W" : "data AR",
+                  static_cast<unsigned long long>(taken), static_cast<unsigned long long>(copy.fetch_taken));
+      part.expect(copy.first == lead.first + static_cast<uint64_t>(core),
+                  label + "left reset in cycle " + std::to_string(copy.first) + ", core 0 in " + std::to_string(lead.first));
+      part.expect(copy.fetch_taken == copy.first, label + "fetch not taken in its first cycle out of reset");
+      if (store)
+        part.expect(copy.aw_taken == copy.first && copy.w_taken == copy.first,
+                    label + "AW and W not both taken in the first cycle out of reset");
+      else
+        part.expect(copy.data_taken == copy.first, label + "data read not taken in its first cycle out of reset");
+      expect_fetch_answer(part, label, copy.fetch, FETCH_ID, FETCH_BEATS, harness.trace().image);
+      if (!store) {
+        expect_read_answer(part, label, copy.data, DATA_ID, data_word);
+        continue;
+      }
+      part.expect(copy.records == 2, label + "presented " + std::to_string(copy.records) + " of its two records");
+      part.expect(copy.writes.size() == 1 && copy.writes[0].id == DATA_ID && copy.writes[0].resp == 0,
+                  label + "got " + std::to_string(copy.writes.size()) + " write responses, expected one OKAY with ID 1");
+      if (!copy.writes.empty())
+        part.expect(copy.writes[0].cycle == taken + static_cast<uint64_t>(POSTED_WRITE),
+                    label + "write response in cycle " + std::to_string(copy.writes[0].cycle) + ", posted " +
+                        std::to_string(POSTED_WRITE) + " cycles after the handshake in " + std::to_string(taken));
+    }
+    if (store) {
+      int written = 0;
+      for (const auto& access : harness.system().data_log)
+        if (access.write && access.cycle >= release && access.addr == PROBE_ADDRESS && access.data == STORE_DATA &&
+            access.strb == 0xF)
+          written++;
+      part.expect(written == 1, "the store reached the system " + std::to_string(written) + " times, expected once");
+      uint32_t memory = ksl::read_image_word(harness.system().ram, PROBE_ADDRESS);
+      part.expect(memory == STORE_DATA, "memory holds " + hex(memory) + " after the store of " + hex(STORE_DATA));
+    }
+    for (const auto& failure : part.failures) result.failures.push_back(name + ": " + failure);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// System transactions at the core reset of a restore
+// ----------------------------------------------------------------------------
+// A software restore at several points of a mixed stream to a slow memory. The restore controller leaves its
+// drain step for the core reset only once the system side has drained, so transactions owed at the quiesce
+// point (committed writes, reads and fetches in flight) are answered before the cores are reset, and a restore
+// that resumes never resets them with a transaction owed.
+void triple_core_reset_after_drain(const std::string& dir, TestResult& result) {
+  int owed_at_halt = 0;
+  for (uint64_t at : {200u, 260u, 330u, 410u, 480u, 560u}) {
+    std::string name = result.name + "/at" + std::to_string(at);
+    HarnessConfig config = fast_system(dir, 13 + static_cast<uint32_t>(at));
+    config.system.read_min = 8;
+    config.system.read_max = 32;
+    config.system.write_min = 40;
+    config.system.write_max = 80;
+    config.system.ready_percent = 70;
+    config.system.valid_percent = 85;
+    config.system.reorder = true;
+    config.watchdog = 20000;
+    KslTripleHarness harness(config);
+    TestResult part;
+    if (!harness.loaded()) {
+      result.failures.push_back(name + ": program not loaded: " + harness.load_error());
+      return;
+    }
+    auto bench = attach_traffic(harness, mixed_stream(300, 41));
+    struct Watch {
+      bool reset_last = true;
+      int owed_halt = -1;
+      std::vector<int> owed_reset;
+    };
+    auto watch = std::make_shared<Watch>();
+    bench->also_watch = [bench, watch](KslTripleHarness& h, const CoreInputs* in) {
+      if (!h.restores().empty() && watch->owed_halt < 0 && bench->driven[0].halt_ack)
+        watch->owed_halt = h.system().outstanding();
+      if (!in[0].rst_n && watch->reset_last && !h.restores().empty()) watch->owed_reset.push_back(h.system().outstanding());
+      watch->reset_last = in[0].rst_n;
+    };
+    harness.on_cycle = [at](KslTripleHarness& h) {
+      if (h.cycle() != at) return;
+      h.unlock();
+      h.queue_write(SW_CMD, 1);
+    };
+    harness.reset();
+    while (!bench->finished() && harness.cycle() < config.watchdog) harness.step();
+    harness.step(400);
+    check_traffic(harness, *bench, part);
+    part.expect(harness.restores().size() == 1 && harness.restores()[0].resume != 0,
+                "the software restore did not run once and resume");
+    part.expect(watch->owed_reset.size() == 1, "core 0 entered a restore's reset " +
+                                                   std::to_string(watch->owed_reset.size()) + " times, expected 1");
+    std::printf("NOTE %s: %d system transactions owed when core 0 raised its halt acknowledge, %d at the core reset\n", name.c_str(),
+                watch->owed_halt, watch->owed_reset.empty() ? -1 : watch->owed_reset[0]);
+    if (!watch->owed_reset.empty())
+      part.expect(watch->owed_reset[0] == 0, std::to_string(watch->owed_reset[0]) +
+                                                 " system transactions owed when the restore reset the cores");
+    owed_at_halt += watch->owed_halt > 0;
+    for (const auto& failure : part.failures) result.failures.push_back(name + ": " + failure);
+  }
+  result.expect(owed_at_halt >= 3, "system transactions were owed at the halt acknowledge in only " +
+                                       std::to_string(owed_at_halt) + " of 6 restores, so the drain was hardly used");
+}
+
+}  // namespace
+
+const std::vector<TripleTestCase>& triple_port_tests() {
+  static const std::vector<TripleTestCase> tests = {
+      {"triple_rate_loads", triple_rate_loads},
+      {"triple_rate_stores", triple_rate_stores},
+      {"triple_rate_lw_sw", triple_rate_lw_sw},
+      {"triple_rate_mixed", triple_rate_mixed},
+      {"triple_core_reset_requests", triple_core_reset_requests},
+      {"triple_rst_first_cycle_ports", triple_rst_first_cycle_ports},
+      {"triple_core_reset_after_drain", triple_core_reset_after_drain},
+  };
+  return tests;
+}
