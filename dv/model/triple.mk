@@ -69,3 +69,11 @@ triple-upset-campaign: $(MODEL_BUILD)/ksl_triple_upset_campaign $(foreach p,$(TR
 	$(MODEL_BUILD)/ksl_triple_upset_campaign --progs=$(MODEL_PROGS) --upsets=$(TRIPLE_UPSETS) --jobs=$(TRIPLE_UPSET_JOBS) \
 	    --target="make -C dv triple-upset-campaign" $(notdir $(TRIPLE_CAMPAIGN_PROGS)) +verilator+rand+reset+2 \
 	    | tee $(abspath $(MODEL_BUILD))/triple-upset-campaign.log; test $${PIPESTATUS[0]} -eq 0
+
+# -----------------------------------------------------------------------------
+# Planted stand-in faults
+# -----------------------------------------------------------------------------
+# Each must make its test fail with the contract check's report.
+.PHONY: triple-plants
+triple-plants: $(TRIPLE_BIN) progs
+	$(TB_DIR)/ksl_triple_plants.sh $(abspath $(BUILD))

@@ -99,6 +99,9 @@ uint32_t CoreStandIn::random() {
 void CoreStandIn::reset_state() {
   prng_ = config_.seed ? config_.seed : 1;
   out_ = CoreOutputs();
+  // The outputs of reset show in the first cycle after it, where the contract's readies already hold
+  out_.irready = true;
+  out_.rready = out_.bready = config_.ready_percent >= 100;
   state_ = State::RESET;
   pos_ = 0;
   phase_ = Phase::START;
@@ -1024,7 +1027,6 @@ void ContractMonitor::clock(const CoreOutputs& out, const CoreInputs& in, bool c
     write_strobes_.clear();
     halt_requested_ = left_reset_halted_ = in.halt_req;
     halt_record_ = halt_acked_ = halt_ack_last_ = false;
-    first_cycle_ = true;
     return;
   }
 
@@ -1113,15 +1115,14 @@ void ContractMonitor::clock_ports(const CoreOutputs& out, const CoreInputs& in, 
   if (fetch_outstanding_ > 4 || data_outstanding_ > 4)
     report("has more than four requests outstanding on one port" + at);
 
-  // response readies of the triple build
-  // The first cycle after a core reset still shows the outputs of reset, because the reset is synchronous.
-  if (readies_high_ && !first_cycle_ && (!out.irready || !out.rready || !out.bready))
+  // response readies of the triple build, from the first cycle after a core reset on
+  if (readies_high_ && (!out.irready || !out.rready || !out.bready))
     report("held a response ready low" + at + " (instruction RREADY " + std::to_string(out.irready) +
            ", data RREADY " + std::to_string(out.rready) + ", BREADY " + std::to_string(out.bready) + ")");
 
   // halt
-  // Only the first acknowledge after a halt request needs its halt record. A dropped acknowledge is left to
-  // the design's time-outs, because tests drop it on purpose to reach them.
+  // Only the first acknowledge after a halt request needs its halt record. Tests that drop the acknowledge on
+  // purpose, to reach the design's time-outs, expect this report.
   if (in.halt_req) halt_requested_ = true;
   if (out.retire_valid && out.retire_trap && out.retire_cause == ksl::CAUSE_HALT) {
     if (!halt_requested_) report("presented a halt record without a halt request" + at);
@@ -1132,9 +1133,9 @@ void ContractMonitor::clock_ports(const CoreOutputs& out, const CoreInputs& in, 
     else if (!halt_record_ && !left_reset_halted_) report("raised halt acknowledge before its halt record" + at);
     halt_acked_ = true;
   }
+  if (!out.halt_ack && halt_ack_last_ && halt_acked_) report("dropped its halt acknowledge before resume" + at);
   if (out.halt_ack && halt_ack_last_ && out.retire_valid) report("presented a record while halted" + at);
   if (out.halt_ack && halt_ack_last_ && new_load) report("presented a data read while halted" + at);
   halt_ack_last_ = out.halt_ack;
   if (in.resume) halt_requested_ = halt_record_ = halt_acked_ = left_reset_halted_ = false;
-  first_cycle_ = false;
 }

@@ -195,7 +195,6 @@ class ContractMonitor {
   std::deque<uint8_t> write_strobes_;                       // accepted W strobes
   bool halt_requested_ = false, halt_record_ = false, halt_acked_ = false, halt_ack_last_ = false;
   bool left_reset_halted_ = false;
-  bool first_cycle_ = true;
 };
 
 // Whether a record retires a data request: a load or store, or a load's access fault

@@ -199,15 +199,23 @@ void KslTripleHarness::check_held(HeldChannel& channel, bool valid, bool ready, 
   channel = {valid, ready, payload};
 }
 
+// A copy is exempt from its upset on until the core reset of the restore that replaces its state
+bool KslTripleHarness::upset_unrestored(int index) const {
+  uint64_t upset = cores_[index]->upset_presented();
+  return upset != 0 && last_core_reset_[index] < upset;
+}
+
 void KslTripleHarness::monitor_protocol(const CoreInputs in[3], const SystemInputs& sys) {
   auto pack = [](uint64_t a, uint64_t b, uint64_t c, uint64_t d) { return a ^ (b << 32) ^ (c << 40) ^ (d << 48); };
 
-  // Stand-ins that no upset has touched keep the valid/payload rule and the core contract
+  // Stand-ins keep the valid/payload rule and the core contract, outside an upset that no restore has replaced
   for (int index = 0; index < ksl_triple::COPIES; index++) {
     const CoreOutputs& out = driven_[index];
-    contract_[index].clock(out, in[index], !rst_n_ || !in[index].rst_n || config_.park_cores,
-                           cores_[index]->upset_presented() != 0, cycle_);
-    if (!rst_n_ || !in[index].rst_n || cores_[index]->upset_presented()) {
+    bool core_reset = !rst_n_ || !in[index].rst_n;
+    if (core_reset) last_core_reset_[index] = cycle_;
+    bool exempt = upset_unrestored(index);
+    contract_[index].clock(out, in[index], core_reset || config_.park_cores, exempt, cycle_);
+    if (core_reset || exempt) {
       for (auto& channel : held_[index]) channel = HeldChannel();
       continue;
     }
@@ -606,8 +614,17 @@ void KslTripleHarness::check_run(TestResult& result, bool expect_complete) {
   result.expect(!toggle_error_, "fail_safe_o stopped alternating 01/10 without a fail-safe");
   for (const auto& text : drain_errors_) result.failures.push_back(text);
   for (const auto& text : protocol_errors_) result.failures.push_back("protocol: " + text);
-  for (const auto& monitor : contract_)
-    for (const auto& text : monitor.errors()) result.failures.push_back("core contract: " + text);
+  for (int index = 0; index < ksl_triple::COPIES; index++) {
+    bool flagged = false;
+    for (const auto& text : contract_[index].errors()) {
+      bool drop = text.find("dropped its halt acknowledge") != std::string::npos;
+      flagged = flagged || drop;
+      if (!drop || !halt_ack_drop_expected_[index]) result.failures.push_back("core contract: " + text);
+    }
+    if (halt_ack_drop_expected_[index] && !flagged)
+      result.failures.push_back("core " + std::to_string(index) +
+                                " dropped its halt acknowledge and the contract check did not flag it");
+  }
   for (const auto& text : release_errors_) result.failures.push_back("voted release: " + text);
   if (assertion_failed()) result.failures.push_back("design assertion or $stop/$error reported (see log)");
 }

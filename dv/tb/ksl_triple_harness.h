@@ -88,6 +88,8 @@ class KslTripleHarness {
   void unlock();
   void queue_write(uint16_t address, uint32_t data) { apb_queue_.push_back({true, address, data}); }
   void park_cores(bool on) { config_.park_cores = on; }
+  // The copy drops its halt acknowledge on purpose; the contract check must flag it, and the run passes
+  void expect_halt_ack_drop(int copy) { halt_ack_drop_expected_[copy] = true; }
   std::function<void(KslTripleHarness&)> on_cycle;
   std::function<void(KslTripleHarness&, int, CoreOutputs&)> drive_override;
   std::function<void(KslTripleHarness&, const CoreInputs*)> on_inputs;
@@ -159,6 +161,7 @@ class KslTripleHarness {
   void drive_inputs();
   void sample_outputs(CoreInputs in[3], SystemInputs& sys);
   void check_held(HeldChannel& channel, bool valid, bool ready, uint64_t payload, const std::string& name);
+  bool upset_unrestored(int index) const;
   void monitor_protocol(const CoreInputs in[3], const SystemInputs& sys);
   void monitor_vote(const CoreInputs in[3]);
   void monitor_restore(const CoreInputs in[3]);
@@ -214,6 +217,8 @@ class KslTripleHarness {
   HeldChannel held_[3][4];
   HeldChannel held_system_[4];
   ContractMonitor contract_[3] = {ContractMonitor(0), ContractMonitor(1), ContractMonitor(2)};
+  uint64_t last_core_reset_[3] = {0, 0, 0};
+  bool halt_ack_drop_expected_[3] = {false, false, false};
 
   // Writes taken from the vote, in order, until the system port takes them
   std::deque<VotedWrite> voted_aw_, voted_w_;

@@ -431,6 +431,7 @@ void triple_disagree_during_restore(const std::string& dir, TestResult& result) 
     auto plan = std::make_shared<Plan>();
     scenario.prepare = [copy, plan](KslTripleHarness& harness) {
       harness.arm_upset(upset_at(copy == 1 ? 0 : 1, UpsetTarget::RETIRE_RD_DATA, 2, pc_after(harness, "straight_line", 6)));
+      harness.expect_halt_ack_drop(copy);
       harness.on_cycle = [plan](KslTripleHarness& h) {
         bool waiting = h.restores().size() == 1 && !h.restores()[0].resume && h.restores()[0].core_resets == 1;
         bool halted = h.core(0).halted() && h.core(1).halted() && h.core(2).halted();
@@ -564,7 +565,10 @@ void triple_restore_timeout(const std::string& dir, TestResult& result) {
   Scenario scenario{"", base_config(dir, "arith", 70)};
   scenario.complete = false;
   scenario.prepare = [](KslTripleHarness& harness) {
-    for (int index = 0; index < COPIES; index++) harness.core(index).drop_halt_ack_after = 12;
+    for (int index = 0; index < COPIES; index++) {
+      harness.core(index).drop_halt_ack_after = 12;
+      harness.expect_halt_ack_drop(index);
+    }
     harness.arm_upset(upset_at(2, UpsetTarget::RETIRE_RD_DATA, 6, pc_after(harness, "straight_line", 4)));
   };
   scenario.verify = [](KslTripleHarness& harness, TestResult& part) {
