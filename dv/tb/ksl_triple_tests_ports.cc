@@ -430,7 +430,7 @@ void triple_rst_first_cycle_ports(const std::string& dir, TestResult& result) {
   constexpr uint32_t PROBE_ADDRESS = ksl::RAM_BASE + 0x40;
   constexpr uint32_t STORE_DATA = 0xC0DE5A5Au;
   constexpr uint8_t DATA_ID = 1, FETCH_ID = 2, FETCH_BEATS = 4;
-  constexpr uint32_t INSN_SW = (6u << 20) | (10u << 15) | (2u << 12) | (0x40u << 7) | 0x23u;  // sw x6, 64(x10)
+  constexpr uint32_t INSN_SW = (2u << 25) | (6u << 20) | (10u << 15) | (2u << 12) | 0x23u;  // sw x6, 64(x10)
   constexpr uint32_t INSN_NOP = 0x00000013u;
   for (const auto& item : cases) {
     std::string name = result.name + "/" + item.label;
