@@ -6,8 +6,8 @@
 TRIPLE_RTL_F    ?= rtl/ksl_triple.f rtl/ksl_sim.f rtl/ksl_sva_triple.f
 TRIPLE_DIR      := $(abspath $(BUILD))/triple
 TRIPLE_BIN      := $(TRIPLE_DIR)/Vksl_triple_top
-TRIPLE_TB       := $(addprefix $(abspath $(TB_DIR))/,ksl_triple_tests.cc ksl_triple_harness.cc ksl_triple_probe.cc \
-                   ksl_core.cc ksl_trace.cc ksl_system.cc)
+TRIPLE_TB       := $(addprefix $(abspath $(TB_DIR))/,ksl_triple_tests.cc ksl_triple_tests_ports.cc ksl_triple_harness.cc \
+                   ksl_triple_probe.cc ksl_traffic_core.cc ksl_core.cc ksl_trace.cc ksl_system.cc)
 TRIPLE_SV       := $(abspath $(TB_DIR))/ksl_collector_probe.sv $(sort $(wildcard $(abspath faults/triple)/*.sv))
 ifeq ($(COVERAGE),1)
 TRIPLE_TB       += $(abspath $(TB_DIR))/ksl_coverage.cc
@@ -69,3 +69,11 @@ triple-upset-campaign: $(MODEL_BUILD)/ksl_triple_upset_campaign $(foreach p,$(TR
 	$(MODEL_BUILD)/ksl_triple_upset_campaign --progs=$(MODEL_PROGS) --upsets=$(TRIPLE_UPSETS) --jobs=$(TRIPLE_UPSET_JOBS) \
 	    --target="make -C dv triple-upset-campaign" $(notdir $(TRIPLE_CAMPAIGN_PROGS)) +verilator+rand+reset+2 \
 	    | tee $(abspath $(MODEL_BUILD))/triple-upset-campaign.log; test $${PIPESTATUS[0]} -eq 0
+
+# -----------------------------------------------------------------------------
+# Planted stand-in faults
+# -----------------------------------------------------------------------------
+# Each must make its test fail with the contract check's report.
+.PHONY: triple-plants
+triple-plants: $(TRIPLE_BIN) progs
+	$(TB_DIR)/ksl_triple_plants.sh $(abspath $(BUILD))

@@ -99,6 +99,9 @@ uint32_t CoreStandIn::random() {
 void CoreStandIn::reset_state() {
   prng_ = config_.seed ? config_.seed : 1;
   out_ = CoreOutputs();
+  // The outputs of reset show in the first cycle after it, where the contract's readies already hold
+  out_.irready = true;
+  out_.rready = out_.bready = config_.ready_percent >= 100;
   state_ = State::RESET;
   pos_ = 0;
   phase_ = Phase::START;
@@ -1023,8 +1026,7 @@ void ContractMonitor::clock(const CoreOutputs& out, const CoreInputs& in, bool c
     write_shapes_.clear();
     write_strobes_.clear();
     halt_requested_ = left_reset_halted_ = in.halt_req;
-    halt_record_ = halt_acked_ = halt_ack_last_ = halt_ack_dropped_ = false;
-    first_cycle_ = true;
+    halt_record_ = halt_acked_ = halt_ack_last_ = false;
     return;
   }
 
@@ -1114,13 +1116,13 @@ void ContractMonitor::clock_ports(const CoreOutputs& out, const CoreInputs& in, 
     report("has more than four requests outstanding on one port" + at);
 
   // response readies, the data port's in the triple build only
-  // The first cycle after a core reset still shows the outputs of reset, because the reset is synchronous.
-  if (!first_cycle_ && (!out.irready || (readies_high_ && (!out.rready || !out.bready))))
+  if (!out.irready || (readies_high_ && (!out.rready || !out.bready)))
     report("held a response ready low" + at + " (instruction RREADY " + std::to_string(out.irready) +
            ", data RREADY " + std::to_string(out.rready) + ", BREADY " + std::to_string(out.bready) + ")");
 
   // halt
-  // Only the first acknowledge after a halt request needs its halt record.
+  // Only the first acknowledge after a halt request needs its halt record. Tests that drop the acknowledge on
+  // purpose, to reach the design's time-outs, expect this report.
   if (in.halt_req) halt_requested_ = true;
   if (out.retire_valid && out.retire_trap && out.retire_cause == ksl::CAUSE_HALT) {
     if (!halt_requested_) report("presented a halt record without a halt request" + at);
@@ -1131,13 +1133,9 @@ void ContractMonitor::clock_ports(const CoreOutputs& out, const CoreInputs& in, 
     else if (!halt_record_ && !left_reset_halted_) report("raised halt acknowledge before its halt record" + at);
     halt_acked_ = true;
   }
-  if (halt_ack_held_ && halt_acked_ && !out.halt_ack && !in.resume && !halt_ack_dropped_) {
-    report("dropped halt acknowledge before resume" + at);
-    halt_ack_dropped_ = true;
-  }
+  if (!out.halt_ack && halt_ack_last_ && halt_acked_) report("dropped its halt acknowledge before resume" + at);
   if (out.halt_ack && halt_ack_last_ && out.retire_valid) report("presented a record while halted" + at);
   if (out.halt_ack && halt_ack_last_ && new_load) report("presented a data read while halted" + at);
   halt_ack_last_ = out.halt_ack;
-  if (in.resume) halt_requested_ = halt_record_ = halt_acked_ = left_reset_halted_ = halt_ack_dropped_ = false;
-  first_cycle_ = false;
+  if (in.resume) halt_requested_ = halt_record_ = halt_acked_ = left_reset_halted_ = false;
 }

@@ -53,10 +53,7 @@ KslHarness::KslHarness(const HarnessConfig& config) : config_(config) {
   core_config.seed = config.seed * 2654435761u + 1;
   cores_[0] = std::make_unique<CoreStandIn>(0, &trace_, core_config);
   cores_[1] = std::make_unique<CoreStandIn>(1, &trace_, core_config);
-  for (auto& monitor : contract_) {
-    monitor.check_ports(true, false);
-    monitor.check_halt_ack_held(true);
-  }
+  for (auto& monitor : contract_) monitor.check_ports(true, false);
   SystemConfig system_config = config.system;
   system_config.seed = config.seed * 40503u + 11;
   system_ = std::make_unique<SystemModel>(system_config);

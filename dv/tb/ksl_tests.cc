@@ -1003,7 +1003,7 @@ void top_restore_timeout(const std::string& dir, TestResult& result) {
   for (const auto& item : cases) {
     Scenario scenario{item.label, base_config(dir, "arith", 43)};
     if (item.write) scenario.config.setup_writes = {{ksl_reg::RESTORE_TMO, item.timeout}};
-    scenario.config.planted_breaks = {"dropped halt acknowledge"};
+    scenario.config.planted_breaks = {"dropped its halt acknowledge"};
     scenario.config.watchdog = 20000;
     scenario.complete = false;
     uint32_t timeout = item.timeout;
