@@ -60,7 +60,7 @@ module ksl_gate_skid (
     output wire [ `KSL_PROT_W-1:0] g_data_arprot,
     // status
     output wire                    data_empty_o,
-    output wire [             2:0] data_count_o
+    output wire [             3:0] data_count_o
 );
 
   // ---------------------------------------------------------------------------
@@ -68,9 +68,10 @@ module ksl_gate_skid (
   // ---------------------------------------------------------------------------
   localparam integer DEPTH = 4;
   localparam integer PTR_W = 2;
+  localparam integer ORDER_DEPTH = 8;
+  localparam integer ORDER_PTR_W = 3;
   localparam integer BAL_W = PTR_W + 2;
   localparam [PTR_W+1:0] ROOM_LIMIT = {2'b01, {PTR_W{1'b0}}};
-  localparam [PTR_W+1:0] NEW_LIMIT = {{PTR_W{1'b0}}, 2'b10};
 
   // Address request fields {prot, cache, lock, burst, size, len, addr, id}
   localparam integer REQ_W = `KSL_ID_W + `KSL_ADDR_W + `KSL_LEN_W + `KSL_SIZE_W +
@@ -86,24 +87,22 @@ module ksl_gate_skid (
   // The write balance is the number of AW requests taken minus the number of
   // W beats taken. It is positive while AWs wait for their W and negative
   // while W beats wait for their AW, and one W beat pairs with the next AW.
-  reg  [      1:0] instr_given_reg;
-  reg  [      1:0] new_given_reg;
-  reg  [      1:0] ar_given_reg;
-  reg  [      1:0] aw_given_reg;
-  reg  [      1:0] w_given_reg;
-  reg  [BAL_W-1:0] balance_reg;
-  reg              ar_older_reg;
-  wire [  PTR_W:0] instr_count;
-  wire [  PTR_W:0] order_count;
-  wire             balance_pos;
-  wire             balance_neg;
-  wire [BAL_W-1:0] aw_waiting;
-  wire [BAL_W-1:0] w_waiting;
+  reg  [          1:0] instr_given_reg;
+  reg  [          1:0] ar_given_reg;
+  reg  [          1:0] aw_given_reg;
+  reg  [          1:0] w_given_reg;
+  reg  [    BAL_W-1:0] balance_reg;
+  reg                  ar_older_reg;
+  wire [      PTR_W:0] instr_count;
+  wire [      PTR_W:0] ar_count;
+  wire [      PTR_W:0] aw_count;
+  wire [      PTR_W:0] w_count;
+  wire [ORDER_PTR_W:0] order_count;
+  wire                 balance_pos;
+  wire                 balance_neg;
 
   assign balance_pos = ~balance_reg[BAL_W-1] & (|balance_reg);
   assign balance_neg = balance_reg[BAL_W-1];
-  assign aw_waiting  = balance_pos ? balance_reg : {BAL_W{1'b0}};
-  assign w_waiting   = balance_neg ? (~balance_reg + 1'b1) : {BAL_W{1'b0}};
 
   // ---------------------------------------------------------------------------
   // Readies given to core 0
@@ -111,12 +110,20 @@ module ksl_gate_skid (
   // Readies look only at the queue state, never at core 0's valids, so a
   // copy-0 fault cannot change what the other two copies are handed. A ready
   // given in t is resolved by the vote in t+2, so the readies of the last two
-  // cycles are counted as taken. One ready cycle can start two requests (a
-  // read and a write that waited for room), so each claims two places.
-  // The second half of a write that has started is always taken, because the
-  // write may be at the head of the queue.
+  // cycles are counted as taken, each against its own channel's queue. With
+  // four entries per queue a ready can be given in every cycle while the gate
+  // takes one request per cycle.
+  // A new request is offered on all three data channels together, so a store
+  // half is never taken while an older load waits, nor a load while an older
+  // store waits. The second half of a write that has started is always
+  // taken, because the write may be at the head of the queue. Its queue has
+  // room, since it holds fewer entries than the partner queue.
   wire [PTR_W+1:0] instr_claimed;
-  wire [PTR_W+1:0] new_claimed;
+  wire [PTR_W+1:0] ar_claimed;
+  wire [PTR_W+1:0] aw_claimed;
+  wire [PTR_W+1:0] w_claimed;
+  wire [BAL_W-1:0] aw_waiting;
+  wire [BAL_W-1:0] w_waiting;
   wire [BAL_W-1:0] aw_given_count;
   wire [BAL_W-1:0] w_given_count;
   wire             open;
@@ -141,15 +148,29 @@ module ksl_gate_skid (
 
   assign open = run_reg & ~hold_i;
 
-  assign instr_claimed = {1'b0, instr_count} + {{PTR_W{1'b0}}, instr_given_reg[0]}
-                       + {{PTR_W{1'b0}}, instr_given_reg[1]};
-  assign new_claimed   = {1'b0, order_count} + {{PTR_W{1'b0}}, new_given_reg[0], 1'b0}
-                       + {{PTR_W{1'b0}}, new_given_reg[1], 1'b0};
-  assign instr_room = open & (instr_claimed < ROOM_LIMIT);
-  assign new_room = open & (new_claimed <= NEW_LIMIT);
+  function [PTR_W+1:0] claimed;
+    input [PTR_W:0] count;
+    input [1:0] given;
+    begin
+      claimed = {1'b0, count} + {{PTR_W{1'b0}}, given[0]} + {{PTR_W{1'b0}}, given[1]};
+    end
+  endfunction
 
-  assign aw_given_count = {{(BAL_W - 1) {1'b0}}, aw_given_reg[0]} + {{(BAL_W - 1) {1'b0}}, aw_given_reg[1]};
-  assign w_given_count  = {{(BAL_W - 1) {1'b0}}, w_given_reg[0]} + {{(BAL_W - 1) {1'b0}}, w_given_reg[1]};
+  assign instr_claimed = claimed(instr_count, instr_given_reg);
+  assign ar_claimed = claimed(ar_count, ar_given_reg);
+  assign aw_claimed = claimed(aw_count, aw_given_reg);
+  assign w_claimed = claimed(w_count, w_given_reg);
+
+  assign instr_room = open & (instr_claimed < ROOM_LIMIT);
+  assign new_room = open & (ar_claimed < ROOM_LIMIT) & (aw_claimed < ROOM_LIMIT) &
+                    (w_claimed < ROOM_LIMIT);
+
+  assign aw_waiting = balance_pos ? balance_reg : {BAL_W{1'b0}};
+  assign w_waiting = balance_neg ? (~balance_reg + 1'b1) : {BAL_W{1'b0}};
+  assign aw_given_count = {{(BAL_W - 1) {1'b0}}, aw_given_reg[0]} +
+                          {{(BAL_W - 1) {1'b0}}, aw_given_reg[1]};
+  assign w_given_count = {{(BAL_W - 1) {1'b0}}, w_given_reg[0]} +
+                         {{(BAL_W - 1) {1'b0}}, w_given_reg[1]};
   assign aw_owed = open & (w_waiting > aw_given_count);
   assign w_owed = open & (aw_waiting > w_given_count);
 
@@ -200,7 +221,6 @@ module ksl_gate_skid (
   always @(posedge clk) begin
     if (!rst_n || flush_i) begin
       instr_given_reg <= 2'b00;
-      new_given_reg   <= 2'b00;
       ar_given_reg    <= 2'b00;
       aw_given_reg    <= 2'b00;
       w_given_reg     <= 2'b00;
@@ -208,7 +228,6 @@ module ksl_gate_skid (
       ar_older_reg    <= 1'b0;
     end else begin
       instr_given_reg <= {instr_given_reg[0], instr_room};
-      new_given_reg <= {new_given_reg[0], new_room};
       ar_given_reg <= {ar_given_reg[0], ar_ready};
       aw_given_reg <= {aw_given_reg[0], aw_ready};
       w_given_reg <= {w_given_reg[0], w_ready};
@@ -263,7 +282,9 @@ module ksl_gate_skid (
   // ---------------------------------------------------------------------------
   // One entry per data request, pushed when its first half is taken. Reads,
   // AW requests and W beats wait in queues of their own, each in its own
-  // order, and the order queue says which channel the gate sees next.
+  // order, and the order queue says which channel the gate sees next. It has
+  // room for a full read queue and a full write queue, so it needs no ready
+  // of its own.
   wire order_push_a;
   wire order_kind_a;
   wire order_push_b;
@@ -281,8 +302,8 @@ module ksl_gate_skid (
 
   ksl_gate_fifo #(
       .WIDTH(1),
-      .DEPTH(DEPTH),
-      .PTR_W(PTR_W),
+      .DEPTH(ORDER_DEPTH),
+      .PTR_W(ORDER_PTR_W),
       .PORTS(2)
   ) u_order_queue (
       .clk     (clk),
@@ -310,9 +331,6 @@ module ksl_gate_skid (
   wire              aw_valid;
   wire              ar_valid;
   wire              w_valid;
-  wire [   PTR_W:0] aw_count;
-  wire [   PTR_W:0] ar_count;
-  wire [   PTR_W:0] w_count;
 
   assign aw_req = {
     vote_i[`KSL_CO_D_AWPROT+:`KSL_PROT_W],
@@ -467,13 +485,13 @@ module ksl_gate_skid (
   // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
-  assign data_empty_o = (order_count == {(PTR_W + 1) {1'b0}}) & ~(|ar_given_reg) &
+  assign data_empty_o = (order_count == {(ORDER_PTR_W + 1) {1'b0}}) & ~(|ar_given_reg) &
                         ~(|aw_given_reg) & ~(|w_given_reg);
   assign data_count_o = order_count;
 
-  // Retire, ready and halt fields of the vote are not requests. The queue
-  // counts and the ID queue valid are read by the checker only.
+  // Retire, ready and halt fields of the vote are not requests. The ID queue
+  // valid and count are read by the checker only.
   wire unused_skid = &{1'b0, vote_i[`KSL_CO_W-1:`KSL_CO_D_RREADY], vote_i[`KSL_CO_D_BREADY],
-      vote_i[`KSL_CO_I_RREADY], aw_count, ar_count, w_count, aw_id_valid, aw_id_count};
+      vote_i[`KSL_CO_I_RREADY], aw_id_valid, aw_id_count};
 
 endmodule

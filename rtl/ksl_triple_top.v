@@ -386,7 +386,7 @@ module ksl_triple_top #(
   wire                                  skid_data_wready;
   wire                                  skid_data_arready;
   wire                                  skid_data_empty;
-  wire [                           2:0] skid_data_count;
+  wire [                           3:0] skid_data_count;
   wire [                `KSL_SEQ_W-1:0] queued_next_seq;
   wire                                  skid_hold;
   wire                                  skid_data_bvalid;
@@ -961,9 +961,12 @@ module ksl_triple_top #(
   // Input queues in front of the gate
   // ===========================================================================
   // The readies look at no valid, so they are withdrawn once the voted halt
-  // acknowledge is high. The queue then settles two cycles later, and the
-  // quiesce point cannot be held off by readies that nothing will take.
-  assign skid_hold = rst_freeze | vote_halt_ack;
+  // acknowledge of a restore is high. The queue then settles two cycles
+  // later, and the quiesce point cannot be held off by readies that nothing
+  // will take. The voted acknowledge lags core 0 by three cycles at resume,
+  // so it holds nothing once the restore is over, and core 0 finds its
+  // readies high in the cycle of its resume.
+  assign skid_hold = rst_freeze | (vote_halt_ack & restore_busy);
 
   ksl_gate_skid u_skid (
       .clk                 (clk),
@@ -1199,7 +1202,7 @@ module ksl_triple_top #(
   // taken. Every queued entry enters the gate in order before the quiesce
   // point, and waiting for the gate instead lets a core that retires from its
   // fetch buffer overrun the record queue behind a queued store.
-  assign queued_next_seq = gate_next_seq + {{(`KSL_SEQ_W - 3) {1'b0}}, skid_data_count};
+  assign queued_next_seq = gate_next_seq + {{(`KSL_SEQ_W - 4) {1'b0}}, skid_data_count};
 
   ksl_shadow #(
       .NMI_VECTOR  (NMI_VECTOR),

@@ -15,7 +15,7 @@ COMMON     := $(abspath common)
 # Units, tops and tests
 # -----------------------------------------------------------------------------
 UNITS            := compare gate log shadow collector config fanout rollback \
-                    router_level1 router_through router_buffered router_root tree selftest selftest3 voter
+                    router_level1 router_through router_buffered router_root tree selftest selftest3 voter skid
 ROUTER_UNITS     := router_level1 router_through router_buffered router_root
 
 TOP_compare      := ksl_compare
@@ -29,6 +29,7 @@ TOP_rollback     := ksl_rollback
 TOP_selftest     := ksl_selftest
 TOP_selftest3    := ksl_selftest
 TOP_voter        := ksl_voter
+TOP_skid         := ksl_gate_skid
 TOP_tree         := ksl_alarm_tree
 
 TESTS_compare    := compare_basic compare_r9_inject compare_flush
@@ -57,6 +58,7 @@ TESTS_selftest   := selftest_round selftest_period selftest_faults selftest_abor
 TESTS_selftest3  := selftest3_round selftest3_faults selftest3_wait_bound
 TESTS_voter      := voter_vote voter_nomajority voter_record voter_selftest voter_once \
                     voter_restore voter_reset
+TESTS_skid       := skid_rate skid_random
 
 ALL_TESTS        := $(foreach u,$(UNITS),$(addprefix $(u):,$(TESTS_$(u))))
 
@@ -67,6 +69,9 @@ EXTRA_shadow     := shadow/ksl_shadow_upset.sv
 BENCH_selftest3  := selftest/tb_selftest.cpp
 PARAMS_selftest3 := -GCOPIES=3 -CFLAGS -DKSL_ST_COPIES=3
 RTL_voter        := $(ROOT_ABS)/rtl/ksl_voter.v
+BENCH_skid       := voter/tb_skid.cpp
+RTL_skid         := $(ROOT_ABS)/rtl/ksl_gate_skid.v
+SVA_skid         := $(ROOT_ABS)/rtl/sva/ksl_voter_sva.sv
 SVA_tree         := $(ROOT_ABS)/rtl/sva/ksl_alarm_sva.sv
 
 # -----------------------------------------------------------------------------

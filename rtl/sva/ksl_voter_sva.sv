@@ -305,7 +305,6 @@ module ksl_gate_skid_sva (
     input wire        lead_data_wready_o,
     input wire        lead_data_arready_o,
     input wire        lead_data_bvalid_o,
-    input wire        new_room,
     input wire        instr_take,
     input wire        ar_take,
     input wire        aw_take,
@@ -316,7 +315,7 @@ module ksl_gate_skid_sva (
     input wire        w_ends,
     input wire [ 3:0] balance_reg,
     input wire [ 2:0] instr_count,
-    input wire [ 2:0] order_count,
+    input wire [ 3:0] order_count,
     input wire [ 2:0] aw_count,
     input wire [ 2:0] w_count,
     input wire [ 2:0] ar_count,
@@ -338,10 +337,10 @@ module ksl_gate_skid_sva (
 );
 
   localparam [2:0] DEPTH = 3'd4;
+  localparam [3:0] ORDER_DEPTH = 4'd8;
 
   // Readies given to core 0 in the last two cycles, own copy
   reg [1:0] instr_given;
-  reg [1:0] new_given;
   reg [1:0] ar_given;
   reg [1:0] aw_given;
   reg [1:0] w_given;
@@ -349,13 +348,11 @@ module ksl_gate_skid_sva (
   always @(posedge clk) begin
     if (!rst_n || flush_i) begin
       instr_given <= 2'b00;
-      new_given   <= 2'b00;
       ar_given    <= 2'b00;
       aw_given    <= 2'b00;
       w_given     <= 2'b00;
     end else begin
       instr_given <= {instr_given[0], lead_instr_arready_o};
-      new_given   <= {new_given[0], new_room};
       ar_given    <= {ar_given[0], lead_data_arready_o};
       aw_given    <= {aw_given[0], lead_data_awready_o};
       w_given     <= {w_given[0], lead_data_wready_o};
@@ -368,8 +365,13 @@ module ksl_gate_skid_sva (
   else $error("instruction queue overflow");
 
   a_order_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) order_count <= DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) order_count <= ORDER_DEPTH)
   else $error("data order queue overflow");
+
+  a_channel_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ar_count <= DEPTH && aw_count <= DEPTH && w_count <= DEPTH)
+  else $error("data channel queue overflow");
 
   a_instr_push_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -379,12 +381,13 @@ module ksl_gate_skid_sva (
   a_order_push_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     (write_start || ar_take) |->
-      ({1'b0, order_count} + write_start + ar_take) <= ({1'b0, DEPTH} + order_pop))
+      ({1'b0, order_count} + write_start + ar_take) <= ({1'b0, ORDER_DEPTH} + order_pop))
   else $error("data request pushed into a full order queue");
 
   a_channel_bounds :
   assert property (@(posedge clk) disable iff (!rst_n)
-    aw_count <= order_count && w_count <= order_count && ar_count <= order_count)
+    {1'b0, aw_count} <= order_count && {1'b0, w_count} <= order_count &&
+      {1'b0, ar_count} <= order_count)
   else $error("channel queue holds a request without an order entry");
 
   a_balance_range :
@@ -407,14 +410,31 @@ module ksl_gate_skid_sva (
     lead_instr_arready_o |-> ({1'b0, instr_count} + instr_given[0] + instr_given[1]) < 4'd4)
   else $error("instruction ready given without backing space");
 
-  a_new_credit :
+  a_data_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    new_room |-> ({1'b0, order_count} + 2 * new_given[0] + 2 * new_given[1]) <= 4'd2)
+    (lead_data_arready_o |-> ({1'b0, ar_count} + ar_given[0] + ar_given[1]) < 4'd4) and
+    (lead_data_awready_o |-> ({1'b0, aw_count} + aw_given[0] + aw_given[1]) < 4'd4) and
+    (lead_data_wready_o |-> ({1'b0, w_count} + w_given[0] + w_given[1]) < 4'd4))
   else $error("data ready given without backing space");
 
-  a_ar_ready_room :
-  assert property (@(posedge clk) lead_data_arready_o == new_room)
-  else $error("data ARREADY apart from the queue room");
+  // Room in every queue is answered with a ready, so the queues never set
+  // the rate of the port. A new data request is offered on all three
+  // channels together.
+  wire data_room = (({1'b0, ar_count} + ar_given[0] + ar_given[1]) < 4'd4) &&
+      (({1'b0, aw_count} + aw_given[0] + aw_given[1]) < 4'd4) &&
+      (({1'b0, w_count} + w_given[0] + w_given[1]) < 4'd4);
+
+  a_ready_when_room :
+  assert property (@(posedge clk) disable iff (!rst_n || flush_i)
+    (run_reg && !hold_i) |->
+      (data_room == lead_data_arready_o) &&
+      (!data_room || (lead_data_awready_o && lead_data_wready_o)) &&
+      ((({1'b0, instr_count} + instr_given[0] + instr_given[1]) < 4'd4) == lead_instr_arready_o))
+  else $error("ready withheld with room in its queue");
+
+  a_start_backed :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_start || ar_take) |-> ar_given[1])
+  else $error("data request started on a second-half ready");
 
   a_instr_push_backed :
   assert property (@(posedge clk) disable iff (!rst_n) instr_take |-> instr_given[1])
@@ -424,10 +444,6 @@ module ksl_gate_skid_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     (ar_take |-> ar_given[1]) and (aw_take |-> aw_given[1]) and (w_take |-> w_given[1]))
   else $error("data request taken without a ready two cycles before");
-
-  a_start_backed :
-  assert property (@(posedge clk) disable iff (!rst_n) (write_start || ar_take) |-> new_given[1])
-  else $error("data request started on a second-half ready");
 
   a_one_end :
   assert property (@(posedge clk) disable iff (!rst_n) !(aw_ends && w_ends))
@@ -503,7 +519,6 @@ bind ksl_gate_skid ksl_gate_skid_sva u_ksl_gate_skid_sva (
     .lead_data_wready_o  (lead_data_wready_o),
     .lead_data_arready_o (lead_data_arready_o),
     .lead_data_bvalid_o  (lead_data_bvalid_o),
-    .new_room            (new_room),
     .instr_take          (instr_take),
     .ar_take             (ar_take),
     .aw_take             (aw_take),
