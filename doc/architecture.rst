@@ -1826,46 +1826,66 @@ Input queues
 ------------
 
 ``ksl_gate_skid`` gives the readies to core 0 and puts the voted requests
-into ``ksl_gate_fifo`` queues of four entries. The instruction port has one
-queue. The data port has an order queue with one bit per request (read or
-write) and one queue each for AR requests, AW requests and W beats, so that
-the two halves of a write can arrive in different frames. A request is
+into ``ksl_gate_fifo`` queues. The instruction port has one queue of four
+entries. The data port has one queue of four entries each for AR requests,
+AW requests and W beats, so that the two halves of a write can arrive in
+different frames, and an order queue of eight entries with one bit per
+request (read or write). The order queue has room for a full AR queue and a
+full write queue together, so it needs no ready of its own. A request is
 placed in the order queue in the frame in which its first half is taken,
 and when a read and a write that both waited are taken in one frame, the
 one that the voted stream presented first goes first (the order queue's
 second push port takes the younger one). A write is shown to the gate once
 its AW and its W are both queued, and it leaves all three queues together.
 
-A ready given in cycle *t* is resolved by the vote of *t+2*, so the readies
-of the last two cycles are counted against the queue together with its
-entries. The readies depend on the queue state alone, never on core 0's
-valids, so a fault in core 0 cannot change what the other two copies are
-handed. The rules are listed in the table below.
+A ready given in cycle *t* is resolved by the vote of *t+2*, so each
+channel counts its readies of the last two cycles against its queue together
+with the queue's entries. The readies depend on the queue state alone, never
+on core 0's valids, so a fault in core 0 cannot change what the other two
+copies are handed. The rules are listed in the table below, where a
+channel's claim is its queue's entries plus the cycles among the last two in
+which its ready was high.
 
 ==========================  ====================================================
 Ready toward core 0         High while
 ==========================  ====================================================
-Instruction ARREADY         Instruction entries plus the readies of the last two
-                            cycles are fewer than four
-Data ARREADY                Order entries plus two for each of the last two
-                            cycles with room are at most two
+Instruction ARREADY         The instruction claim is below four
+Data ARREADY                The AR, AW and W claims are each below four
 Data AWREADY                Data ARREADY, or more W beats wait for their AW
                             than AWREADY was given in the last two cycles
 Data WREADY                 Data ARREADY, or more AW requests wait for their W
                             than WREADY was given in the last two cycles
 ==========================  ====================================================
 
-Every data ready is low after a frame whose voted halt acknowledge is high
-and during the freeze, so the readies of the last two cycles run out and
-the quiesce point can be reached. The halted cores present no request.
+A new data request is offered on all three channels together, so a store
+half is never taken while an older load waits and a load is never taken
+while an older store waits. The second half of a write that has started is
+accepted on its own ready, because that write can be at the head of the
+order queue and nothing behind it can leave first. Its queue always has
+room, because it holds fewer entries than the partner queue. The write
+balance (AW requests taken minus W beats taken) tells which half starts a
+write and which one ends it. The AW IDs of writes that wait for their W sit
+in a further queue of four entries.
 
-A cycle with room claims two order entries, because a read and a write that
-waited for room can both be taken in it. The second half of a write that
-has started is accepted without room, because that write can be at the head
-of the order queue and nothing behind it can leave first. The write balance
-(AW requests taken minus W beats taken) tells which half starts a write and
-which one ends it. The AW IDs of writes that wait for their W sit in a fifth
-queue of four entries.
+A request taken in frame *T* is in its queue in *T+1* and leaves it in that
+cycle when the gate takes it, so a claim with a ready in each of the last
+two cycles is at most three. Four entries per channel therefore let a ready
+be high in every cycle while the gate takes one request per cycle, and the
+queues never set the rate of core 0's ports. The unit test ``skid_rate``
+(``make test-unit``) shows one data request per cycle for streams of loads,
+of stores and of both (2,000 requests in 2,003 cycles), where the earlier
+rule, which claimed two entries of one shared four-entry count for every
+cycle with room, gave one request every two cycles for loads or stores
+alone.
+
+During a restore every data ready is low after a frame whose voted halt
+acknowledge is high, and every ready is low in the freeze, so the readies
+of the last two cycles run out and the quiesce point can be reached. The
+halted cores present no request. The voted acknowledge holds no ready once
+the restore has ended. It stays high for a few cycles after core 0 resumes,
+because core 2 resumes two cycles later and the vote is registered, and
+holding the readies on it kept core 0 from taking a request in the first
+cycles after its resume.
 
 The write response toward the cores is posted by the queue, in the frame
 after both halves of the write are taken, with OKAY and the write's AWID,
@@ -1936,6 +1956,18 @@ time-out and restore uncorrectable-word escalations follow the rollback
 sequencer's scheme, with the same window counters and escalation
 information.
 
+A restore that resumes resets the cores only after the drain step, once
+``drain_done_o`` shows that every released transaction has completed, so
+no system transaction is ever outstanding at the core reset of such a
+restore. Draining first is required, because the triple build has no I/O
+log: a response that arrived after the reset would reach the restored cores
+as the answer to their next request with the same ID. A core reset with a
+transaction outstanding therefore only happens when a restore escalates
+from the quiesce or drain step and holds the cores in reset. While the
+cores are in reset, and until they resume, every ready toward them is low
+because the freeze holds the input queues, so a request that a core
+presents in reset is never taken.
+
 The quiesce point depends on the voted halt acknowledge and on the voted
 request stream only, never on one core's own view of its requests, so a
 core that disagrees cannot hold it off. A core that has finished its
@@ -1945,8 +1977,8 @@ starts there is reached like any other.
 Checkers
 --------
 
-``rtl/sva/ksl_voter_sva.sv`` binds three checkers, listed in the table
-below.
+``rtl/sva/ksl_voter_sva.sv`` binds three checkers and
+``rtl/sva/ksl_triple_release_sva.sv`` one more, listed in the table below.
 
 =============================  ===============================================
 Checker                        Properties
@@ -1961,14 +1993,17 @@ Checker                        Properties
                                from a frame in reset, self-test flag in *T+1*
                                and never without an injection
 ``ksl_gate_skid_sva``          No queue overflow, every ready backed by queue
-                               space, every take backed by its ready two
-                               cycles before and every new request by a cycle
-                               with room, channel queues within the order
-                               queue, write balance within four and equal to
-                               the waiting AW IDs, one write completed per
-                               frame with exactly one posted response, no
-                               ready while held or in reset, requests held
-                               stable and AW and W together toward the gate
+                               space, every data ready high while all three
+                               channels have room and the instruction ready
+                               while its queue has room, every take backed by
+                               its ready two cycles before and every new
+                               request by a cycle with room, channel queues
+                               within the order queue, write balance within
+                               four and equal to the waiting AW IDs, one write
+                               completed per frame with exactly one posted
+                               response, no ready while held or in reset,
+                               requests held stable and AW and W together
+                               toward the gate
 ``ksl_voter_restore_sva``      Freeze only at the quiesce point, halt request
                                through the whole restore, reset only while
                                frozen, stream start after all acknowledges,
@@ -1976,7 +2011,26 @@ Checker                        Properties
                                one at a time, resume only when complete and
                                as a one-cycle pulse, cores held after an
                                escalation
+``ksl_triple_release_sva``     Every AW and every W released to the system
+                               carries the fields of the oldest voted write
+                               not yet released (address, size, burst, lock,
+                               cache, protection, data and strobes), no
+                               release without a voted write, no ready toward
+                               core 0 while it is in reset, and every ready
+                               toward core 0 high in its resume cycle and the
+                               one after
 =============================  ===============================================
+
+``ksl_triple_release_sva`` is bound into ``ksl_triple_top`` and builds its
+own model from the vote and the readies given to core 0: a voted half is
+taken in the frame that meets the ready of two cycles before, unless the
+vote found no majority on the write. Halves pair in order into writes, and
+a write of an illegal shape is left out, because the gate answers it
+itself. The AWID and WLAST are not compared, because the gate sets them.
+The gate discards unreleased writes only at a freeze, they are then the
+youngest, and nothing is released after them before the core reset, so the
+model is emptied when the cores are reset with the gate drained. The
+property is checked in every triple-build simulation run.
 
 Alarm Network
 =============

@@ -535,23 +535,27 @@ The commit gate works on the voted requests, never on core 0's request
 alone, because a response goes to all three cores and a faulty leading
 request must never reach the system. The readies toward core 0 are given
 ahead of the vote, from the state of the gate's input queues alone, and are
-backed by space in them, four requests deep on the instruction port and
-four on the data port. The rules are listed in the table below.
+backed by space in them. The queues are four requests deep on the
+instruction port and on each of the data port's AR, AW and W channels. The
+rules are listed in the table below.
 
 ==============================  ===================================================
 Item                            Rule
 ==============================  ===================================================
 ARREADY of the instruction      High in cycle *t* while the instruction queue has
 port toward core 0              room for every request that can still arrive.
-ARREADY of the data port        High in cycle *t* while the data queue's requests,
-toward core 0                   plus two for each of cycles *t-1* and *t-2* in which
-                                it was high, are at most two.
+ARREADY of the data port        High in cycle *t* while each of the AR, AW and W
+toward core 0                   queues holds fewer than four requests counted
+                                together with the cycles *t-1* and *t-2* in which
+                                that channel's ready was high.
 AWREADY and WREADY toward       As the data ARREADY, and also while a write whose
 core 0                          other half has been taken waits for this half.
 Readies toward cores 1 and 2    The values given to core 0, one and two cycles
                                 later. No ready depends on a core's valid.
-Readies in a restore            Low in every cycle after a frame whose voted
-                                halt acknowledge is high, and in the freeze.
+Readies in a restore            Low in every cycle of a restore after a frame
+                                whose voted halt acknowledge is high, and from the
+                                freeze to resume. High again in the cycle in which
+                                core 0 sees ``c0_resume_o``.
 Request taken                   A channel of frame *T* is taken when its voted
                                 valid is high, the ready given in *t* was high
                                 and the channel has a majority in every field.
@@ -574,6 +578,18 @@ Read data toward the cores      From the gate as in the dual build, with RREADY
                                 taken as high. Cores 1 and 2 see the same beats one
                                 and two cycles later.
 ==============================  ===================================================
+
+The queues never set the rate of core 0's ports. A ready can be high in
+every cycle while the gate takes one request per cycle, and the input queues
+alone take one data request per cycle for loads, stores and both (unit test
+``skid_rate``, ``make test-unit``). The rate of the data port is then set by
+the gate and by the core's limit of four data requests in flight. The gate
+takes a request only after it has been shown for a cycle (section Port
+timing), so it takes at most one voted data request every two cycles, and
+that bounds the data port even with an always-ready system. A gate that
+took one voted request per cycle would leave the core's limit to decide,
+four requests per read round trip of about six cycles from core 0's
+handshake to its read data.
 
 A write is still released only once its voted store record has been
 checked and every older memory instruction has committed, so the gate's
@@ -675,8 +691,22 @@ Resume    ``c0_resume_o`` pulses once the restore stream has ended, the pc is
 
 Because every accepted access belongs to a committed instruction at the
 quiesce point, the cores resume after the last access that left the system
-side, and no access runs twice. A disagreement or collector reaction during a
-restore does not start a new one.
+side, and no access runs twice. The cores are reset only after the system
+side has drained, so no transaction is outstanding at the core reset of a
+restore that resumes. This order is required, because the triple build keeps
+no I/O log and a response that arrived after the reset would reach the
+restored cores as the answer to their next request with the same ID. The
+cores are reset with a transaction outstanding only when a restore escalates
+before the drain has ended and holds them in reset.
+
+From the freeze until resume every ready toward the cores is low, so a
+request that a core presents while it is held in reset is never taken and
+never reaches the system. The readies toward core 0 are high in the cycle
+in which it sees ``c0_resume_o``, so a fetch or data request that core 0
+presents in the first cycle after its resume is taken in that cycle.
+
+A disagreement or collector reaction during a restore does not start a new
+one.
 
 The failures of a restore are listed in the table below. Each raises its own
 source, and those with an escalation also raise source 1 with the cause
