@@ -1300,8 +1300,11 @@ Priority  User                                Access
                                               and no scrub in flight
 ========  ==================================  ================================
 
-Read data is decoded and corrected in the cycle after the read and registered,
-so a read issued in cycle k is available in cycle k+2.
+Read data is registered in the cycle after the read, before the decoder, and
+decoded and corrected in the next cycle, so a read issued in cycle k is
+available in cycle k+2. The register is placed ahead of the decoder because
+the macro's clock-to-output delay (about 5.3 ns at the slow corner) leaves
+too little of the cycle for the syndrome and the correction.
 
 Queue depths
 ------------

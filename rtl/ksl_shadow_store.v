@@ -129,9 +129,8 @@ module ksl_shadow_store (
   reg                    dec_valid_reg;
   reg  [            2:0] dec_src_reg;
   reg  [     WORD_W-1:0] dec_word_reg;
-  reg  [     CODE_W-1:0] dec_code_reg;
-  reg                    dec_ce_reg;
-  reg                    dec_ue_reg;
+  reg  [     CODE_W-1:0] dec_raw_reg;
+  wire [     CODE_W-1:0] dec_code;
 
   reg  [            3:0] flop_ce_pend_reg;
   reg  [            3:0] flop_ue_pend_reg;
@@ -237,7 +236,7 @@ module ksl_shadow_store (
       ram_en    = 1'b1;
       ram_we    = 1'b1;
       ram_addr  = scrub_word_reg;
-      ram_wdata = {{(RAM_W - CODE_W) {1'b0}}, dec_code_reg};
+      ram_wdata = {{(RAM_W - CODE_W) {1'b0}}, dec_code};
     end else if (use_inj_rd) begin
       ram_en   = 1'b1;
       ram_addr = inj_word_reg;
@@ -276,28 +275,12 @@ module ksl_shadow_store (
   end
 
   // ---------------------------------------------------------------------------
-  // Read decode
+  // Read register and decode
   // ---------------------------------------------------------------------------
-  // The corrected data is taken from the corrected codeword.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [DATA_W-1:0] ram_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [CODE_W-1:0] ram_fixed;
-  wire              ram_ce;
-  wire              ram_ue;
-
-  // The pc flop is decoded here, in its restore slot, because nothing else
-  // reads it.
-  wire              rd_is_pc = (rd_src_reg == RD_PC);
-
-  ksl_secded_dec u_ram_dec (
-      .code_i(rd_is_pc ? pc_code_i : ram_rdata[CODE_W-1:0]),
-      .data_o(ram_data),
-      .code_o(ram_fixed),
-      .ce_o  (ram_ce),
-      .ue_o  (ram_ue)
-  );
-
+  // The macro's read data is registered before the decoder, because its
+  // clock-to-output delay leaves too little of the cycle for the syndrome and
+  // the correction. The pc flop takes the read slot of the restore.
+  wire rd_is_pc = (rd_src_reg == RD_PC);
   wire rd_decoded = (rd_src_reg == RD_SCRUB) | (rd_src_reg == RD_RESTORE) |
                     (rd_src_reg == RD_CHECK) | (rd_src_reg == RD_SELFTEST) | rd_is_pc;
 
@@ -306,24 +289,47 @@ module ksl_shadow_store (
       rd_src_reg    <= RD_NONE;
       dec_valid_reg <= 1'b0;
       dec_src_reg   <= RD_NONE;
-      dec_ce_reg    <= 1'b0;
-      dec_ue_reg    <= 1'b0;
     end else begin
       rd_src_reg    <= rd_src_next;
       dec_valid_reg <= rd_decoded;
       dec_src_reg   <= rd_src_reg;
-      dec_ce_reg    <= rd_decoded & ram_ce;
-      dec_ue_reg    <= rd_decoded & ram_ue;
     end
   end
 
   always @(posedge clk) begin
     rd_word_reg <= ram_addr;
-    if (rd_decoded) begin
-      dec_word_reg <= rd_word_reg;
-      dec_code_reg <= ram_fixed;
-    end
   end
+
+  wire dec_clk;
+
+  ksl_clock_gate u_dec_gate (
+      .clk_i(clk),
+      .en_i (rd_decoded),
+      .clk_o(dec_clk)
+  );
+
+  always @(posedge dec_clk) begin
+    dec_word_reg <= rd_word_reg;
+    dec_raw_reg  <= rd_is_pc ? pc_code_i : ram_rdata[CODE_W-1:0];
+  end
+
+  // The corrected data is taken from the corrected codeword.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DATA_W-1:0] dec_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire              dec_ce_found;
+  wire              dec_ue_found;
+
+  ksl_secded_dec u_ram_dec (
+      .code_i(dec_raw_reg),
+      .data_o(dec_data),
+      .code_o(dec_code),
+      .ce_o  (dec_ce_found),
+      .ue_o  (dec_ue_found)
+  );
+
+  wire              dec_ce = dec_valid_reg & dec_ce_found;
+  wire              dec_ue = dec_valid_reg & dec_ue_found;
 
   // ---------------------------------------------------------------------------
   // Restore item
@@ -337,7 +343,7 @@ module ksl_shadow_store (
   reg  [DATA_W-1:0] dec_value;
 
   always @(*) begin
-    dec_value = dec_code_reg[DATA_W-1:0];
+    dec_value = dec_code[DATA_W-1:0];
     if (dec_is_mstatus) begin
       dec_value[`KSL_MSTATUS_MIE]                        = mstatus_i[0];
       dec_value[`KSL_MSTATUS_MPIE]                       = mstatus_i[1];
@@ -450,7 +456,7 @@ module ksl_shadow_store (
         SC_EVAL: begin
           scrub_ptr_reg <= (scrub_ptr_reg == WORD_LAST_SCRUB) ? {WORD_W{1'b0}} :
                            scrub_ptr_reg + 1'b1;
-          if (dec_ce_reg & ~dec_ue_reg & ~scrub_cancel & ~scrub_lose_data) begin
+          if (dec_ce & ~dec_ue & ~scrub_cancel & ~scrub_lose_data) begin
             scrub_state_reg <= SC_WB;
           end else begin
             scrub_state_reg <= SC_IDLE;
@@ -471,11 +477,17 @@ module ksl_shadow_store (
   // ---------------------------------------------------------------------------
   // Error injection
   // ---------------------------------------------------------------------------
-  always @(posedge clk) begin
-    if ((inj_state_reg == INJ_IDLE) && inj_valid_i) begin
-      inj_word_reg <= inj_word_i;
-      inj_flip_reg <= inj_flip_i;
-    end
+  wire inj_clk;
+
+  ksl_clock_gate u_inj_gate (
+      .clk_i(clk),
+      .en_i ((inj_state_reg == INJ_IDLE) && inj_valid_i),
+      .clk_o(inj_clk)
+  );
+
+  always @(posedge inj_clk) begin
+    inj_word_reg <= inj_word_i;
+    inj_flip_reg <= inj_flip_i;
   end
 
   always @(posedge clk) begin
@@ -565,7 +577,7 @@ module ksl_shadow_store (
   // the protected registers wait in pending bits. Self-test reads are never
   // reported or counted.
   wire dec_selftest = (dec_src_reg == RD_SELFTEST);
-  wire dec_event = dec_valid_reg & ~dec_selftest & (dec_ce_reg | dec_ue_reg);
+  wire dec_event = dec_valid_reg & ~dec_selftest & (dec_ce | dec_ue);
 
   reg [1:0] dec_origin;
 
@@ -597,8 +609,8 @@ module ksl_shadow_store (
 
   wire report_ue_flop = ~dec_event & (flop_ue_pend_reg != 4'd0);
   wire report_ce_flop = ~dec_event & ~report_ue_flop & (flop_ce_pend_reg != 4'd0);
-  wire report_ce = (dec_event & dec_ce_reg) | report_ce_flop;
-  wire report_ue = (dec_event & dec_ue_reg) | report_ue_flop;
+  wire report_ce = (dec_event & dec_ce) | report_ce_flop;
+  wire report_ue = (dec_event & dec_ue) | report_ue_flop;
 
   wire [`KSL_INFO_W-1:0] report_info = dec_event ?
       {{(`KSL_INFO_W - 8) {1'b0}}, dec_origin, dec_word} :
@@ -642,12 +654,12 @@ module ksl_shadow_store (
   assign rs_addr_o      = rd_addr;
   assign rs_data_o      = dec_value;
   assign rs_last_o      = rs_item & (dec_src_reg == RD_PC);
-  assign rs_ue_o        = rs_item & dec_ue_reg;
+  assign rs_ue_o        = rs_item & dec_ue;
   assign st_ecc_ready_o = st_ready;
   assign st_ecc_done_o  = dec_valid_reg & dec_selftest;
-  assign st_ecc_data_o  = dec_code_reg[DATA_W-1:0];
-  assign st_ecc_ce_o    = dec_ce_reg;
-  assign st_ecc_ue_o    = dec_ue_reg;
+  assign st_ecc_data_o  = dec_code[DATA_W-1:0];
+  assign st_ecc_ce_o    = dec_ce;
+  assign st_ecc_ue_o    = dec_ue;
   assign src_ce_o       = src_ce_reg;
   assign src_ue_o       = src_ue_reg;
   assign src_ecc_info_o = src_info_reg;
