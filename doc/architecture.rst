@@ -1085,10 +1085,11 @@ Commit
 
 The unit takes the compare unit's retire stream of cycle t+3. A checked record
 enters a record queue of 9 entries. A record commits when it is sealed, in
-program order, at most one record per cycle, by the rules below. Sealing does
-not wait for the SRAM port. The committed pc, counts, mtvec and mstatus flops,
-``commit_mem_count_o`` and the sources of the table further below follow the
-sealed records.
+program order, at most one record per cycle, by the rules below. Sealing waits
+neither for the SRAM port nor for the head of the queue. ``commit_mem_count_o``
+and ``nmi_taken_o`` follow the sealed records at once. The SRAM words, the
+protected pc, count, mtvec and mstatus flops and the unshadowed-CSR source
+follow when a sealed record leaves the head of the queue, in the same order.
 
 ==============================  ===============================================
 Record                          Sealed when
@@ -1102,8 +1103,7 @@ Store (non-trapping)            As an instruction, and its sequence number,
                                 ``replay_active_i`` is high it must also be
                                 older than ``replay_seq_i``.
 WFI (``0x10500073``)            At once, with pc + 4
-Trap entry (cause not HALT)     At once, with the computed vector, one cycle
-                                after it reaches the seal point
+Trap entry (cause not HALT)     At once
 Halt record (cause ``0x3F``)    Never. It confirms the record before it and
                                 passes the seal point without an update.
 ==============================  ===============================================
@@ -1115,16 +1115,19 @@ point is sealed until ``commit_enable_i`` has been low, which drops the open
 record is ignored.
 
 A sealed record stays in the queue until the head of the record queue has
-written its SRAM words, one word per port cycle. These writes go on whatever
-the stop terms and ``commit_enable_i`` are, so a sealed record is never
-dropped. The protected flops are updated at the seal,
-because they have no port to wait for. A trap entry therefore takes its
-vector from the mtvec flops of the records sealed before it, and the pc read
-by the restore is that of the last sealed record.
+written its SRAM words, one word per port cycle, and leaves the head with its
+last word. These writes go on whatever the stop terms and ``commit_enable_i``
+are, so a sealed record is never dropped. The protected flops are updated
+when the record leaves the head. A trap entry at the head therefore takes its
+vector from the mtvec flops after every older record has updated them, and
+the restore, which waits for the head to empty, reads the pc and flops of the
+last sealed record. The seal point reads only the kind and the next-equal bit
+of a record.
 
-A sealed record makes the updates listed in the following table, the flop
-updates at the seal and the SRAM words at the head. A record writes at most
-one GPR and one CSR, and a trap entry writes three CSR words.
+A sealed record makes the updates listed in the following table, the
+committed memory count and ``nmi_taken_o`` at the seal, every other update at
+the head. A record writes at most one GPR and one CSR, and a trap entry writes
+three CSR words.
 
 =====================  ========================================================
 Record                 Updates
@@ -1165,19 +1168,21 @@ from the top level. ``replay_active_i`` and ``replay_seq_i`` come from the
 I/O log's ``replay_active_o`` and ``replay_seq_o``.
 
 The commit latencies are given below. A commit is visible when
-``commit_mem_count_o``, ``commit_pc_o`` and ``commit_count_o`` show it.
+``commit_mem_count_o`` and ``nmi_taken_o`` show it.
 
 =============================  ==============================================
 Record                         Commit visible at the outputs
 =============================  ==============================================
 Instruction or store           1 cycle after its confirming record is seen
 WFI                            2 cycles after the record is seen
-Trap entry                     3 cycles after the record is seen
+Trap entry                     2 cycles after the record is seen
 =============================  ==============================================
 
 These figures hold when no older record waits in the queue. A committed
 record's SRAM words are written from the head of the record queue, from the
 cycle after the commit on, one word in each cycle that the port grants.
+``commit_pc_o`` and ``commit_count_o`` show the record in the cycle after it
+leaves the head.
 
 Storage map
 -----------
@@ -1205,11 +1210,11 @@ with seven check bits of the same code, mstatus with its four bits padded to
 32 with zeros.
 
 =========  =====  ================  ==========================================
-Flop word  Index  Reset             Updated by
+Flop word  Index  Reset             Updated by a record leaving the head
 =========  =====  ================  ==========================================
-pc         0      ``RESET_VECTOR``  Every commit
-count      1      0                 Every commit
-mtvec      2      0                 Commit of a CSR write to mtvec
+pc         0      ``RESET_VECTOR``  Every record except a halt
+count      1      0                 Every record except a halt
+mtvec      2      0                 CSR write to mtvec
 mstatus    3      MPP = 3           Trap entry, mret, CSR write to mstatus
 =========  =====  ================  ==========================================
 
@@ -1218,26 +1223,30 @@ correctable error in the count, mtvec or mstatus word is written back
 corrected in the next cycle in which that word is decoded, unless the word is
 being updated, and it is reported once. An uncorrectable error in one of them
 is reported once until the word is checked clean. An error in the pc word is
-reported by each restore that reads it and stays until the next commit
-rewrites the word.
+reported by each restore that reads it and stays until the next record that
+leaves the head rewrites the word.
 
 =========  ====================================================================
 Flop word  Decoded
 =========  ====================================================================
 pc         Only in the pc slot of the restore read-out, by the SRAM decoder.
-           The pc is rewritten by every seal, and the value read by the
-           restore is corrected on the fly like an SRAM word.
+           The pc is rewritten by every record that leaves the head, and the
+           value read by the restore is corrected on the fly like an SRAM
+           word.
 count      By the decoder shared with mtvec, in every cycle in which that
            decoder does not take mtvec, ahead of the increment
-mtvec      By the shared decoder, while a trap entry at the seal point waits
-           for its vector, and in every second cycle without an open record
+mtvec      By the shared decoder, while a trap entry at the head waits for
+           its vector, and in every second cycle without a sealed record
 mstatus    Every cycle, by its own decoder for a 4-bit word
 =========  ====================================================================
 
-No record can be sealed in a cycle in which the shared decoder takes mtvec,
+No record leaves the head in a cycle in which the shared decoder takes mtvec,
 so the count is always decoded when it is incremented. The shared decoder's
-select comes from registers only. An error in mtvec is found at the latest
-when the next trap entry reaches the seal point or no record is open.
+select is a register, set from the next queue state, so it takes mtvec in the
+first cycle in which a trap entry is at the head. The vector is registered in
+that cycle, and the trap entry, which needs three port cycles, leaves the
+head no later than without the wait. An error in mtvec is found at the latest
+when the next trap entry reaches the head or no sealed record is left.
 The mstatus decoder treats its 28 unstored data bits as zero and never
 corrects them, so a syndrome that names one of them is reported as
 uncorrectable. Single and double errors are handled as in a full word.
@@ -1250,7 +1259,7 @@ word to write.
 count words without correction. They are status outputs that nothing inside
 Kaslo-DCLS reads.
 
-No commit reads the SRAM, so a value still waiting at the head of the record
+No update reads the SRAM, so a value still waiting at the head of the record
 queue is never missed.
 
 SRAM port
@@ -1343,12 +1352,12 @@ A beat shown in *s-1* stays shown while ``wq_high_o`` is high. It needs no
 term of its own, because the core contract keeps the instruction port's RREADY
 high, so the core takes the beat in *s-1*.
 
-A queued record keeps the fields listed below, 109 bits in all. A record with
+A queued record keeps the fields listed below, 110 bits in all. A record with
 a register and a CSR write keeps both values in its one entry, because split
 records would need twice the entries behind the watermark. The seal point
-reads the pc, next-equal, kind and CSR fields and the cause. The head reads
-every field except the pc and next-equal fields, so a trap entry keeps its
-own pc (for mepc) in fields that it does not otherwise use.
+reads the kind and next-equal fields. The head reads every field except the
+next-equal bit. A trap entry keeps its own pc (for mepc) in fields that it
+does not otherwise use.
 
 ============  ====  ========================================================
 Field         Bits  Content
@@ -1364,13 +1373,15 @@ CSR code      4     Table index 0 to 8, 14 for an unshadowed CSR, 15 for none,
                     8 plus pc bits 2 to 0 for a trap entry
 CSR data      32    New CSR value, the address of an unshadowed CSR, or the
                     mtval of a trap entry
-Kind          3     Instruction, load, store, ``wfi``, ``mret``, trap entry
-                    or halt
+Kind          4     Instruction, load, store, ``wfi``, ``mret``, halt, or a
+                    trap entry (NMI, load access fault or other), with bit 3
+                    set for a trap entry
 ============  ====  ========================================================
 
 The pc field and the next-equal bit of a record that does not confirm itself
 are written when the next record arrives, so the record at the seal point
-holds its own confirmation and only one pc is read per seal.
+holds its own confirmation and the head finds the committed pc in the
+record's own entry.
 
 A checked record that arrives while the record queue holds 9 records raises
 the write-queue overflow source (5) with information word 0. The record is
@@ -1390,7 +1401,8 @@ given here. A store that waits for acceptance adds no entry, because a device
 read is released only after every older hold-buffer entry is released, so no
 logged access is younger than an unaccepted store. The replay wait of a store
 adds no entry either, because the accesses at or after the replay entry are
-already in the log.
+already in the log. A trap entry is sealed in the first cycle in which it is
+at the seal point, so it keeps no younger record waiting.
 
 Scrub
 -----
@@ -1551,7 +1563,8 @@ Checker                         Properties
                                 a freeze, count steps of at most one, store
                                 commit only after acceptance and, during
                                 replay, only before the replay entry, trap
-                                commit only with its vector, record-queue
+                                entry sealed at once and leaving the head only
+                                with its vector, record-queue
                                 bound, no record-queue overflow while at most
                                 ``RETIRE_AHEAD`` plus 3 records arrive in one
                                 stretch of ``wq_high_o``, head word
@@ -1566,8 +1579,8 @@ Checker                         Properties
                                 cycles after the handshake and never
                                 reported, restore delayed by at most one
                                 cycle, shared flop-decoder select equal to
-                                its definition and never high in a commit
-                                cycle, scrub writes back only
+                                its definition and never high when a record
+                                leaves the head, scrub writes back only
                                 a corrected word, to its own word, with the
                                 corrected data and only if no other write
                                 reached the word, contiguous restore stream

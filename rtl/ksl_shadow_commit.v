@@ -83,15 +83,18 @@ module ksl_shadow_commit #(
   localparam integer R_TRAP = `KSL_CO_R_TRAP - `KSL_CO_R_VALID;
   localparam integer R_CAUSE = `KSL_CO_R_CAUSE - `KSL_CO_R_VALID;
 
-  // Record kinds
-  localparam integer KIND_W = 3;
-  localparam [KIND_W-1:0] KIND_PLAIN = 3'd0;
-  localparam [KIND_W-1:0] KIND_LOAD = 3'd1;
-  localparam [KIND_W-1:0] KIND_STORE = 3'd2;
-  localparam [KIND_W-1:0] KIND_WFI = 3'd3;
-  localparam [KIND_W-1:0] KIND_MRET = 3'd4;
-  localparam [KIND_W-1:0] KIND_TRAP = 3'd5;
-  localparam [KIND_W-1:0] KIND_HALT = 3'd6;
+  // Record kinds. Bit 3 marks a trap entry.
+  localparam integer KIND_W = 4;
+  localparam integer KIND_TRAP_BIT = 3;
+  localparam [KIND_W-1:0] KIND_PLAIN = 4'd0;
+  localparam [KIND_W-1:0] KIND_LOAD = 4'd1;
+  localparam [KIND_W-1:0] KIND_STORE = 4'd2;
+  localparam [KIND_W-1:0] KIND_WFI = 4'd3;
+  localparam [KIND_W-1:0] KIND_MRET = 4'd4;
+  localparam [KIND_W-1:0] KIND_HALT = 4'd5;
+  localparam [KIND_W-1:0] KIND_TRAP = 4'd8;
+  localparam [KIND_W-1:0] KIND_NMI = 4'd9;
+  localparam [KIND_W-1:0] KIND_LOAD_FAULT = 4'd10;
 
   // CSR write codes: a table index, an unshadowed CSR or none
   localparam [3:0] CSR_LAST_IDX = 4'd8;
@@ -148,6 +151,10 @@ module ksl_shadow_commit #(
   always @(*) begin
     if (rec_halt) begin
       rec_kind = KIND_HALT;
+    end else if (rec_entry && rec_cause == `KSL_CAUSE_NMI) begin
+      rec_kind = KIND_NMI;
+    end else if (rec_entry && rec_cause == `KSL_CAUSE_LOAD_ACC) begin
+      rec_kind = KIND_LOAD_FAULT;
     end else if (rec_entry) begin
       rec_kind = KIND_TRAP;
     end else if (insn_load) begin
@@ -212,15 +219,16 @@ module ksl_shadow_commit #(
   // Record queue
   // ---------------------------------------------------------------------------
   // Checked records wait here for their next pc and, for a store, for the
-  // gate to accept its write. A record is sealed at the seal pointer and
-  // written to the SRAM from the head, so sealed records sit between the
-  // head and the seal pointer. Payloads carry no reset.
+  // gate to accept its write. A record is sealed at the seal pointer, which
+  // reads only its kind and next-equal bit, and applied from the head, which
+  // writes its SRAM words and updates the protected registers. Sealed
+  // records sit between the head and the seal pointer. Payloads carry no
+  // reset.
   // A trap entry keeps its own pc for mepc in the rd, register-data and CSR
-  // code fields, around its cause, so the head never reads the pc field. An
-  // unshadowed CSR write keeps the CSR address in the CSR-data field.
+  // code fields, around its cause. An unshadowed CSR write keeps the CSR
+  // address in the CSR-data field.
   // The pc field of a wfi holds its own pc, and that of any other record
-  // the pc of the record after it, written when that record arrives. The
-  // seal pointer then needs one pc read, not two.
+  // the pc of the record after it, written when that record arrives.
   wire [`KSL_ADDR_W-1:0] q_pc[0:RQ_DEPTH-1];
   wire [`KSL_REG_ADDR_W-1:0] q_rd[0:RQ_DEPTH-1];
   wire [DATA_W-1:0] q_rd_data[0:RQ_DEPTH-1];
@@ -232,12 +240,13 @@ module ksl_shadow_commit #(
   reg [RQ_IDX_W-1:0] rq_head_reg;
   reg [RQ_IDX_W-1:0] rq_seal_reg;
   reg [RQ_IDX_W-1:0] rq_tail_reg;
-  reg [RQ_CNT_W-1:0] rq_count_reg;
   reg [RQ_CNT_W-1:0] rq_open_reg;
   reg [RQ_CNT_W-1:0] rq_sealed_reg;
   reg rq_last_self_reg;
 
-  wire rq_full = (rq_count_reg == RQ_DEPTH[RQ_CNT_W-1:0]);
+  // Open and sealed records make up the fill.
+  wire [RQ_CNT_W-1:0] rq_count = rq_open_reg + rq_sealed_reg;
+  wire rq_full = (rq_count == RQ_DEPTH[RQ_CNT_W-1:0]);
   wire rq_head_last = (rq_head_reg == RQ_LAST[RQ_IDX_W-1:0]);
   wire rq_seal_last = (rq_seal_reg == RQ_LAST[RQ_IDX_W-1:0]);
   wire rq_tail_last = (rq_tail_reg == RQ_LAST[RQ_IDX_W-1:0]);
@@ -253,48 +262,88 @@ module ksl_shadow_commit #(
   wire rec_self = rec_entry | rec_wfi;
 
   // ---------------------------------------------------------------------------
-  // Seal pointer fields
+  // Seal decision
   // ---------------------------------------------------------------------------
-  // Only the cause bits of the register-data field are read here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [DATA_W-1:0] seal_rd_data = q_rd_data[rq_seal_reg];
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg [SEQ_W-1:0] mem_count_reg;
 
   wire seal_valid = (rq_open_reg != {RQ_CNT_W{1'b0}});
   wire next_in_queue = (rq_open_reg > {{(RQ_CNT_W - 1) {1'b0}}, 1'b1});
   wire [KIND_W-1:0] seal_kind = q_kind[rq_seal_reg];
-  wire [`KSL_ADDR_W-1:0] seal_pc_field = q_pc[rq_seal_reg];
-  wire [3:0] seal_csr_code = q_csr_code[rq_seal_reg];
-  wire [DATA_W-1:0] seal_csr_data = q_csr_data[rq_seal_reg];
-  wire [`KSL_CAUSE_W-1:0] seal_cause = seal_rd_data[`KSL_CAUSE_W-1:0];
-  wire [`KSL_CSR_ADDR_W-1:0] seal_csr_addr = seal_csr_data[`KSL_CSR_ADDR_W-1:0];
 
-  wire seal_trap = (seal_kind == KIND_TRAP);
+  wire seal_trap = seal_kind[KIND_TRAP_BIT];
   wire seal_halt = (seal_kind == KIND_HALT);
   wire seal_wfi = (seal_kind == KIND_WFI);
-  wire seal_mret = (seal_kind == KIND_MRET);
   wire seal_store = (seal_kind == KIND_STORE);
   wire seal_load = (seal_kind == KIND_LOAD);
-  wire seal_nmi = seal_trap & (seal_cause == `KSL_CAUSE_NMI);
+  wire seal_nmi = (seal_kind == KIND_NMI);
+  wire seal_load_fault = (seal_kind == KIND_LOAD_FAULT);
 
   // The arriving record confirms the last open record in the same cycle.
   wire next_confirms = next_in_queue ? q_next_eq[rq_seal_reg] : (push & rec_pc_eq_i);
-  wire [`KSL_ADDR_W-1:0] next_pc = next_in_queue ? seal_pc_field : rec_pc;
+
+  // A store's own number is the committed count; it must be older than the
+  // gate's next number, so its write sits in the hold buffer.
+  wire store_taken = ksl_seq_older(mem_count_reg, next_seq_i);
+
+  // During replay a store at or after the replay entry waits until the log
+  // has taken its re-executed write, so that the entry never leaves the log
+  // while the gate can still release the write. The replay position is
+  // registered to keep the log's entry multiplexer off the seal path. The
+  // copy lags by one cycle. Within a replay the pointer only moves forward,
+  // and a new replay starts at a resume, when no record is open, so the lag
+  // can only hold a store one cycle longer.
+  reg replay_active_reg;
+  reg [SEQ_W-1:0] replay_seq_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      replay_active_reg <= 1'b0;
+    end else begin
+      replay_active_reg <= replay_active_i;
+    end
+    replay_seq_reg <= replay_seq_i;
+  end
+
+  wire store_logged = replay_active_reg & ~ksl_seq_older(mem_count_reg, replay_seq_reg);
+  wire store_ready = store_taken & ~store_logged;
+
+  wire confirmed = seal_trap | seal_wfi | next_confirms;
+
+  // Sealing waits neither for the SRAM port nor for the head. A sealed
+  // record is committed and is applied from the head whatever happens after
+  // it.
+  wire seal = seal_valid & ~hold & ~seal_halt & confirmed & (~seal_store | store_ready);
+
+  // A halt record has confirmed its predecessor already. It passes the seal
+  // pointer and the head without any update.
+  wire pass = seal_valid & ~hold & seal_halt;
+
+  wire advance = seal | pass;
+
+  wire load_fault = seal_load_fault & load_err_vec_i[mem_count_reg[3:0]];
+  wire mem_commit = seal_store | seal_load | load_fault;
 
   // ---------------------------------------------------------------------------
   // Head fields
   // ---------------------------------------------------------------------------
   wire drain_valid = (rq_sealed_reg != {RQ_CNT_W{1'b0}});
   wire [KIND_W-1:0] head_kind = q_kind[rq_head_reg];
+  wire [`KSL_ADDR_W-1:0] head_pc_field = q_pc[rq_head_reg];
   wire [`KSL_REG_ADDR_W-1:0] head_rd = q_rd[rq_head_reg];
   wire [DATA_W-1:0] head_rd_data = q_rd_data[rq_head_reg];
   wire [3:0] head_csr_code = q_csr_code[rq_head_reg];
   wire [DATA_W-1:0] head_csr_data = q_csr_data[rq_head_reg];
   wire [`KSL_CAUSE_W-1:0] head_cause = head_rd_data[`KSL_CAUSE_W-1:0];
-  wire head_trap = (head_kind == KIND_TRAP);
+  wire [`KSL_CSR_ADDR_W-1:0] head_csr_addr = head_csr_data[`KSL_CSR_ADDR_W-1:0];
   wire [`KSL_ADDR_W-1:0] head_mepc = {
     head_rd_data[DATA_W-1:`KSL_CAUSE_W], head_rd, head_csr_code[2:0]
   };
+
+  wire head_trap = head_kind[KIND_TRAP_BIT];
+  wire head_halt = (head_kind == KIND_HALT);
+  wire head_wfi = (head_kind == KIND_WFI);
+  wire head_mret = (head_kind == KIND_MRET);
+  wire head_nmi = (head_kind == KIND_NMI);
 
   // ---------------------------------------------------------------------------
   // Protected registers
@@ -308,10 +357,10 @@ module ksl_shadow_commit #(
   reg vector_valid_reg;
 
   // One decoder serves the count and the mtvec copy. It takes mtvec while a
-  // trap entry at the seal pointer waits for its vector, and in every other
-  // cycle without an open record, because nothing can be sealed in those
+  // trap entry at the head waits for its vector, and in every other cycle
+  // without a sealed record, because no record can leave the head in those
   // cycles. The select is registered, predicted from the next queue state,
-  // so that the seal multiplexer stays off the count's decode, increment and
+  // so that the head multiplexer stays off the count's decode, increment and
   // encode.
   reg flop_phase_reg;
   reg check_mtvec_reg;
@@ -365,113 +414,81 @@ module ksl_shadow_commit #(
   // ---------------------------------------------------------------------------
   // Trap vector
   // ---------------------------------------------------------------------------
-  // The vector is computed one cycle before the trap entry is sealed, which
-  // keeps the mtvec correction and the add off the pc encode path.
+  // The vector of the trap entry at the head is registered before the
+  // record leaves the head, which keeps the mtvec correction and the add
+  // off the pc encode path. Every older record has updated mtvec by then.
   reg [`KSL_ADDR_W-1:0] vector_reg;
 
   wire [`KSL_ADDR_W-1:0] trap_base = {mtvec_value[31:2], 2'b00};
-  wire trap_vectored = (mtvec_value[1:0] == 2'b01) & seal_cause[7];
-  wire [`KSL_ADDR_W-1:0] trap_offset = {23'd0, seal_cause[6:0], 2'b00};
-  wire [`KSL_ADDR_W-1:0] trap_vector  = seal_nmi      ? NMI_VECTOR :
+  wire trap_vectored = (mtvec_value[1:0] == 2'b01) & head_cause[7];
+  wire [`KSL_ADDR_W-1:0] trap_offset = {23'd0, head_cause[6:0], 2'b00};
+  wire [`KSL_ADDR_W-1:0] trap_vector  = head_nmi      ? NMI_VECTOR :
                                         trap_vectored ? trap_base + trap_offset : trap_base;
 
-  // ---------------------------------------------------------------------------
-  // Seal decision
-  // ---------------------------------------------------------------------------
-  reg [SEQ_W-1:0] mem_count_reg;
+  wire vector_take = check_mtvec & drain_valid & head_trap;
 
-  // A store's own number is the committed count; it must be older than the
-  // gate's next number, so its write sits in the hold buffer.
-  wire store_taken = ksl_seq_older(mem_count_reg, next_seq_i);
+  wire vector_clk;
 
-  // During replay a store at or after the replay entry waits until the log
-  // has taken its re-executed write, so that the entry never leaves the log
-  // while the gate can still release the write. The replay position is
-  // registered to keep the log's entry multiplexer off the seal path. The
-  // copy lags by one cycle. Within a replay the pointer only moves forward,
-  // and a new replay starts at a resume, when no record is open, so the lag
-  // can only hold a store one cycle longer.
-  reg replay_active_reg;
-  reg [SEQ_W-1:0] replay_seq_reg;
+  ksl_clock_gate u_vector_gate (
+      .clk_i(clk),
+      .en_i (vector_take),
+      .clk_o(vector_clk)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      replay_active_reg <= 1'b0;
-    end else begin
-      replay_active_reg <= replay_active_i;
-    end
-    replay_seq_reg <= replay_seq_i;
+  always @(posedge vector_clk) begin
+    vector_reg <= trap_vector;
   end
-
-  wire store_logged = replay_active_reg & ~ksl_seq_older(mem_count_reg, replay_seq_reg);
-  wire store_ready = store_taken & ~store_logged;
-
-  wire seal_csr_we = ~seal_trap & (seal_csr_code <= CSR_LAST_IDX);
-  wire seal_csr_unsh = ~seal_trap & (seal_csr_code == CSR_UNSH);
-  wire [3:0] seal_csr_idx = seal_csr_code;
-
-  wire self_confirms = seal_trap | seal_wfi;
-  wire confirmed = self_confirms | next_confirms;
-
-  // Sealing does not wait for the SRAM port. A sealed record is committed
-  // and is written from the head whatever happens after it.
-  wire seal = seal_valid & ~hold & ~seal_halt & confirmed &
-              (~seal_store | store_ready) & (~seal_trap | vector_valid_reg);
-
-  // A halt record has confirmed its predecessor already. It passes the seal
-  // pointer without any update and leaves the head without a write.
-  wire pass = seal_valid & ~hold & seal_halt;
-
-  wire advance = seal | pass;
-
-  wire load_fault    = seal_trap & (seal_cause == `KSL_CAUSE_LOAD_ACC) &
-                       load_err_vec_i[mem_count_reg[3:0]];
-  wire mem_commit = (seal_store | seal_load | load_fault);
-
-  wire [`KSL_ADDR_W-1:0] pc_new = seal_trap ? vector_reg :
-                                  seal_wfi ? seal_pc_field + 32'd4 : next_pc;
 
   // ---------------------------------------------------------------------------
   // Head write
   // ---------------------------------------------------------------------------
   wire head_rd_we = ~head_trap & (head_rd != {`KSL_REG_ADDR_W{1'b0}});
   wire head_csr_we = ~head_trap & (head_csr_code <= CSR_LAST_IDX);
+  wire head_csr_unsh = ~head_trap & (head_csr_code == CSR_UNSH);
   wire [3:0] head_csr_idx = head_csr_code;
 
   // The head record writes its words one per port cycle, in step order. A
-  // record without a word leaves the head at once.
+  // record without a word leaves the head at once. It leaves only while the
+  // shared decoder takes the count, and a trap entry only with its vector.
   reg [1:0] head_step_reg;
 
   wire head_writes = head_trap | head_rd_we | head_csr_we;
   wire head_last_step = head_trap ? (head_step_reg == 2'd2) :
                         (head_rd_we & head_csr_we) ? (head_step_reg == 2'd1) : 1'b1;
-  wire head_write = drain_valid & head_writes;
+  wire head_leave_ok = ~check_mtvec_reg & (~head_trap | vector_valid_reg);
+  wire head_write = drain_valid & head_writes & (~head_last_step | head_leave_ok);
 
-  // The head write ignores the stop terms and commit_enable_i.
-  wire drain = drain_valid & (~head_writes | (hw_ready_i & head_last_step));
+  // The head ignores the stop terms and commit_enable_i.
+  wire drain = drain_valid & head_leave_ok & (~head_writes | (hw_ready_i & head_last_step));
+
+  // A record leaving the head updates the protected registers, except a halt.
+  wire apply = drain & ~head_halt;
 
   // ---------------------------------------------------------------------------
   // New protected values
   // ---------------------------------------------------------------------------
-  wire mstatus_csr_write = seal_csr_we & (seal_csr_idx == CSR_IDX_MSTATUS);
-  wire mtvec_csr_write = seal_csr_we & (seal_csr_idx == CSR_IDX_MTVEC);
+  wire mstatus_csr_write = head_csr_we & (head_csr_idx == CSR_IDX_MSTATUS);
+  wire mtvec_csr_write = head_csr_we & (head_csr_idx == CSR_IDX_MTVEC);
 
   reg [3:0] mstatus_new;
-  wire mstatus_change = seal_trap | mstatus_csr_write | seal_mret;
+  wire mstatus_change = head_trap | mstatus_csr_write | head_mret;
 
   always @(*) begin
-    if (seal_trap) begin
+    if (head_trap) begin
       mstatus_new = {2'b11, mstatus_mie, 1'b0};
     end else if (mstatus_csr_write) begin
       mstatus_new = {
-        seal_csr_data[`KSL_MSTATUS_MPP_HI:`KSL_MSTATUS_MPP_LO],
-        seal_csr_data[`KSL_MSTATUS_MPIE],
-        seal_csr_data[`KSL_MSTATUS_MIE]
+        head_csr_data[`KSL_MSTATUS_MPP_HI:`KSL_MSTATUS_MPP_LO],
+        head_csr_data[`KSL_MSTATUS_MPIE],
+        head_csr_data[`KSL_MSTATUS_MIE]
       };
     end else begin
       mstatus_new = {2'b11, 1'b1, mstatus_mpie};
     end
   end
+
+  wire [`KSL_ADDR_W-1:0] pc_new = head_trap ? vector_reg :
+                                  head_wfi ? head_pc_field + 32'd4 : head_pc_field;
 
   wire [CODE_W-1:0] pc_code_new;
   wire [CODE_W-1:0] count_code_new;
@@ -489,7 +506,7 @@ module ksl_shadow_commit #(
   );
 
   ksl_secded_enc u_mtvec_enc (
-      .data_i(seal_csr_data),
+      .data_i(head_csr_data),
       .code_o(mtvec_code_new)
   );
 
@@ -549,29 +566,37 @@ module ksl_shadow_commit #(
   assign hw_data_o  = head_data;
 
   // ---------------------------------------------------------------------------
+  // Queue counts
+  // ---------------------------------------------------------------------------
+  wire [RQ_CNT_W-1:0] push_n = {{(RQ_CNT_W - 1) {1'b0}}, push};
+  wire [RQ_CNT_W-1:0] advance_n = {{(RQ_CNT_W - 1) {1'b0}}, advance};
+  wire [RQ_CNT_W-1:0] drain_n = {{(RQ_CNT_W - 1) {1'b0}}, drain};
+
+  wire [RQ_CNT_W-1:0] rq_open_next = rq_open_reg + push_n - advance_n;
+  wire [RQ_CNT_W-1:0] rq_sealed_next = rq_sealed_reg + advance_n - drain_n;
+
+  // The throttle sees the next fill, which keeps the records that arrive
+  // before the cores stop within the queue. Sealed records count until
+  // they leave the head.
+  wire [RQ_CNT_W-1:0] rq_count_next = rq_open_next + rq_sealed_next;
+
+  // ---------------------------------------------------------------------------
   // Shared decoder select
   // ---------------------------------------------------------------------------
-  wire seal_valid_next;
-  reg  seal_trap_next;
-
-  always @(*) begin
-    if (advance) begin
-      seal_trap_next = next_in_queue ? (q_kind[seal_next_idx] == KIND_TRAP) : rec_entry;
-    end else begin
-      seal_trap_next = seal_valid ? seal_trap : rec_entry;
-    end
-  end
-
-  wire vector_valid_next = commit_enable_i & ~seal &
-                           (vector_valid_reg | (seal_valid & seal_trap & ~hold));
-  wire check_mtvec_next = (seal_valid_next & seal_trap_next & ~vector_valid_next) |
-                          (~seal_valid_next & ~flop_phase_reg);
+  wire sealed_next = (rq_sealed_next != {RQ_CNT_W{1'b0}});
+  wire [RQ_IDX_W-1:0] head_idx_next = drain ? head_next_idx : rq_head_reg;
+  wire head_trap_next = q_kind[head_idx_next][KIND_TRAP_BIT];
+  wire vector_valid_next = (vector_valid_reg & ~drain) | vector_take;
+  wire check_mtvec_next = (sealed_next & head_trap_next & ~vector_valid_next) |
+                          (~sealed_next & ~flop_phase_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      check_mtvec_reg <= 1'b0;
+      check_mtvec_reg  <= 1'b0;
+      vector_valid_reg <= 1'b0;
     end else begin
-      check_mtvec_reg <= check_mtvec_next;
+      check_mtvec_reg  <= check_mtvec_next;
+      vector_valid_reg <= vector_valid_next;
     end
   end
 
@@ -583,30 +608,15 @@ module ksl_shadow_commit #(
   reg [`KSL_CSR_ADDR_W-1:0] src_csr_unsh_addr_reg;
   reg nmi_taken_reg;
 
-  wire [RQ_CNT_W-1:0] push_n = {{(RQ_CNT_W - 1) {1'b0}}, push};
-  wire [RQ_CNT_W-1:0] advance_n = {{(RQ_CNT_W - 1) {1'b0}}, advance};
-  wire [RQ_CNT_W-1:0] drain_n = {{(RQ_CNT_W - 1) {1'b0}}, drain};
-
-  // The throttle sees the next count, which keeps the records that arrive
-  // before the cores stop within the queue. Sealed records count until
-  // they are written.
-  wire [RQ_CNT_W-1:0] rq_count_next = rq_count_reg + push_n - drain_n;
-  wire [RQ_CNT_W-1:0] rq_open_next = rq_open_reg + push_n - advance_n;
-  wire [RQ_CNT_W-1:0] rq_sealed_next = rq_sealed_reg + advance_n - drain_n;
-
-  assign seal_valid_next = commit_enable_i & (rq_open_next != {RQ_CNT_W{1'b0}});
-
   always @(posedge clk) begin
     if (!rst_n) begin
       stop_reg         <= 1'b0;
       rq_head_reg      <= {RQ_IDX_W{1'b0}};
       rq_seal_reg      <= {RQ_IDX_W{1'b0}};
       rq_tail_reg      <= {RQ_IDX_W{1'b0}};
-      rq_count_reg     <= {RQ_CNT_W{1'b0}};
       rq_open_reg      <= {RQ_CNT_W{1'b0}};
       rq_sealed_reg    <= {RQ_CNT_W{1'b0}};
       rq_last_self_reg <= 1'b0;
-      vector_valid_reg <= 1'b0;
     end else begin
       if (drain) begin
         rq_head_reg <= head_next_idx;
@@ -617,10 +627,8 @@ module ksl_shadow_commit #(
         // Open records are dropped and sealed ones are kept for the head.
         stop_reg         <= 1'b0;
         rq_tail_reg      <= rq_seal_reg;
-        rq_count_reg     <= rq_sealed_next;
         rq_open_reg      <= {RQ_CNT_W{1'b0}};
         rq_last_self_reg <= 1'b1;
-        vector_valid_reg <= 1'b0;
       end else begin
         if (diff_any_i | mm_valid_i | freeze_i | unchecked | overflow) begin
           stop_reg <= 1'b1;
@@ -633,21 +641,8 @@ module ksl_shadow_commit #(
         if (advance) begin
           rq_seal_reg <= seal_next_idx;
         end
-        rq_count_reg <= rq_count_next;
-        rq_open_reg  <= rq_open_next;
-
-        if (seal) begin
-          vector_valid_reg <= 1'b0;
-        end else if (seal_valid & seal_trap & ~hold) begin
-          vector_valid_reg <= 1'b1;
-        end
+        rq_open_reg <= rq_open_next;
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (seal_valid & seal_trap & ~vector_valid_reg) begin
-      vector_reg <= trap_vector;
     end
   end
 
@@ -715,42 +710,85 @@ module ksl_shadow_commit #(
   // ---------------------------------------------------------------------------
   // Committed state
   // ---------------------------------------------------------------------------
-  always @(posedge clk) begin
+  // Each protected word has its own clock gate. Reset loads the reset value
+  // through the same data path.
+  wire pc_load = ~rst_n | apply;
+  wire count_load = ~rst_n | apply | count_ce;
+  wire mtvec_load = ~rst_n | (apply & mtvec_csr_write) | mtvec_ce;
+  wire mstatus_load = ~rst_n | (apply & mstatus_change) | mstatus_ce;
+
+  wire pc_clk_gated;
+  wire count_clk;
+  wire mtvec_clk;
+  wire mstatus_clk;
+
+  ksl_clock_gate u_pc_word_gate (
+      .clk_i(clk),
+      .en_i (pc_load),
+      .clk_o(pc_clk_gated)
+  );
+
+  ksl_clock_gate u_count_gate (
+      .clk_i(clk),
+      .en_i (count_load),
+      .clk_o(count_clk)
+  );
+
+  ksl_clock_gate u_mtvec_gate (
+      .clk_i(clk),
+      .en_i (mtvec_load),
+      .clk_o(mtvec_clk)
+  );
+
+  ksl_clock_gate u_mstatus_gate (
+      .clk_i(clk),
+      .en_i (mstatus_load),
+      .clk_o(mstatus_clk)
+  );
+
+  always @(posedge pc_clk_gated) begin
+    pc_code_reg <= pc_code_new;
+  end
+
+  always @(posedge count_clk) begin
     if (!rst_n) begin
-      pc_code_reg       <= pc_code_new;
-      count_code_reg    <= {CODE_W{1'b0}};
-      mtvec_code_reg    <= {CODE_W{1'b0}};
+      count_code_reg <= {CODE_W{1'b0}};
+    end else if (apply) begin
+      count_code_reg <= count_code_new;
+    end else begin
+      count_code_reg <= flop_fixed;
+    end
+  end
+
+  always @(posedge mtvec_clk) begin
+    if (!rst_n) begin
+      mtvec_code_reg <= {CODE_W{1'b0}};
+    end else if (apply & mtvec_csr_write) begin
+      mtvec_code_reg <= mtvec_code_new;
+    end else begin
+      mtvec_code_reg <= flop_fixed;
+    end
+  end
+
+  always @(posedge mstatus_clk) begin
+    if (!rst_n) begin
       mstatus_data_reg  <= MSTATUS_RESET;
       mstatus_check_reg <= MSTATUS_RESET_CHECK;
-      mem_count_reg     <= {SEQ_W{1'b0}};
-      ue_seen_reg       <= 4'd0;
-      flop_phase_reg    <= 1'b0;
+    end else if (apply & mstatus_change) begin
+      mstatus_data_reg  <= mstatus_code_new[3:0];
+      mstatus_check_reg <= mstatus_code_new[CODE_W-1:DATA_W];
     end else begin
-      // The pc is rewritten by every seal and checked by the restore.
-      if (seal) begin
-        pc_code_reg <= pc_code_new;
-      end
+      mstatus_data_reg  <= mstatus_fixed[3:0];
+      mstatus_check_reg <= mstatus_fixed[CODE_W-1:DATA_W];
+    end
+  end
 
-      if (seal) begin
-        count_code_reg <= count_code_new;
-      end else if (count_ce) begin
-        count_code_reg <= flop_fixed;
-      end
-
-      if (seal & mtvec_csr_write) begin
-        mtvec_code_reg <= mtvec_code_new;
-      end else if (mtvec_ce) begin
-        mtvec_code_reg <= flop_fixed;
-      end
-
-      if (seal & mstatus_change) begin
-        mstatus_data_reg  <= mstatus_code_new[3:0];
-        mstatus_check_reg <= mstatus_code_new[CODE_W-1:DATA_W];
-      end else if (mstatus_ce) begin
-        mstatus_data_reg  <= mstatus_fixed[3:0];
-        mstatus_check_reg <= mstatus_fixed[CODE_W-1:DATA_W];
-      end
-
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mem_count_reg  <= {SEQ_W{1'b0}};
+      ue_seen_reg    <= 4'd0;
+      flop_phase_reg <= 1'b0;
+    end else begin
       if (seal & mem_commit) begin
         mem_count_reg <= mem_count_reg + 1'b1;
       end
@@ -778,16 +816,22 @@ module ksl_shadow_commit #(
       nmi_taken_reg    <= 1'b0;
     end else begin
       src_wq_ovf_reg   <= overflow;
-      src_csr_unsh_reg <= seal & seal_csr_unsh;
+      src_csr_unsh_reg <= apply & head_csr_unsh;
       nmi_taken_reg    <= seal & seal_nmi;
     end
   end
 
   // The address is read only with the source pulse.
-  always @(posedge clk) begin
-    if (seal & seal_csr_unsh) begin
-      src_csr_unsh_addr_reg <= seal_csr_addr;
-    end
+  wire unsh_clk;
+
+  ksl_clock_gate u_unsh_gate (
+      .clk_i(clk),
+      .en_i (apply & head_csr_unsh),
+      .clk_o(unsh_clk)
+  );
+
+  always @(posedge unsh_clk) begin
+    src_csr_unsh_addr_reg <= head_csr_addr;
   end
 
   // ---------------------------------------------------------------------------

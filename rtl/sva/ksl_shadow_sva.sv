@@ -28,6 +28,8 @@ module ksl_shadow_sva (
     input logic                        seal_valid,
     input logic                        seal_store,
     input logic                        seal_trap,
+    input logic                        head_trap,
+    input logic                        drain_valid,
     input logic                        vector_valid,
     input logic [                 3:0] rq_count,
     input logic [                 3:0] rq_open,
@@ -135,8 +137,15 @@ module ksl_shadow_sva (
       commit_mem_count_o, next_seq_i
   ));
 
+  // A trap entry waits for nothing at the seal pointer, so it keeps no
+  // younger record waiting.
+  a_trap_seals_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seal_valid && seal_trap &&
+                   !(diff_any_i || mm_valid_i || freeze_i || !commit_enable_i || stop) |-> seal);
+
   a_trap_vector_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) seal && seal_trap |-> vector_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) drain && head_trap |-> vector_valid);
 
   a_store_after_replay_take :
   assert property (@(posedge clk) disable iff (!rst_n) seal && seal_store && replay_active_i |-> older(
@@ -145,9 +154,6 @@ module ksl_shadow_sva (
 
   a_seal_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) seal |-> seal_valid);
-
-  a_record_split :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_open + rq_sealed == rq_count);
 
   a_drain_sealed_only :
   assert property (@(posedge clk) disable iff (!rst_n) drain |-> rq_sealed != '0);
@@ -340,11 +346,11 @@ module ksl_shadow_sva (
   // ---------------------------------------------------------------------------
   a_flop_select_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   check_mtvec == ((seal_valid && seal_trap && !vector_valid) ||
-                                   (!seal_valid && flop_phase)));
+                   check_mtvec == ((drain_valid && head_trap && !vector_valid) ||
+                                   (!drain_valid && flop_phase)));
 
-  a_no_seal_while_mtvec_checked :
-  assert property (@(posedge clk) disable iff (!rst_n) check_mtvec |-> !seal);
+  a_no_drain_while_mtvec_checked :
+  assert property (@(posedge clk) disable iff (!rst_n) check_mtvec |-> !drain);
 
   // ---------------------------------------------------------------------------
   // Restore stream
@@ -380,8 +386,10 @@ bind ksl_shadow ksl_shadow_sva u_ksl_shadow_sva (
     .seal_valid        (u_commit.seal_valid),
     .seal_store        (u_commit.seal_store),
     .seal_trap         (u_commit.seal_trap),
+    .head_trap         (u_commit.head_trap),
+    .drain_valid       (u_commit.drain_valid),
     .vector_valid      (u_commit.vector_valid_reg),
-    .rq_count          (u_commit.rq_count_reg),
+    .rq_count          (u_commit.rq_count),
     .rq_open           (u_commit.rq_open_reg),
     .rq_sealed         (u_commit.rq_sealed_reg),
     .drain             (u_commit.drain),
