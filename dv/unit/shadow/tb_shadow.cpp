@@ -794,6 +794,23 @@ KSL_TEST(shadow_commit, 100000) {
         if (n % 8 == 7) bench.rollback_and_check();
     }
 
+    // a trap entry right behind a write to mtvec or mstatus, or behind another
+    // trap entry, takes the new values
+    for (unsigned n = 0; n < 40; n++) {
+        unsigned csr = rng.pct(50) ? 0x305 : 0x300;
+        uint32_t value = csr == 0x305 ? (rng.u32() & ~3u) | rng.below(2) : rng.u32();
+        bench.send(program.csr_write(csr, value, rng.pct(50) ? 1 + rng.below(31) : 0));
+        unsigned traps = 1 + rng.below(2);
+        for (unsigned k = 0; k < traps; k++) {
+            unsigned cause = rng.pct(50) ? rng.range(0, 11) : 0x80 | (16 + rng.below(64));
+            bench.send(program.trap(cause, 0));
+            program.pc = bench.model().pc;
+        }
+        bench.send(program.alu(1 + rng.below(31), rng.u32()));
+        bench.idle(4);
+        bench.rollback_and_check();
+    }
+
     // WFI commits alone, a halt record confirms the record before it
     for (unsigned n = 0; n < 20; n++) {
         bench.send(program.alu(1 + rng.below(31), rng.u32()));
