@@ -111,7 +111,6 @@ module ksl_shadow_store (
   reg  [            2:0] scrub_state_reg;
   reg  [           15:0] scrub_timer_reg;
   reg  [     WORD_W-1:0] scrub_ptr_reg;
-  reg  [     WORD_W-1:0] scrub_word_reg;
   reg                    scrub_cancel_reg;
 
   reg  [            1:0] inj_state_reg;
@@ -235,7 +234,7 @@ module ksl_shadow_store (
     end else if (use_scrub_wb) begin
       ram_en    = 1'b1;
       ram_we    = 1'b1;
-      ram_addr  = scrub_word_reg;
+      ram_addr  = scrub_ptr_reg;
       ram_wdata = {{(RAM_W - CODE_W) {1'b0}}, dec_code};
     end else if (use_inj_rd) begin
       ram_en   = 1'b1;
@@ -408,7 +407,9 @@ module ksl_shadow_store (
   // Scrub
   // ---------------------------------------------------------------------------
   wire scrub_due = (scrub_timer_reg + 16'd1 >= scrub_rate_i);
-  wire scrub_hit_write = ram_write & (ram_addr == scrub_word_reg) & ~use_scrub_wb;
+  wire scrub_hit_write = ram_write & (ram_addr == scrub_ptr_reg) & ~use_scrub_wb;
+  wire [WORD_W-1:0] scrub_ptr_next = (scrub_ptr_reg == WORD_LAST_SCRUB) ? {WORD_W{1'b0}} :
+                                     scrub_ptr_reg + 1'b1;
   // Any later read reuses the decode registers that hold the corrected word.
   wire scrub_lose_data = scrub_in_flight & (ram_read | use_rs_pc);
   wire scrub_cancel = scrub_cancel_reg | scrub_hit_write;
@@ -418,7 +419,6 @@ module ksl_shadow_store (
       scrub_state_reg  <= SC_IDLE;
       scrub_timer_reg  <= 16'd0;
       scrub_ptr_reg    <= {WORD_W{1'b0}};
-      scrub_word_reg   <= {WORD_W{1'b0}};
       scrub_cancel_reg <= 1'b0;
     end else begin
       if (scrub_in_flight & (scrub_hit_write | scrub_lose_data)) begin
@@ -446,25 +446,26 @@ module ksl_shadow_store (
             scrub_state_reg <= SC_IDLE;
           end else if (use_scrub_rd) begin
             scrub_state_reg  <= SC_READ;
-            scrub_word_reg   <= scrub_ptr_reg;
             scrub_cancel_reg <= 1'b0;
           end
         end
         SC_READ: begin
           scrub_state_reg <= SC_EVAL;
         end
+        // The pointer moves on once the word is done, so it names the word
+        // under scrub until then.
         SC_EVAL: begin
-          scrub_ptr_reg <= (scrub_ptr_reg == WORD_LAST_SCRUB) ? {WORD_W{1'b0}} :
-                           scrub_ptr_reg + 1'b1;
           if (dec_ce & ~dec_ue & ~scrub_cancel & ~scrub_lose_data) begin
             scrub_state_reg <= SC_WB;
           end else begin
             scrub_state_reg <= SC_IDLE;
+            scrub_ptr_reg   <= scrub_ptr_next;
           end
         end
         SC_WB: begin
           if (use_scrub_wb | scrub_cancel | scrub_lose_data) begin
             scrub_state_reg <= SC_IDLE;
+            scrub_ptr_reg   <= scrub_ptr_next;
           end
         end
         default: begin
