@@ -123,6 +123,7 @@ void CoreStandIn::reset_state() {
   writes_accepted_ = 0;
   writes_issued_ = 0;
   requests_.clear();
+  owed_reads_.clear();
   restore_writes_ = 0;
   restored_x_mask_ = 0;
   restored_csr_mask_ = 0;
@@ -339,7 +340,14 @@ void CoreStandIn::handle_responses(const CoreInputs& in) {
         break;
       }
   }
-  if (in.rvalid && out_.rready && pipelined()) {
+  // A load that retired before its data is older than every load still waiting, so it takes the answer first
+  auto owed = std::find(owed_reads_.begin(), owed_reads_.end(), in.rid);
+  if (in.rvalid && out_.rready && owed != owed_reads_.end()) {
+    owed_reads_.erase(owed);
+    load_outstanding_--;
+    if (!in.rlast) error("single-beat load answered without RLAST");
+    if (in.rresp != 0) error("load retired before its data was answered with an error");
+  } else if (in.rvalid && out_.rready && pipelined()) {
     // Same-ID answers come in acceptance order, other IDs in any order
     DataRequest* hit = nullptr;
     for (auto& request : requests_)
@@ -479,7 +487,7 @@ void CoreStandIn::plan_fetch() {
     uint32_t pc = fetch_pc(entry);
     needed.push_back(pc & ~3u);
     if (entry.length == 4 && (pc & 2)) needed.push_back((pc & ~3u) + 4);
-    if (entry.fence_i) break;
+    if (entry.fence_i && !coherent_fetch) break;
   }
 
   if (fetch_buffer_.size() > static_cast<size_t>(config_.buffer_words)) {
@@ -625,6 +633,10 @@ void CoreStandIn::step_execution(const CoreInputs& in) {
             return;
           }
           if (!request->answered) {
+            if (retire_before_data(entry)) {
+              phase_ = Phase::RETIRE;
+              continue;
+            }
             phase_ = Phase::LOAD_WAIT;
             return;
           }
@@ -645,7 +657,9 @@ void CoreStandIn::step_execution(const CoreInputs& in) {
       }
 
       case Phase::LOAD_WAIT:
-        return;
+        if (!retire_before_data(entry)) return;
+        phase_ = Phase::RETIRE;
+        continue;
 
       case Phase::STORE: {
         DataRequest* request = pipelined() ? find_request(pos_) : nullptr;
@@ -716,7 +730,7 @@ bool CoreStandIn::can_issue_store() const {
 
 // Both limits of the contract and the port: issued and not retired, and issued and still owed a response
 bool CoreStandIn::request_room() const {
-  int owed = static_cast<int>(stores_.size() + write_ids_.size());
+  int owed = static_cast<int>(stores_.size() + write_ids_.size() + owed_reads_.size());
   for (const auto& request : requests_)
     if (!request.store && !request.answered) owed++;
   return static_cast<int>(requests_.size()) < config_.data_depth && owed < config_.data_depth;
@@ -726,6 +740,38 @@ CoreStandIn::DataRequest* CoreStandIn::find_request(int pos) {
   for (auto& request : requests_)
     if (request.pos == pos) return &request;
   return nullptr;
+}
+
+// A load to x0 needs no data to retire, so with early_x0_loads it retires once its AR has been accepted
+bool CoreStandIn::retire_before_data(const TraceEntry& entry) {
+  if (!early_x0_loads || entry.kind != TraceEntry::INSN || entry.access != TraceEntry::LOAD || entry.rd != 0) return false;
+  if (pipelined()) {
+    DataRequest* request = find_request(pos_);
+    if (!request || !request->accepted || request->answered) return false;
+    request->answered = true;
+    owed_reads_.push_back(request->id);
+    load_address_ = request->address;
+  } else {
+    if (out_.arvalid || load_answered_ || load_outstanding_ == 0) return false;
+    owed_reads_.push_back(out_.arid);
+  }
+  load_value_ = 0;
+  load_error_ = false;
+  early_retired_++;
+  return true;
+}
+
+void CoreStandIn::snoop_store(const TraceEntry& entry) {
+  uint32_t word = entry.address & ~3u;
+  fetch_buffer_.erase(word);
+  fetch_inflight_.erase(word);
+  for (auto& queue : fetch_queue_)
+    for (auto& burst : queue) {
+      uint32_t bytes = 1u << burst.size;
+      uint32_t span = bytes * (burst.len + 1u);
+      uint32_t start = burst.burst == BURST_WRAP ? burst.addr & ~(span - 1) : burst.addr;
+      if (word >= (start & ~3u) && word < start + span) burst.stale = true;
+    }
 }
 
 void CoreStandIn::take_answer(const DataRequest& request) {
@@ -902,6 +948,7 @@ void CoreStandIn::make_record(const TraceEntry& entry) {
     if (entry.access == TraceEntry::LOAD && !load_error_)
       error("load at pc " + hex(entry.pc) + " from " + hex(entry.address) + " answered OKAY, Spike took an access fault");
   }
+  if (coherent_fetch && entry.kind == TraceEntry::INSN && entry.access == TraceEntry::STORE) snoop_store(entry);
   apply_upset_to_record();
   record_pending_ = true;
 }
@@ -934,7 +981,7 @@ void CoreStandIn::present_store() {
 
 void CoreStandIn::finish_entry() {
   const TraceEntry& entry = trace_->entries[pos_];
-  if (entry.fence_i) {
+  if (entry.fence_i && !coherent_fetch) {
     fetch_buffer_.clear();
     fetch_inflight_.clear();
     for (auto& queue : fetch_queue_)

@@ -237,6 +237,14 @@ class CoreStandIn {
   };
   Reshape reshape;
 
+  // Both copies retire a load to x0 in the cycle after its AR handshake, before its data arrives
+  bool early_x0_loads = false;
+
+  // Both copies keep fetched words coherent with their own stores. A store record drops the word that it writes
+  // from the fetch buffer and from accepted fetches, and fence.i discards nothing. The dropped word is fetched
+  // again from the record's cycle on.
+  bool coherent_fetch = false;
+
   // Observation
   int id() const { return id_; }
   int position() const { return pos_; }
@@ -250,6 +258,7 @@ class CoreStandIn {
   const std::vector<std::string>& fatal() const { return fatal_; }
   const std::vector<int>& rewinds() const { return rewinds_; }
   int data_in_flight() const { return static_cast<int>(requests_.size()); }
+  uint64_t early_retired_loads() const { return early_retired_; }
   int max_data_in_flight() const { return max_data_in_flight_; }
   int fetch_in_flight() const { return fetch_outstanding_; }
   int max_fetch_in_flight() const { return max_fetch_in_flight_; }
@@ -325,6 +334,8 @@ class CoreStandIn {
   void issue_store(const TraceEntry& entry, int pos);
   void issue_ahead(const CoreInputs& in);
   void take_answer(const DataRequest& request);
+  bool retire_before_data(const TraceEntry& entry);
+  void snoop_store(const TraceEntry& entry);
 
   int id_;
   const Trace* trace_;
@@ -374,6 +385,8 @@ class CoreStandIn {
   uint64_t writes_issued_ = 0;
   uint64_t store_accept_target_ = 0;
   std::deque<DataRequest> requests_;     // issued, oldest first, pipelined mode only
+  std::deque<uint8_t> owed_reads_;       // IDs of loads retired before their data, oldest first
+  uint64_t early_retired_ = 0;
   int max_data_in_flight_ = 0;
   int max_fetch_in_flight_ = 0;
   uint64_t irq_taken_ = 0;

@@ -337,7 +337,7 @@ void check_system_traffic(const Trace& trace, const SystemModel& system, const s
       const DeviceAccess& want = expected[index];
       const DeviceAccess& got = seen[index];
       if (want.write != got.write || want.address != got.address || want.error != got.error ||
-          (!want.error && want.data != got.data)) {
+          (!want.error && want.data_known && want.data != got.data)) {
         std::ostringstream text;
         text << label << "device access " << index << ": expected " << (want.write ? "write " : "read ")
              << hex(want.address) << " data " << hex(want.data) << (want.error ? " error" : "") << ", seen "

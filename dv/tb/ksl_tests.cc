@@ -1376,6 +1376,7 @@ const std::vector<TestCase>& alarm_tests();
 const std::vector<TestCase>& selftest_tests();
 const std::vector<TestCase>& fetchbound_tests();
 const std::vector<TestCase>& rate_tests();
+const std::vector<TestCase>& replay_tests();
 
 const std::vector<TestCase>& top_tests() {
   static std::vector<TestCase> tests = {
@@ -1415,7 +1416,7 @@ const std::vector<TestCase>& top_tests() {
       {"top_nmi_during_rollback", top_nmi_during_rollback},
   };
   static const bool joined = [] {
-    for (const auto* more : {&alarm_tests(), &selftest_tests(), &fetchbound_tests(), &rate_tests()})
+    for (const auto* more : {&alarm_tests(), &selftest_tests(), &fetchbound_tests(), &rate_tests(), &replay_tests()})
       tests.insert(tests.end(), more->begin(), more->end());
     return true;
   }();

@@ -426,6 +426,7 @@ std::vector<DeviceAccess> Trace::device_traffic() const {
     access.data = access.write ? entry.store_data : entry.rd_value;
     access.error = entry.kind == TraceEntry::EXCEPTION;
     if (access.error) access.data = 0;
+    access.data_known = access.write || access.error || entry.rd != 0;
     access.pc = entry.pc;
     traffic.push_back(access);
   }

@@ -85,6 +85,7 @@ struct DeviceAccess {
   uint64_t cycle   = 0;
   bool     fetch   = false;
   uint32_t pc      = 0;        // instruction of the access, in the Spike run only
+  bool     data_known = true;   // false for a read into x0, whose value Spike does not log
 };
 
 // ----------------------------------------------------------------------------
