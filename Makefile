@@ -10,7 +10,7 @@ SVA3_F     := rtl/ksl_sva_triple.f
 SIM_F      := rtl/ksl_sim.f
 WAIVERS    := rtl/lint/ksl_waivers.vlt
 
-.PHONY: all lint elab test test-unit test-top coverage mutants model formal synth pnr pnr-check gls clean
+.PHONY: all lint elab test test-unit test-top coverage mutants model formal synth synth-units pnr pnr-check gls clean
 
 all: lint elab test
 
@@ -107,6 +107,11 @@ synth:
 	BUILD=$(BUILD_ABS)/syn yosys -q -l $(BUILD_ABS)/syn/io_paths.log -c syn/io_paths.tcl
 	@if [ -s $(BUILD_ABS)/syn/io_paths.txt ]; then cat $(BUILD_ABS)/syn/io_paths.txt; \
 	  echo "combinational input-to-output paths found"; exit 1; fi
+
+# Cells of each unit by function, from the hierarchy-kept netlist of the last
+# make synth of the same BUILD and TOP
+synth-units:
+	scripts/unit_cells.py $(BUILD_ABS)/syn/units.json $(TOP)
 
 # -----------------------------------------------------------------------------
 # Layout with the OpenROAD flow, outside CI

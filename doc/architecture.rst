@@ -2938,6 +2938,164 @@ A restart orphans a running restore stream, and the next stream starts only
 when that one has ended, which adds up to the length of one stream (about 45
 cycles) to a restarted rollback.
 
+Area
+====
+
+Cells by unit
+-------------
+
+The area target is counted by ``make synth`` on the flat netlist of the dual
+build. The same run keeps the hierarchy in a first pass and writes that
+netlist, and ``make synth-units`` sorts each unit's cells from it. Flops are
+counted by register bank. Every other cell is placed in a group by the
+registers and outputs that its fan-out cone reaches, and ``buf_1`` cells
+inserted by ABC are counted apart. The unit totals are upper bounds, because
+constants tied at the top do not cross a unit boundary in that pass, so the
+units add up to about 280 cells more than the flat total.
+
+The tables below give the units of the configuration, I/O log and smaller
+units as measured on the design before the area changes of this section, when
+``make synth`` gave 31,066 cells for the dual build. Each is introduced by its
+total.
+
+The I/O log (1,554 cells) is dominated by its eight entries and the replay
+read path.
+
+==================================================  ======
+Group                                               Cells
+==================================================  ======
+Entry flops, 8 entries of 82 bits                   656
+Other flops (departure word, pointers, flags)       47
+Replay read multiplexer and field compare           479
+Pointers, count and commit compare                  244
+Entry load enables and clock gates                  64
+Buffers and other                                   64
+==================================================  ======
+
+The configuration unit (5,831 cells) spends most of its logic on the two
+copies of the P2 registers, their compare and the read path.
+
+==================================================  ======
+Group                                               Cells
+==================================================  ======
+P2 bank flops, 807 bits in each copy                1,614
+Other flops (word differences, command data,        120
+address, injection)
+Integrity compare and lowest-word encoder           1,709
+Read multiplexer to PRDATA                          934
+Command decode and outputs (W1C masks, ECC flip     451
+decoder, pulses)
+Reset values on the bank inputs                     418
+Bank write data and enables                         252
+Clock gates                                         74
+Buffers and other                                   259
+==================================================  ======
+
+The compare unit (2,593 cells) holds two realignment stages and the
+registered retire record.
+
+==================================================  ======
+Group                                               Cells
+==================================================  ======
+Realignment flops, two stages of 366 bits           732
+Retire record and field result flops                201
+Other flops (codes, event count)                    45
+Field comparators and reductions                    998
+Inverters of the second stage                       366
+Event encoder and counters                          226
+Buffers, clock gates and other                      25
+==================================================  ======
+
+The fault collector (2,288 cells) is mostly reaction logic over the 148
+sources.
+
+==================================================  ======
+Group                                               Cells
+==================================================  ======
+Flops (sticky bits 149, watchdog 32, first fault    240
+40, other 19)
+Reaction decode and outputs, with the 128-way       1,296
+code and sticky selection of an alarm
+Watchdog counter and comparator                     257
+First-fault capture multiplexer                     231
+Sticky bits and W1C                                 150
+Buffers, clock gate and other                       114
+==================================================  ======
+
+The input fan-out (1,222 cells) is two delay stages and the interrupt
+register.
+
+==================================================  ======
+Group                                               Cells
+==================================================  ======
+Delay stage flops, two stages of 269 bits           538
+Interrupt line flops                                64
+NMI flops                                           2
+Stage inverters, interrupt masks and idle values    603
+Buffers and other                                   15
+==================================================  ======
+
+The rollback sequencer (910 cells) is mostly counters.
+
+==================================================  ======
+Group                                               Cells
+==================================================  ======
+Flops (window counters 64, restore item 44,         195
+statistics 32, timers 32, state and control 23)
+Window counters and escalation                      383
+Timers and counters                                 277
+Buffers and other                                   55
+==================================================  ======
+
+The self-test (621 cells) is mostly its timers and sequencing.
+
+==================================================  ======
+Group                                               Cells
+==================================================  ======
+Flops                                               78
+Timers                                              204
+ECC flip decoder                                    113
+Sequencing and checks                               208
+Buffers                                             18
+==================================================  ======
+
+The alarm network (4,447 cells) is at its guide.
+
+==================================================  ======
+Group                                               Cells
+==================================================  ======
+Flops (synchronizers 256, leaf state 256, routers   937
+and tree 425)
+Router arbiters and links                           1,595
+Leaf edge and pending logic                         512
+Injection and loopback selection into the leaves    703
+and routers
+Heartbeat, level reports and dead links             358
+Buffers and other                                   342
+==================================================  ======
+
+Where the cells can come from
+-----------------------------
+
+The dual build must lose about 1,400 cells. The commit gate and the shadow
+state are expected to give about 1,000 of them, so the units above must give
+the rest, about 400. The study shows the following levers, before any RTL
+change.
+
+* The I/O log costs about 140 cells per entry (82 flops and its share of the
+  read multiplexer and compare), so a depth equal to the derived bound is
+  the largest single lever of these units.
+* The command data register of the configuration unit carries a reset and a
+  load enable, although every consumer reads it only with the pulse of the
+  cycle after the write. About 60 to 90 cells.
+* The configuration compare, the read multiplexer and the collector's
+  reaction decode are required every cycle and are close to one or two cells
+  per bit, so they give little without dropping a feature.
+* The compare unit, the fan-out and the alarm network have no payload flop
+  with a reset or an enable, and their inverters come from the
+  opposite-polarity storage that the plan requires.
+
+
 Formal Proofs
 =============
 

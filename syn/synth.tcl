@@ -75,6 +75,7 @@ read_design --best-effort-hierarchy
 synth -top $top
 map_to_cells 0
 tee -o $build/stat_units.txt stat -liberty $std_lib -liberty $sram_lib -top $top
+write_json $build/units.json
 
 # -----------------------------------------------------------------------------
 # Flat netlist and total
