@@ -2809,6 +2809,10 @@ a write in access cycle *t*:
 * INJ_ALARM pulses ``inj_alarm_valid_o`` in *t+1* with the leaf number on
   ``inj_alarm_leaf_o``. The alarm network raises a real alarm at that leaf.
 
+The field index, shadow word, flip mask, leaf number and W1C masks are valid
+only in the pulse cycle *t+1*, and the receiving units take them in that
+cycle.
+
 Commands
 --------
 
@@ -2842,7 +2846,9 @@ the bits that are not stored as constants even when the hierarchy is kept.
 The banks are reset because they are control state. One decoded register
 select serves the write enables, the read path and the injection, and
 during an INJ_CFG, in the cycle after the access, which is never an access
-phase, it selects the target register.
+phase, it selects the target register. The command data register loads
+PWDATA in every cycle without a reset or an enable, because it is read only
+with the pulses of the cycle after the write.
 
 The collector picks the lowest internal source with a two's-complement
 isolate of the lowest set bit, so no loop searches the sources, and it

@@ -550,7 +550,6 @@ module ksl_config #(
       inj_alarm_reg       <= 1'b0;
       w1c_int_reg         <= 1'b0;
       w1c_ext_reg         <= {EXT_WORDS{1'b0}};
-      command_data_reg    <= 32'd0;
     end else begin
       sw_rollback_reg     <= write_ok & hit_sw_cmd & write_data[SW_CMD_ROLLBACK];
       mm_clear_reg        <= write_ok & hit_sw_cmd & write_data[SW_CMD_MM_CLEAR];
@@ -564,10 +563,13 @@ module ksl_config #(
       inj_alarm_reg       <= write_ok & hit_inj_alarm & write_data[INJ_GO];
       w1c_int_reg         <= write_ok & hit_src_int;
       w1c_ext_reg         <= {EXT_WORDS{write_ok}} & hit_src_ext;
-      if (write_ok) begin
-        command_data_reg <= write_data;
-      end
     end
+  end
+
+  // Every user reads the command data only with the pulse of the cycle after
+  // the write, so the register loads PWDATA in every cycle without a reset.
+  always @(posedge clk) begin
+    command_data_reg <= write_data;
   end
 
   assign sw_rollback_o     = sw_rollback_reg;
