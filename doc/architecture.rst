@@ -913,7 +913,7 @@ I/O log
 Recording
 ---------
 
-The log is a FIFO of ``KSL_LOG_DEPTH`` (8) entries in sequence-number order.
+The log is a FIFO of ``KSL_LOG_DEPTH`` (7) entries in sequence-number order.
 The gate raises ``push_i`` for a write or device read that is ready to leave
 for the system with a sequence number that has not committed, and the entry is
 written, and the access released, in a cycle in which ``ready_o`` is also high.
@@ -922,7 +922,7 @@ written, and the access released, in a cycle in which ``ready_o`` is also high.
 the first cycle in which ``rst_n`` is high again. The response cycle is
 excluded because the request and the response share one data input of the
 entries. The entry index is ``push_idx_o`` in the same cycle. Indices run from 0
-to 7. A logged
+to 6. A logged
 read's response is written by index from ``resp_valid_i``, also while the gate
 is frozen, and marks the entry as arrived.
 
@@ -957,61 +957,97 @@ arrived, and a write never reads it.
 Depth
 -----
 
-An entry is counted from the cycle after its push to the cycle in which
-``commit_mem_count_i`` passes its sequence number. The latencies that the
-count rests on are given below, for a data request accepted, or a record
-retired, by core 0 in cycle *t*.
+An entry takes a place in the log from its push to the cycle in which
+``commit_mem_count_i`` passes its sequence number, one cycle after its record
+is sealed. In that cycle a push can take its place, so the depth must cover
+every entry that is pushed by cycle *c* and sealed in *c* or later. The
+latencies that the count rests on are given below, for a data request
+accepted, or a record retired, by core 0 in cycle *t*.
 
 =========================================  =================  =======================
 Event                                      Cycle              Source
 =========================================  =================  =======================
 Earliest push of a write or device read    *t+4*              Compare result
                                                               registered in *t+4*
-Entry first counted                        *t+5*
 Record seen by the shadow state            *t+3*              Data Path Timing
 Record sealed, at the earliest             Arrival of the     Seal point
                                            next record
+Trap entry sealed, at the earliest         Two cycles after   Seal point
+                                           it reaches the
+                                           seal point
 Count passes the sequence number           Seal plus 1        Registered count
-Entry leaves the log                       Same cycle         Head compared with
-                                                              the count
 =========================================  =================  =======================
 
-An entry is therefore in the log in cycle *c* only if its request was
-accepted by cycle *c-5* and, when no seal is delayed, the record after its
-own retires in cycle *c-4* or later. The entries that can meet both
-conditions are counted in the table below. The first two terms are disjoint,
-because the first counts records retired after cycle *c-5* and the second a
-record retired by then.
+A write is pushed only as the next memory instruction to commit, and a device
+read only after every older write has its response, so at most one write is
+in the log and no logged access waits behind an unpushed one. The entries in
+the log in cycle *c* fall into the two disjoint groups below.
 
-==============================================  =======
-Term                                            Entries
-==============================================  =======
-Requests accepted by cycle *c-5* whose records  4
-retire after it, limited by the core contract
-to four accepted and not retired
-The last record retired by cycle *c-5*, which   1
-waits for the record after it to be confirmed
-A trap entry that waits one cycle at the seal   1
-point for its vector, which keeps one more
-record waiting
-Sum                                             6
-==============================================  =======
+* Group A holds the device reads accepted by cycle *c-4* whose records retire
+  after cycle *c-3*, so that the shadow state has not seen them in *c*. The
+  core contract allows four data requests accepted and not retired at the end
+  of a cycle, so A is at most 4.
+* Group B holds the logged accesses whose records have reached the seal point
+  by *c* and are not sealed before *c*.
 
-``KSL_LOG_DEPTH`` is 8, two entries above the sum. One entry covers the
-contract's limit read before the retires of a cycle, which lets a record
-retired in cycle *c-4* join the first term. The other covers a second trap
-entry retired back to back with logged accesses. Each further trap entry in
-such a run, with no cycle free of retires, adds one entry. A record waits for
-the seal only for its next pc, a store's acceptance and a trap entry's
-vector, never for the shadow state's SRAM port, so a stalled port does not
-hold log entries. A store's acceptance adds no term, because
-the contract places its retire after both of its handshakes.
+The seal point takes one record per cycle while records keep arriving, so
+without a trap entry only the record that waits for its successor and a
+record that arrives in *c* are open, and B is at most 2. Each trap entry
+sealed since the seal point last waited for a record delays it by one cycle,
+so with *j* such trap entries the seal point reaches a record at most *j+1*
+cycles after the record arrives, and B is at most *j+2*. The lag ends when
+the seal point catches up, and until then the record queue stays at or above
+its watermark. The throttle therefore lets at most 9 records arrive in one
+such period (Queue depths), the trap entries and the open records included,
+so B is at most min(*j+2*, *9-j*), which is 5 for *j* of 3 or 4.
+
+A and B are not independent. The data port takes at most one request every
+second cycle, so the device reads of group A were accepted in the cycles
+*c-4*, *c-6* and so on, and at the end of the cycle in which the oldest of
+them was accepted the contract's limit of four was already held by it and the
+older accesses of group B. An access of group B that retired that early
+arrived at the seal point at least six cycles before *c* and is still open,
+which takes more trap entries than the 9 records of the period leave room
+for. The cases are counted in the table below.
+
+=====  =====  ==========================================================
+B      A      Limit on A
+=====  =====  ==========================================================
+5      2      A third read would have been accepted by *c-8*, so two
+              accesses of B retired by *c-8* and the oldest by *c-9*. It
+              arrived by *c-6* and is open in *c*, which needs at least 5
+              trap entries ahead of it, and 5 + 5 exceeds 9 records.
+4      3      A fourth read would have been accepted by *c-10*, so one
+              access of B retired by *c-10*. It arrived by *c-7* and is
+              open in *c*, which needs at least 6 trap entries, and 6 + 4
+              exceeds 9 records.
+3      4      The contract's limit.
+=====  =====  ==========================================================
+
+The bound is therefore 7 entries, and ``KSL_LOG_DEPTH`` is 7, with no spare
+entry. Each row is reached by a conforming core. For the first, four trap
+entries retire back to back in cycles *r* to *r+3* (an NMI that ends a loop
+of environment calls at ``mtvec`` gives such a run), five device reads, four
+of them accepted before *r* and the fifth in *r+4*, retire in *r+4* to *r+8*,
+and two younger device reads are accepted in *r+6* and *r+8*. In cycle *r+12* the first of the five
+is sealed and all seven are in the log. Such a core issues data requests of
+the handler before the trap entries ahead of them retire, which the contract
+allows.
+
+A replayed store waits at the seal point until the log has taken its
+re-executed write, which holds the records behind it as a trap entry does.
+The gate takes those writes in order and releases no younger device read
+before them, so the accesses held open by that wait are not yet in the log
+and add no entry. A store that waits for acceptance adds no entry, because
+the contract places its retire after both of its handshakes. The bound rests
+on the record queue's bound of 9 records, and it must be counted again when
+that bound changes.
 
 The unit bench fills the log to the depth and pushes one entry past it
-(``log_fifo``). The testbench stand-ins retire a device load
-only after its answer, so the top-level tests reach an occupancy of 5
-(``make test``, ``top_model_log_full`` and
-``top_outstanding_rollback_time``).
+(``log_fifo``). The testbench stand-ins issue no data request past a trap
+entry and the test programs have no run of four trap entries, so the
+top-level tests do not reach the depth (``top_model_log_full``, listed in
+the known failures).
 
 The bound holds when the cores keep the core contract. The checker asserts it (``a_depth_bound``): a push request
 never meets a full log unless the head leaves in the same cycle. A core

@@ -440,7 +440,7 @@ The shadow state counts committed memory instructions, which are committed
 loads and stores and load-access-fault trap records of loads that Kaslo-DCLS
 answered with an error. The I/O log records every write and device read
 released before its instruction commits, with its response data. An entry
-is freed when its instruction commits. The log holds eight entries, which
+is freed when its instruction commits. The log holds seven entries, which
 cores keeping the core contract never exceed, and a release waits while it is
 full.
 

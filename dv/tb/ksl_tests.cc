@@ -141,7 +141,7 @@ void pipeline(CoreConfig& core, int lookahead) {
 }
 
 // Entries of the I/O log given by the specification
-const int LOG_DEPTH = 8;
+const int LOG_DEPTH = 7;
 
 void report_occupancy(const std::string& name, const KslHarness& harness) {
   std::printf("OCCUPANCY %s hold buffer %d of 4, I/O log %d of %d, core 0 data requests %d of 4, fetch bursts %d of 4 "

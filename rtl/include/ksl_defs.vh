@@ -40,9 +40,8 @@
 `define KSL_OUTSTANDING     4
 `define KSL_HOLD_DEPTH      4
 `define KSL_HOLD_IDX_W      2
-// The log depth is the bound of the I/O log section of the
-// microarchitecture, six entries, with two to spare.
-`define KSL_LOG_DEPTH       8
+// Log depth, the bound for cores that keep the contract, with no spare
+`define KSL_LOG_DEPTH       7
 `define KSL_LOG_PTR_W       3
 // Log occupancy field of OCC_STATUS, [KSL_LOG_IDX_W:0]
 `define KSL_LOG_IDX_W       3

@@ -7,7 +7,7 @@
 #include <deque>
 
 // KSL_LOG_DEPTH, the depth of the log
-static const unsigned kDepth = 8;
+static const unsigned kDepth = 7;
 
 // Sequence numbers wrap at 256 and compare within a window of 128.
 static bool seq_older(unsigned a, unsigned b) {
