@@ -2754,8 +2754,11 @@ APB access
 
 The unit inserts no wait states. PADDR and PWRITE are registered in every
 cycle, and the setup phase is marked by a registered flag, so the decode, the
-read multiplexer and PSLVERR of the access phase work from the registered
-address and no APB output depends on an APB input of the same cycle. PREADY
+read multiplexer and PSLVERR of the access phase work from registers and no
+APB output depends on an APB input of the same cycle. The P2 index and the
+status register of the read multiplexer are decoded from PADDR in the setup
+phase and registered with it, so the path to PRDATA holds only the
+multiplexer. PREADY
 is a register that is low in reset and rises one cycle after ``rst_n``, so an
 access whose access phase falls in that cycle waits one cycle. Every register is written whole, and PSTRB and PPROT
 are not checked. An access to an address whose bits [1:0] are not 0 is

@@ -1152,10 +1152,10 @@ of an unmapped address returns 0 with PSLVERR. An address whose bits 1 and 0
 are not zero is unmapped. PREADY is low in reset and in the cycle in
 which ``rst_n`` is first sampled high, and high otherwise.
 
-Every access must have its setup phase, as APB4 requires. The address and
-direction are registered in the setup phase, and PRDATA and PSLVERR of the
-access phase come from that register, so an access completes in its first
-access-phase cycle. A status register is read as it stands in the access
+Every access must have its setup phase, as APB4 requires. The address, the
+register decoded from it and the direction are registered in the setup
+phase, and PRDATA and PSLVERR of the access phase come from these registers,
+so an access completes in its first access-phase cycle. A status register is read as it stands in the access
 phase.
 
 Writing ``0x4B53_4C55`` and then ``0xB4AC_B3AA`` to KEY, in two consecutive

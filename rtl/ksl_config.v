@@ -222,6 +222,38 @@ module ksl_config #(
     end
   endfunction
 
+  // Status register of a read, 0 for none
+  localparam integer STATUS_W = 5;
+  localparam [STATUS_W-1:0] STATUS_NONE = 5'd0;
+  localparam [STATUS_W-1:0] STATUS_SRC_INT = 5'd11;
+  localparam [STATUS_W-1:0] STATUS_SRC_EXT0 = 5'd12;
+
+  function [STATUS_W-1:0] status_index_of;
+    input [ADDR_W-1:0] addr;
+    begin
+      case (addr)
+        `KSL_REG_ID:            status_index_of = 5'd1;
+        `KSL_REG_BUILD:         status_index_of = 5'd2;
+        `KSL_REG_LOCK:          status_index_of = 5'd3;
+        `KSL_REG_MM_STATUS:     status_index_of = 5'd4;
+        `KSL_REG_RB_STATUS:     status_index_of = 5'd5;
+        `KSL_REG_OCC_STATUS:    status_index_of = 5'd6;
+        `KSL_REG_ECC_STATUS:    status_index_of = 5'd7;
+        `KSL_REG_FF_SOURCE:     status_index_of = 5'd8;
+        `KSL_REG_FF_INFO:       status_index_of = 5'd9;
+        `KSL_REG_FAULT_STATUS:  status_index_of = 5'd10;
+        `KSL_REG_SRC_INT:       status_index_of = STATUS_SRC_INT;
+        `KSL_REG_SRC_EXT0:      status_index_of = STATUS_SRC_EXT0;
+        `KSL_REG_SRC_EXT0 + 4:  status_index_of = 5'd13;
+        `KSL_REG_SRC_EXT0 + 8:  status_index_of = 5'd14;
+        `KSL_REG_SRC_EXT0 + 12: status_index_of = 5'd15;
+        `KSL_REG_ST_STATUS:     status_index_of = 5'd16;
+        `KSL_REG_VOTE_STATUS:   status_index_of = 5'd17;
+        default:                status_index_of = STATUS_NONE;
+      endcase
+    end
+  endfunction
+
   // ===========================================================================
   // APB access
   // ===========================================================================
@@ -235,11 +267,15 @@ module ksl_config #(
   // Address and direction are registered in every cycle before the access
   // completes, so PRDATA and PSLVERR depend on no APB input of the same
   // cycle. APB holds them stable from the setup phase on, so the access
-  // phase reads its own address without a wait state.
-  reg              ready_reg;
-  reg              setup_reg;
-  reg [ADDR_W-1:0] addr_reg;
-  reg              write_reg;
+  // phase reads its own address without a wait state. The register index of
+  // the read multiplexer is decoded from PADDR in the setup phase and
+  // registered as well, which keeps the decode off the PRDATA path.
+  reg                  ready_reg;
+  reg                  setup_reg;
+  reg [    ADDR_W-1:0] addr_reg;
+  reg                  write_reg;
+  reg [    P2_IDX_W:0] paddr_p2_reg;
+  reg [  STATUS_W-1:0] status_index_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -249,54 +285,46 @@ module ksl_config #(
       ready_reg <= 1'b1;
       setup_reg <= s_apb_psel & ~(s_apb_penable & ready_reg);
     end
-    addr_reg  <= s_apb_paddr;
-    write_reg <= s_apb_pwrite;
+    addr_reg         <= s_apb_paddr;
+    write_reg        <= s_apb_pwrite;
+    paddr_p2_reg     <= p2_index_of(s_apb_paddr);
+    status_index_reg <= status_index_of(s_apb_paddr);
   end
 
   wire access = s_apb_psel & s_apb_penable & ready_reg;
   wire write_access = access & write_reg;
   wire [31:0] write_data = s_apb_pwdata;
 
-  wire [P2_IDX_W:0] paddr_p2 = p2_index_of(addr_reg);
-  wire hit_p2 = paddr_p2[P2_IDX_W];
+  wire hit_p2 = paddr_p2_reg[P2_IDX_W];
 
-  wire hit_id = (addr_reg == `KSL_REG_ID);
-  wire hit_build = (addr_reg == `KSL_REG_BUILD);
   wire hit_key = (addr_reg == `KSL_REG_KEY);
-  wire hit_lock = (addr_reg == `KSL_REG_LOCK);
   wire hit_wdg_service = (addr_reg == `KSL_REG_WDG_SERVICE);
   wire hit_sw_cmd = (addr_reg == `KSL_REG_SW_CMD);
   wire hit_inj_cmp = (addr_reg == `KSL_REG_INJ_CMP);
   wire hit_inj_ecc = (addr_reg == `KSL_REG_INJ_ECC);
   wire hit_inj_cfg = (addr_reg == `KSL_REG_INJ_CFG);
   wire hit_inj_alarm = (addr_reg == `KSL_REG_INJ_ALARM);
-  wire hit_mm_status = (addr_reg == `KSL_REG_MM_STATUS);
-  wire hit_rb_status = (addr_reg == `KSL_REG_RB_STATUS);
-  wire hit_occ_status = (addr_reg == `KSL_REG_OCC_STATUS);
-  wire hit_ecc_status = (addr_reg == `KSL_REG_ECC_STATUS);
-  wire hit_ff_source = (addr_reg == `KSL_REG_FF_SOURCE);
-  wire hit_ff_info = (addr_reg == `KSL_REG_FF_INFO);
-  wire hit_fault_status = (addr_reg == `KSL_REG_FAULT_STATUS);
   wire hit_fault_clear = (addr_reg == `KSL_REG_FAULT_CLEAR);
-  wire hit_src_int = (addr_reg == `KSL_REG_SRC_INT);
-  wire hit_st_status = (addr_reg == `KSL_REG_ST_STATUS);
-  wire hit_vote_status = (addr_reg == `KSL_REG_VOTE_STATUS);
+
+  // The status registers are named by their registered read index
+  wire hit_status = (status_index_reg != STATUS_NONE);
+  wire hit_src_int = (status_index_reg == STATUS_SRC_INT);
   wire [EXT_WORDS-1:0] hit_src_ext;
 
   genvar gi;
   generate
     for (gi = 0; gi < EXT_WORDS; gi = gi + 1) begin : g_hit_ext
-      assign hit_src_ext[gi] = (addr_reg == `KSL_REG_SRC_EXT0 + 4 * gi);
+      localparam [STATUS_W-1:0] INDEX = STATUS_SRC_EXT0 + gi;
+
+      assign hit_src_ext[gi] = (status_index_reg == INDEX);
     end
   endgenerate
 
   wire hit_inj = hit_inj_cmp | hit_inj_ecc | hit_inj_cfg | hit_inj_alarm;
-  wire hit_read_only = hit_id | hit_build | hit_lock | hit_mm_status | hit_rb_status |
-      hit_occ_status | hit_ecc_status | hit_ff_source | hit_ff_info | hit_fault_status |
-      hit_st_status | hit_vote_status;
-  wire hit_write_only = hit_key | hit_wdg_service | hit_sw_cmd | hit_inj | hit_fault_clear;
   wire hit_w1c = hit_src_int | (|hit_src_ext);
-  wire mapped = hit_p2 | hit_read_only | hit_write_only | hit_w1c;
+  wire hit_read_only = hit_status & ~hit_w1c;
+  wire hit_write_only = hit_key | hit_wdg_service | hit_sw_cmd | hit_inj | hit_fault_clear;
+  wire mapped = hit_p2 | hit_status | hit_write_only;
 
   // ===========================================================================
   // Unlock sequence
@@ -342,7 +370,7 @@ module ksl_config #(
   reg  [ P2_IDX_W-1:0] inject_index_reg;
   reg  [INJ_BIT_W-1:0] inject_bit_reg;
 
-  wire [ P2_IDX_W-1:0] select_index = inject_reg ? inject_index_reg : paddr_p2[P2_IDX_W-1:0];
+  wire [ P2_IDX_W-1:0] select_index = inject_reg ? inject_index_reg : paddr_p2_reg[P2_IDX_W-1:0];
   wire [     P2_N-1:0] select;
   wire [  P2_N*32-1:0] p2_true;
   wire [  P2_N*32-1:0] p2_inv;
@@ -493,25 +521,25 @@ module ksl_config #(
   wire [31:0] occ_status = {14'd0, rb_busy_i, replay_active_i, 4'd0, log_occ_i, 5'd0, hold_occ_i};
 
   always @(*) begin
-    case (addr_reg)
-      `KSL_REG_ID:            status_read = `KSL_ID_VALUE;
-      `KSL_REG_BUILD:         status_read = BUILD_VALUE;
-      `KSL_REG_LOCK:          status_read = {31'd0, unlocked_reg};
-      `KSL_REG_MM_STATUS:     status_read = {mm_count_i, 8'd0, mm_first_code_i};
-      `KSL_REG_RB_STATUS:     status_read = {rb_last_dur_i, rb_count_i};
-      `KSL_REG_OCC_STATUS:    status_read = occ_status;
-      `KSL_REG_ECC_STATUS:    status_read = {ue_count_i, ce_count_i};
-      `KSL_REG_FF_SOURCE:     status_read = {ff_valid_i, 23'd0, ff_src_i};
-      `KSL_REG_FF_INFO:       status_read = ff_info_i;
-      `KSL_REG_FAULT_STATUS:  status_read = {29'd0, reset_req_i, fail_safe_i, multi_i};
-      `KSL_REG_SRC_INT:       status_read = sticky_int_i;
-      `KSL_REG_SRC_EXT0:      status_read = sticky_ext_i[0+:32];
-      `KSL_REG_SRC_EXT0 + 4:  status_read = sticky_ext_i[32+:32];
-      `KSL_REG_SRC_EXT0 + 8:  status_read = sticky_ext_i[64+:32];
-      `KSL_REG_SRC_EXT0 + 12: status_read = sticky_ext_i[96+:32];
-      `KSL_REG_ST_STATUS:     status_read = st_status_i;
-      `KSL_REG_VOTE_STATUS:   status_read = vote_status_i;
-      default:                status_read = 32'd0;
+    case (status_index_reg)
+      5'd1:    status_read = `KSL_ID_VALUE;
+      5'd2:    status_read = BUILD_VALUE;
+      5'd3:    status_read = {31'd0, unlocked_reg};
+      5'd4:    status_read = {mm_count_i, 8'd0, mm_first_code_i};
+      5'd5:    status_read = {rb_last_dur_i, rb_count_i};
+      5'd6:    status_read = occ_status;
+      5'd7:    status_read = {ue_count_i, ce_count_i};
+      5'd8:    status_read = {ff_valid_i, 23'd0, ff_src_i};
+      5'd9:    status_read = ff_info_i;
+      5'd10:   status_read = {29'd0, reset_req_i, fail_safe_i, multi_i};
+      5'd11:   status_read = sticky_int_i;
+      5'd12:   status_read = sticky_ext_i[0+:32];
+      5'd13:   status_read = sticky_ext_i[32+:32];
+      5'd14:   status_read = sticky_ext_i[64+:32];
+      5'd15:   status_read = sticky_ext_i[96+:32];
+      5'd16:   status_read = st_status_i;
+      5'd17:   status_read = vote_status_i;
+      default: status_read = 32'd0;
     endcase
   end
 
