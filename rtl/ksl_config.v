@@ -386,13 +386,19 @@ module ksl_config #(
     end
   endgenerate
 
-  // The read path indexes a table padded to every index value, so an
-  // injection index past the table reads 0.
-  localparam integer INDEX_N = 1 << P2_IDX_W;
+  // The read path takes the word of the one-hot select, so an injection
+  // index past the table reads 0.
+  reg [31:0] p2_pick;
 
-  wire [INDEX_N*32-1:0] p2_table = {{((INDEX_N - P2_N) * 32) {1'b0}}, p2_value};
+  integer word;
+  always @(*) begin
+    p2_pick = 32'd0;
+    for (word = 0; word < P2_N; word = word + 1) begin
+      p2_pick = p2_pick | ({32{select[word]}} & p2_value[word*32+:32]);
+    end
+  end
 
-  assign p2_read = p2_table[select_index*32+:32];
+  assign p2_read = p2_pick;
 
   assign bank_wdata = inject_reg ? p2_read ^ (32'd1 << inject_bit_reg) : write_data;
 
@@ -435,7 +441,8 @@ module ksl_config #(
 
   generate
     for (gi = 0; gi < P2_N; gi = gi + 1) begin : g_compare
-      assign differ[gi] = ~&((p2_true[gi*32+:32] ^ p2_inv[gi*32+:32]) | ~P2_MASK[gi*32+:32]);
+      assign differ[gi] = (p2_true[gi*32+:32] & P2_MASK[gi*32+:32]) !=
+                          (~p2_inv[gi*32+:32] & P2_MASK[gi*32+:32]);
     end
   endgenerate
 
