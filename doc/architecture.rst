@@ -2902,7 +2902,8 @@ other cycle. The first-fault source and information word hold until the next
 capture and load through a clock gate (``ksl_clock_gate``) that is also open
 in reset. The alarm's sticky bit is read through a second 128-way
 selection on the same source number, which replaces the selection of a
-separate enable bit.
+separate enable bit. Both selections are AND-OR trees over one decode of the
+source number, the decode that also sets the sticky bit.
 
 Both units carry bound SystemVerilog checkers (``ksl_fault_collector_sva``
 and ``ksl_config_sva``). They check the APB4 phases and that PSLVERR appears

@@ -141,17 +141,29 @@ module ksl_fault_collector (
   // bit, but only one that finds the bit clear acts, and only when enabled.
   wire alarm_take = alarm_valid_i & alarm_ack_reg;
   wire alarm_hit = alarm_take & ((alarm_kind_i == KIND_ALARM) | (alarm_kind_i == KIND_LEVEL));
-  wire [REACT_W-1:0] alarm_react = ext_react[alarm_src_i];
-  wire alarm_sticky = sticky_ext_reg[alarm_src_i];
-  wire alarm_act = alarm_hit & ~alarm_sticky & (alarm_react != `KSL_REACT_DISABLED);
-
-  wire [ALARM_N-1:0] ext_fire;
+  // One decode of the source number serves the sticky bits and both
+  // selections below.
+  wire [ALARM_N-1:0] alarm_select;
 
   generate
     for (gi = 0; gi < ALARM_N; gi = gi + 1) begin : g_ext_fire
-      assign ext_fire[gi] = alarm_hit & (alarm_src_i == gi);
+      assign alarm_select[gi] = (alarm_src_i == gi);
     end
   endgenerate
+
+  reg [REACT_W-1:0] alarm_react;
+
+  integer source;
+  always @(*) begin
+    alarm_react = {REACT_W{1'b0}};
+    for (source = 0; source < ALARM_N; source = source + 1) begin
+      alarm_react = alarm_react | ({REACT_W{alarm_select[source]}} & ext_react[source]);
+    end
+  end
+
+  wire [ALARM_N-1:0] ext_fire = {ALARM_N{alarm_hit}} & alarm_select;
+  wire alarm_sticky = |(sticky_ext_reg & alarm_select);
+  wire alarm_act = alarm_hit & ~alarm_sticky & (alarm_react != `KSL_REACT_DISABLED);
 
   always @(posedge clk) begin
     if (!rst_n) begin
