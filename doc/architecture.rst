@@ -2887,7 +2887,9 @@ select serves the write enables, the read path and the injection, and
 during an INJ_CFG, in the cycle after the access, which is never an access
 phase, it selects the target register. The command data register loads
 PWDATA in every cycle without a reset or an enable, because it is read only
-with the pulses of the cycle after the write.
+with the pulses of the cycle after the write. INJ_CFG takes its register
+index and bit number from it, and the index of the integrity source loads in
+every cycle, because it is read only with its pulse and is 0 otherwise.
 
 The collector picks the lowest internal source with a two's-complement
 isolate of the lowest set bit, so no loop searches the sources, and it

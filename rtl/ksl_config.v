@@ -365,12 +365,14 @@ module ksl_config #(
   // which is never an access phase. The register select and the read path
   // serve the target register in that cycle, and its inverted copy is
   // reloaded from the true copy with the chosen bit flipped. The true copy
-  // keeps its clock gate closed.
+  // keeps its clock gate closed. The register index and bit number are read
+  // from the command data of the INJ_CFG write.
   reg                  inject_reg;
-  reg  [ P2_IDX_W-1:0] inject_index_reg;
-  reg  [INJ_BIT_W-1:0] inject_bit_reg;
+  reg  [         31:0] command_data_reg;
 
-  wire [ P2_IDX_W-1:0] select_index = inject_reg ? inject_index_reg : paddr_p2_reg[P2_IDX_W-1:0];
+  wire [ P2_IDX_W-1:0] inject_index = command_data_reg[INJ_IDX_W-1:0];
+  wire [INJ_BIT_W-1:0] inject_bit = command_data_reg[INJ_CFG_BIT+:INJ_BIT_W];
+  wire [ P2_IDX_W-1:0] select_index = inject_reg ? inject_index : paddr_p2_reg[P2_IDX_W-1:0];
   wire [     P2_N-1:0] select;
   wire [  P2_N*32-1:0] p2_true;
   wire [  P2_N*32-1:0] p2_inv;
@@ -400,7 +402,7 @@ module ksl_config #(
 
   assign p2_read = p2_pick;
 
-  assign bank_wdata = inject_reg ? p2_read ^ (32'd1 << inject_bit_reg) : write_data;
+  assign bank_wdata = inject_reg ? p2_read ^ (32'd1 << inject_bit) : write_data;
 
   ksl_config_regs #(
       .MASK (P2_MASK),
@@ -417,15 +419,9 @@ module ksl_config #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      inject_reg       <= 1'b0;
-      inject_index_reg <= {P2_IDX_W{1'b0}};
-      inject_bit_reg   <= {INJ_BIT_W{1'b0}};
+      inject_reg <= 1'b0;
     end else begin
       inject_reg <= write_ok & hit_inj_cfg & write_data[INJ_GO];
-      if (write_ok & hit_inj_cfg) begin
-        inject_index_reg <= write_data[INJ_IDX_W-1:0];
-        inject_bit_reg   <= write_data[INJ_CFG_BIT+:INJ_BIT_W];
-      end
     end
   end
 
@@ -468,16 +464,18 @@ module ksl_config #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      differ_reg      <= {P2_N{1'b0}};
-      integ_reg       <= 1'b0;
-      integ_index_reg <= {P2_IDX_W{1'b0}};
+      differ_reg <= {P2_N{1'b0}};
+      integ_reg  <= 1'b0;
     end else begin
       differ_reg <= differ;
       integ_reg  <= |differ_new;
-      if (|differ_new) begin
-        integ_index_reg <= differ_index;
-      end
     end
+  end
+
+  // The index is read only with the pulse, and it is 0 when no word starts
+  // to differ, so it loads in every cycle without a reset.
+  always @(posedge clk) begin
+    integ_index_reg <= differ_index;
   end
 
   assign src_cfg_integ_o      = integ_reg;
@@ -567,7 +565,6 @@ module ksl_config #(
   reg                  inj_alarm_reg;
   reg                  w1c_int_reg;
   reg  [EXT_WORDS-1:0] w1c_ext_reg;
-  reg  [         31:0] command_data_reg;
 
   wire                 wdg_key_ok = (write_data == `KSL_WDG_KEY);
 
