@@ -2885,10 +2885,12 @@ the bits that are not stored as constants even when the hierarchy is kept.
 The banks are reset because they are control state. One decoded register
 select serves the write enables, the read path and the injection, and
 during an INJ_CFG, in the cycle after the access, which is never an access
-phase, it selects the target register. The command data register loads
+phase, it selects the target register, whose index the access phase of the
+INJ_CFG write loads into the registered P2 index in place of the decoded
+PADDR. The command data register loads
 PWDATA in every cycle without a reset or an enable, because it is read only
-with the pulses of the cycle after the write. INJ_CFG takes its register
-index and bit number from it, and the index of the integrity source loads in
+with the pulses of the cycle after the write. INJ_CFG takes its bit number
+from it, and the index of the integrity source loads in
 every cycle, because it is read only with its pulse and is 0 otherwise.
 
 The collector picks the lowest internal source with a two's-complement

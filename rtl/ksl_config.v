@@ -287,7 +287,6 @@ module ksl_config #(
     end
     addr_reg         <= s_apb_paddr;
     write_reg        <= s_apb_pwrite;
-    paddr_p2_reg     <= p2_index_of(s_apb_paddr);
     status_index_reg <= status_index_of(s_apb_paddr);
   end
 
@@ -365,14 +364,14 @@ module ksl_config #(
   // which is never an access phase. The register select and the read path
   // serve the target register in that cycle, and its inverted copy is
   // reloaded from the true copy with the chosen bit flipped. The true copy
-  // keeps its clock gate closed. The register index and bit number are read
-  // from the command data of the INJ_CFG write.
+  // keeps its clock gate closed. The bit number is read from the command
+  // data of the INJ_CFG write.
   reg                  inject_reg;
   reg  [         31:0] command_data_reg;
 
-  wire [ P2_IDX_W-1:0] inject_index = command_data_reg[INJ_IDX_W-1:0];
+  wire                 inject_next = write_ok & hit_inj_cfg & write_data[INJ_GO];
   wire [INJ_BIT_W-1:0] inject_bit = command_data_reg[INJ_CFG_BIT+:INJ_BIT_W];
-  wire [ P2_IDX_W-1:0] select_index = inject_reg ? inject_index : paddr_p2_reg[P2_IDX_W-1:0];
+  wire [ P2_IDX_W-1:0] select_index = paddr_p2_reg[P2_IDX_W-1:0];
   wire [     P2_N-1:0] select;
   wire [  P2_N*32-1:0] p2_true;
   wire [  P2_N*32-1:0] p2_inv;
@@ -421,7 +420,18 @@ module ksl_config #(
     if (!rst_n) begin
       inject_reg <= 1'b0;
     end else begin
-      inject_reg <= write_ok & hit_inj_cfg & write_data[INJ_GO];
+      inject_reg <= inject_next;
+    end
+  end
+
+  // The access phase of an INJ_CFG write loads the target register into the
+  // index register, so the injection cycle selects it through the same
+  // register as a read and no multiplexer sits on the PRDATA path.
+  always @(posedge clk) begin
+    if (inject_next) begin
+      paddr_p2_reg <= {1'b0, write_data[INJ_IDX_W-1:0]};
+    end else begin
+      paddr_p2_reg <= p2_index_of(s_apb_paddr);
     end
   end
 

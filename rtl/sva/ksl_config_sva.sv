@@ -19,7 +19,7 @@ module ksl_config_sva (
     input logic [    `KSL_INFO_W-1:0] src_cfg_integ_info_o,
     input logic                       unlocked_reg,
     input logic                       inject_reg,
-    input logic [  `KSL_P2_IDX_W-1:0] inject_index,
+    input logic [    `KSL_P2_IDX_W:0] paddr_p2_reg,
     input logic [   `KSL_P2_N*32-1:0] p2_true,
     input logic [   `KSL_P2_N*32-1:0] p2_inv,
     input logic                       hit_p2,
@@ -140,7 +140,7 @@ module ksl_config_sva (
 
   // An injection past the last index selects no register
   a_inject_index_range :
-  assert property (inject_reg && inject_index >= `KSL_P2_IDX_W'(P2_N) |=> $stable(
+  assert property (inject_reg && paddr_p2_reg[`KSL_P2_IDX_W-1:0] >= `KSL_P2_IDX_W'(P2_N) |=> $stable(
       p2_inv
   ) && $stable(
       p2_true
