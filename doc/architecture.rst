@@ -3146,6 +3146,52 @@ change.
   opposite-polarity storage that the plan requires.
 
 
+Results
+-------
+
+The levers were applied one at a time, and each step was measured by
+``make synth`` on the dual build, as listed in the table below. The per-unit
+counts come from the same runs. The flat count moves by up to about 200
+cells between runs whose RTL differs in one unit only, because ABC maps the
+flattened netlist as one piece, and the per-unit counts of units whose RTL
+did not change move by up to about 100 cells. A single step smaller than
+that is not resolved.
+
+===========================================  ======  =====  =====  ======  =========
+Step                                         Flat    Slack  I/O    Config  Collector
+                                                     (ns)   log
+===========================================  ======  =====  =====  ======  =========
+Before the changes                           31,066  1.31   1,554  5,831   2,288
+Command data register without reset or       30,885  1.70   1,564  5,933   2,288
+enable
+I/O log depth 7                              30,905  1.93   1,666  5,933   2,288
+Read index decoded in the setup phase        30,977  1.24   1,661  6,020   2,288
+Copies compared as masked words, P2 read     30,769  1.53   1,666  5,786   2,288
+through the one-hot select
+One decode of the alarm source in the        30,535  1.67   1,657  5,786   2,375
+collector
+Injection bit from the command data,         30,711  1.68   1,688  5,691   2,356
+integrity index without reset or enable
+INJ_CFG target loaded into the P2 index      30,519  1.89   1,688  5,784   2,375
+===========================================  ======  =====  =====  ======  =========
+
+The dual build ends at 30,519 cells, 547 below the start, with a setup slack
+of 1.89 ns and no input-to-output path. The units whose RTL was not changed
+end at 2,617 (compare), 1,222 (fan-out), 965 (rollback sequencer), 638
+(self-test) and 4,449 (alarm network) cells. The triple build went from
+34,510 to 33,961 cells, with a slack of 1.19 ns against 1.46 ns before
+(``make synth TOP=ksl_triple_top``).
+
+The log depth of 7 takes out 83 flops, but the index logic of a depth below
+a power of two costs about as many cells, so the step shows no saving
+within the variation. The masked-word compare and the one-hot read of the P2
+registers give the largest step of these units.
+
+The worst path to ``s_apb_prdata`` has 4.36 ns of slack before the changes,
+5.25 ns with the read index registered and 5.75 ns once the injection
+multiplexer is off the path, in the timing check of ``make synth``, which
+has no wire load.
+
 Formal Proofs
 =============
 
