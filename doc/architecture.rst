@@ -3253,9 +3253,9 @@ File              Task   Sizes    Solver     Depth  Time
 ksl_gate_release  prove  Reduced  yices      10     17 s
 ksl_gate_release  full   Full     bitwuzla   10     98 s
 ksl_gate_release  cover  Reduced  yices      16     6 s
-ksl_log_once      prove  Reduced  yices      8      3 s
-ksl_log_once      full   Full     bitwuzla   8      63 s
-ksl_log_once      cover  Reduced  yices      16     1 s
+ksl_log_once      prove  Reduced  yices      8      6 s
+ksl_log_once      full   Full     bitwuzla   8      28 s
+ksl_log_once      cover  Reduced  yices      16     2 s
 ================  =====  =======  =========  =====  ======
 
 The full-size tasks take most of the time and are the ones closest to the
