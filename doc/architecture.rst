@@ -913,7 +913,7 @@ I/O log
 Recording
 ---------
 
-The log is a FIFO of ``KSL_LOG_DEPTH`` (8) entries in sequence-number order.
+The log is a FIFO of ``KSL_LOG_DEPTH`` (7) entries in sequence-number order.
 The gate raises ``push_i`` for a write or device read that is ready to leave
 for the system with a sequence number that has not committed, and the entry is
 written, and the access released, in a cycle in which ``ready_o`` is also high.
@@ -922,7 +922,7 @@ written, and the access released, in a cycle in which ``ready_o`` is also high.
 the first cycle in which ``rst_n`` is high again. The response cycle is
 excluded because the request and the response share one data input of the
 entries. The entry index is ``push_idx_o`` in the same cycle. Indices run from 0
-to 7. A logged
+to 6. A logged
 read's response is written by index from ``resp_valid_i``, also while the gate
 is frozen, and marks the entry as arrived.
 
@@ -957,61 +957,97 @@ arrived, and a write never reads it.
 Depth
 -----
 
-An entry is counted from the cycle after its push to the cycle in which
-``commit_mem_count_i`` passes its sequence number. The latencies that the
-count rests on are given below, for a data request accepted, or a record
-retired, by core 0 in cycle *t*.
+An entry takes a place in the log from its push to the cycle in which
+``commit_mem_count_i`` passes its sequence number, one cycle after its record
+is sealed. In that cycle a push can take its place, so the depth must cover
+every entry that is pushed by cycle *c* and sealed in *c* or later. The
+latencies that the count rests on are given below, for a data request
+accepted, or a record retired, by core 0 in cycle *t*.
 
 =========================================  =================  =======================
 Event                                      Cycle              Source
 =========================================  =================  =======================
 Earliest push of a write or device read    *t+4*              Compare result
                                                               registered in *t+4*
-Entry first counted                        *t+5*
 Record seen by the shadow state            *t+3*              Data Path Timing
 Record sealed, at the earliest             Arrival of the     Seal point
                                            next record
+Trap entry sealed, at the earliest         Two cycles after   Seal point
+                                           it reaches the
+                                           seal point
 Count passes the sequence number           Seal plus 1        Registered count
-Entry leaves the log                       Same cycle         Head compared with
-                                                              the count
 =========================================  =================  =======================
 
-An entry is therefore in the log in cycle *c* only if its request was
-accepted by cycle *c-5* and, when no seal is delayed, the record after its
-own retires in cycle *c-4* or later. The entries that can meet both
-conditions are counted in the table below. The first two terms are disjoint,
-because the first counts records retired after cycle *c-5* and the second a
-record retired by then.
+A write is pushed only as the next memory instruction to commit, and a device
+read only after every older write has its response, so at most one write is
+in the log and no logged access waits behind an unpushed one. The entries in
+the log in cycle *c* fall into the two disjoint groups below.
 
-==============================================  =======
-Term                                            Entries
-==============================================  =======
-Requests accepted by cycle *c-5* whose records  4
-retire after it, limited by the core contract
-to four accepted and not retired
-The last record retired by cycle *c-5*, which   1
-waits for the record after it to be confirmed
-A trap entry that waits one cycle at the seal   1
-point for its vector, which keeps one more
-record waiting
-Sum                                             6
-==============================================  =======
+* Group A holds the device reads accepted by cycle *c-4* whose records retire
+  after cycle *c-3*, so that the shadow state has not seen them in *c*. The
+  core contract allows four data requests accepted and not retired at the end
+  of a cycle, so A is at most 4.
+* Group B holds the logged accesses whose records have reached the seal point
+  by *c* and are not sealed before *c*.
 
-``KSL_LOG_DEPTH`` is 8, two entries above the sum. One entry covers the
-contract's limit read before the retires of a cycle, which lets a record
-retired in cycle *c-4* join the first term. The other covers a second trap
-entry retired back to back with logged accesses. Each further trap entry in
-such a run, with no cycle free of retires, adds one entry. A record waits for
-the seal only for its next pc, a store's acceptance and a trap entry's
-vector, never for the shadow state's SRAM port, so a stalled port does not
-hold log entries. A store's acceptance adds no term, because
-the contract places its retire after both of its handshakes.
+The seal point takes one record per cycle while records keep arriving, so
+without a trap entry only the record that waits for its successor and a
+record that arrives in *c* are open, and B is at most 2. Each trap entry
+sealed since the seal point last waited for a record delays it by one cycle,
+so with *j* such trap entries the seal point reaches a record at most *j+1*
+cycles after the record arrives, and B is at most *j+2*. The lag ends when
+the seal point catches up, and until then the record queue stays at or above
+its watermark. The throttle therefore lets at most 9 records arrive in one
+such period (Queue depths), the trap entries and the open records included,
+so B is at most min(*j+2*, *9-j*), which is 5 for *j* of 3 or 4.
+
+A and B are not independent. The data port takes at most one request every
+second cycle, so the device reads of group A were accepted in the cycles
+*c-4*, *c-6* and so on, and at the end of the cycle in which the oldest of
+them was accepted the contract's limit of four was already held by it and the
+older accesses of group B. An access of group B that retired that early
+arrived at the seal point at least six cycles before *c* and is still open,
+which takes more trap entries than the 9 records of the period leave room
+for. The cases are counted in the table below.
+
+=====  =====  ==========================================================
+B      A      Limit on A
+=====  =====  ==========================================================
+5      2      A third read would have been accepted by *c-8*, so two
+              accesses of B retired by *c-8* and the oldest by *c-9*. It
+              arrived by *c-6* and is open in *c*, which needs at least 5
+              trap entries ahead of it, and 5 + 5 exceeds 9 records.
+4      3      A fourth read would have been accepted by *c-10*, so one
+              access of B retired by *c-10*. It arrived by *c-7* and is
+              open in *c*, which needs at least 6 trap entries, and 6 + 4
+              exceeds 9 records.
+3      4      The contract's limit.
+=====  =====  ==========================================================
+
+The bound is therefore 7 entries, and ``KSL_LOG_DEPTH`` is 7, with no spare
+entry. Each row is reached by a conforming core. For the first, four trap
+entries retire back to back in cycles *r* to *r+3* (an NMI that ends a loop
+of environment calls at ``mtvec`` gives such a run), five device reads, four
+of them accepted before *r* and the fifth in *r+4*, retire in *r+4* to *r+8*,
+and two younger device reads are accepted in *r+6* and *r+8*. In cycle *r+12* the first of the five
+is sealed and all seven are in the log. Such a core issues data requests of
+the handler before the trap entries ahead of them retire, which the contract
+allows.
+
+A replayed store waits at the seal point until the log has taken its
+re-executed write, which holds the records behind it as a trap entry does.
+The gate takes those writes in order and releases no younger device read
+before them, so the accesses held open by that wait are not yet in the log
+and add no entry. A store that waits for acceptance adds no entry, because
+the contract places its retire after both of its handshakes. The bound rests
+on the record queue's bound of 9 records, and it must be counted again when
+that bound changes.
 
 The unit bench fills the log to the depth and pushes one entry past it
-(``log_fifo``). The testbench stand-ins retire a device load
-only after its answer, so the top-level tests reach an occupancy of 5
-(``make test``, ``top_model_log_full`` and
-``top_outstanding_rollback_time``).
+(``log_fifo``). The testbench stand-ins issue no data request past a trap
+entry and the test programs have no run of four trap entries, so the
+top-level tests do not reach the depth (``top_model_log_full``, listed in
+the known failures).
 
 The bound holds when the cores keep the core contract. The checker asserts it (``a_depth_bound``): a push request
 never meets a full log unless the head leaves in the same cycle. A core
@@ -2788,8 +2824,11 @@ APB access
 
 The unit inserts no wait states. PADDR and PWRITE are registered in every
 cycle, and the setup phase is marked by a registered flag, so the decode, the
-read multiplexer and PSLVERR of the access phase work from the registered
-address and no APB output depends on an APB input of the same cycle. PREADY
+read multiplexer and PSLVERR of the access phase work from registers and no
+APB output depends on an APB input of the same cycle. The P2 index and the
+status register of the read multiplexer are decoded from PADDR in the setup
+phase and registered with it, so the path to PRDATA holds only the
+multiplexer. PREADY
 is a register that is low in reset and rises one cycle after ``rst_n``, so an
 access whose access phase falls in that cycle waits one cycle. Every register is written whole, and PSTRB and PPROT
 are not checked. An access to an address whose bits [1:0] are not 0 is
@@ -2879,6 +2918,10 @@ a write in access cycle *t*:
 * INJ_ALARM pulses ``inj_alarm_valid_o`` in *t+1* with the leaf number on
   ``inj_alarm_leaf_o``. The alarm network raises a real alarm at that leaf.
 
+The field index, shadow word, flip mask, leaf number and W1C masks are valid
+only in the pulse cycle *t+1*, and the receiving units take them in that
+cycle.
+
 Commands
 --------
 
@@ -2912,7 +2955,13 @@ the bits that are not stored as constants even when the hierarchy is kept.
 The banks are reset because they are control state. One decoded register
 select serves the write enables, the read path and the injection, and
 during an INJ_CFG, in the cycle after the access, which is never an access
-phase, it selects the target register.
+phase, it selects the target register, whose index the access phase of the
+INJ_CFG write loads into the registered P2 index in place of the decoded
+PADDR. The command data register loads
+PWDATA in every cycle without a reset or an enable, because it is read only
+with the pulses of the cycle after the write. INJ_CFG takes its bit number
+from it, and the index of the integrity source loads in
+every cycle, because it is read only with its pulse and is 0 otherwise.
 
 The collector picks the lowest internal source with a two's-complement
 isolate of the lowest set bit, so no loop searches the sources, and it
@@ -2927,7 +2976,8 @@ other cycle. The first-fault source and information word hold until the next
 capture and load through a clock gate (``ksl_clock_gate``) that is also open
 in reset. The alarm's sticky bit is read through a second 128-way
 selection on the same source number, which replaces the selection of a
-separate enable bit.
+separate enable bit. Both selections are AND-OR trees over one decode of the
+source number, the decode that also sets the sticky bit.
 
 Both units carry bound SystemVerilog checkers (``ksl_fault_collector_sva``
 and ``ksl_config_sva``). They check the APB4 phases and that PSLVERR appears
@@ -3008,6 +3058,210 @@ A restart orphans a running restore stream, and the next stream starts only
 when that one has ended, which adds up to the length of one stream (about 45
 cycles) to a restarted rollback.
 
+Area
+====
+
+Cells by unit
+-------------
+
+The area target is counted by ``make synth`` on the flat netlist of the dual
+build. The same run keeps the hierarchy in a first pass and writes that
+netlist, and ``make synth-units`` sorts each unit's cells from it. Flops are
+counted by register bank. Every other cell is placed in a group by the
+registers and outputs that its fan-out cone reaches, and ``buf_1`` cells
+inserted by ABC are counted apart. The unit totals are upper bounds, because
+constants tied at the top do not cross a unit boundary in that pass, so the
+units add up to about 280 cells more than the flat total.
+
+The tables below give the units of the configuration, I/O log and smaller
+units as measured on the design before the area changes of this section, when
+``make synth`` gave 31,066 cells for the dual build. Each is introduced by its
+total.
+
+The I/O log (1,554 cells) is dominated by its eight entries and the replay
+read path.
+
+==================================================  ======
+Group                                               Cells
+==================================================  ======
+Entry flops, 8 entries of 82 bits                   656
+Other flops (departure word, pointers, flags)       47
+Replay read multiplexer and field compare           479
+Pointers, count and commit compare                  244
+Entry load enables and clock gates                  64
+Buffers and other                                   64
+==================================================  ======
+
+The configuration unit (5,831 cells) spends most of its logic on the two
+copies of the P2 registers, their compare and the read path.
+
+==================================================  ======
+Group                                               Cells
+==================================================  ======
+P2 bank flops, 807 bits in each copy                1,614
+Other flops (word differences, command data,        120
+address, injection)
+Integrity compare and lowest-word encoder           1,709
+Read multiplexer to PRDATA                          934
+Command decode and outputs (W1C masks, ECC flip     451
+decoder, pulses)
+Reset values on the bank inputs                     418
+Bank write data and enables                         252
+Clock gates                                         74
+Buffers and other                                   259
+==================================================  ======
+
+The compare unit (2,593 cells) holds two realignment stages and the
+registered retire record.
+
+==================================================  ======
+Group                                               Cells
+==================================================  ======
+Realignment flops, two stages of 366 bits           732
+Retire record and field result flops                201
+Other flops (codes, event count)                    45
+Field comparators and reductions                    998
+Inverters of the second stage                       366
+Event encoder and counters                          226
+Buffers, clock gates and other                      25
+==================================================  ======
+
+The fault collector (2,288 cells) is mostly reaction logic over the 148
+sources.
+
+==================================================  ======
+Group                                               Cells
+==================================================  ======
+Flops (sticky bits 149, watchdog 32, first fault    240
+40, other 19)
+Reaction decode and outputs, with the 128-way       1,296
+code and sticky selection of an alarm
+Watchdog counter and comparator                     257
+First-fault capture multiplexer                     231
+Sticky bits and W1C                                 150
+Buffers, clock gate and other                       114
+==================================================  ======
+
+The input fan-out (1,222 cells) is two delay stages and the interrupt
+register.
+
+==================================================  ======
+Group                                               Cells
+==================================================  ======
+Delay stage flops, two stages of 269 bits           538
+Interrupt line flops                                64
+NMI flops                                           2
+Stage inverters, interrupt masks and idle values    603
+Buffers and other                                   15
+==================================================  ======
+
+The rollback sequencer (910 cells) is mostly counters.
+
+==================================================  ======
+Group                                               Cells
+==================================================  ======
+Flops (window counters 64, restore item 44,         195
+statistics 32, timers 32, state and control 23)
+Window counters and escalation                      383
+Timers and counters                                 277
+Buffers and other                                   55
+==================================================  ======
+
+The self-test (621 cells) is mostly its timers and sequencing.
+
+==================================================  ======
+Group                                               Cells
+==================================================  ======
+Flops                                               78
+Timers                                              204
+ECC flip decoder                                    113
+Sequencing and checks                               208
+Buffers                                             18
+==================================================  ======
+
+The alarm network (4,447 cells) is at its guide.
+
+==================================================  ======
+Group                                               Cells
+==================================================  ======
+Flops (synchronizers 256, leaf state 256, routers   937
+and tree 425)
+Router arbiters and links                           1,595
+Leaf edge and pending logic                         512
+Injection and loopback selection into the leaves    703
+and routers
+Heartbeat, level reports and dead links             358
+Buffers and other                                   342
+==================================================  ======
+
+Where the cells can come from
+-----------------------------
+
+The dual build must lose about 1,400 cells. The commit gate and the shadow
+state are expected to give about 1,000 of them, so the units above must give
+the rest, about 400. The study shows the following levers, before any RTL
+change.
+
+* The I/O log costs about 140 cells per entry (82 flops and its share of the
+  read multiplexer and compare), so a depth equal to the derived bound is
+  the largest single lever of these units.
+* The command data register of the configuration unit carries a reset and a
+  load enable, although every consumer reads it only with the pulse of the
+  cycle after the write. About 60 to 90 cells.
+* The configuration compare, the read multiplexer and the collector's
+  reaction decode are required every cycle and are close to one or two cells
+  per bit, so they give little without dropping a feature.
+* The compare unit, the fan-out and the alarm network have no payload flop
+  with a reset or an enable, and their inverters come from the
+  opposite-polarity storage that the plan requires.
+
+
+Results
+-------
+
+The levers were applied one at a time, and each step was measured by
+``make synth`` on the dual build, as listed in the table below. The per-unit
+counts come from the same runs. The flat count moves by up to about 200
+cells between runs whose RTL differs in one unit only, because ABC maps the
+flattened netlist as one piece, and the per-unit counts of units whose RTL
+did not change move by up to about 100 cells. A single step smaller than
+that is not resolved.
+
+===========================================  ======  =====  =====  ======  =========
+Step                                         Flat    Slack  I/O    Config  Collector
+                                                     (ns)   log
+===========================================  ======  =====  =====  ======  =========
+Before the changes                           31,066  1.31   1,554  5,831   2,288
+Command data register without reset or       30,885  1.70   1,564  5,933   2,288
+enable
+I/O log depth 7                              30,905  1.93   1,666  5,933   2,288
+Read index decoded in the setup phase        30,977  1.24   1,661  6,020   2,288
+Copies compared as masked words, P2 read     30,769  1.53   1,666  5,786   2,288
+through the one-hot select
+One decode of the alarm source in the        30,535  1.67   1,657  5,786   2,375
+collector
+Injection bit from the command data,         30,711  1.68   1,688  5,691   2,356
+integrity index without reset or enable
+INJ_CFG target loaded into the P2 index      30,519  1.89   1,688  5,784   2,375
+===========================================  ======  =====  =====  ======  =========
+
+The dual build ends at 30,519 cells, 547 below the start, with a setup slack
+of 1.89 ns and no input-to-output path. The units whose RTL was not changed
+end at 2,617 (compare), 1,222 (fan-out), 965 (rollback sequencer), 638
+(self-test) and 4,449 (alarm network) cells. The triple build went from
+34,510 to 33,961 cells, with a slack of 1.19 ns against 1.46 ns before
+(``make synth TOP=ksl_triple_top``).
+
+The log depth of 7 takes out 83 flops, but the index logic of a depth below
+a power of two costs about as many cells, so the step shows no saving
+within the variation. The masked-word compare and the one-hot read of the P2
+registers give the largest step of these units.
+
+The worst path to ``s_apb_prdata`` has 4.36 ns of slack before the changes,
+5.25 ns with the read index registered and 5.75 ns once the injection
+multiplexer is off the path, in the timing check of ``make synth``, which
+has no wire load.
+
 Formal Proofs
 =============
 
@@ -3069,9 +3323,9 @@ File              Task   Sizes    Solver     Depth  Time
 ksl_gate_release  prove  Reduced  yices      10     17 s
 ksl_gate_release  full   Full     bitwuzla   10     98 s
 ksl_gate_release  cover  Reduced  yices      16     6 s
-ksl_log_once      prove  Reduced  yices      8      3 s
-ksl_log_once      full   Full     bitwuzla   8      63 s
-ksl_log_once      cover  Reduced  yices      16     1 s
+ksl_log_once      prove  Reduced  yices      8      6 s
+ksl_log_once      full   Full     bitwuzla   8      28 s
+ksl_log_once      cover  Reduced  yices      16     2 s
 ================  =====  =======  =========  =====  ======
 
 The full-size tasks take most of the time and are the ones closest to the

@@ -440,7 +440,7 @@ The shadow state counts committed memory instructions, which are committed
 loads and stores and load-access-fault trap records of loads that Kaslo-DCLS
 answered with an error. The I/O log records every write and device read
 released before its instruction commits, with its response data. An entry
-is freed when its instruction commits. The log holds eight entries, which
+is freed when its instruction commits. The log holds seven entries, which
 cores keeping the core contract never exceed, and a release waits while it is
 full.
 
@@ -1182,10 +1182,10 @@ of an unmapped address returns 0 with PSLVERR. An address whose bits 1 and 0
 are not zero is unmapped. PREADY is low in reset and in the cycle in
 which ``rst_n`` is first sampled high, and high otherwise.
 
-Every access must have its setup phase, as APB4 requires. The address and
-direction are registered in the setup phase, and PRDATA and PSLVERR of the
-access phase come from that register, so an access completes in its first
-access-phase cycle. A status register is read as it stands in the access
+Every access must have its setup phase, as APB4 requires. The address, the
+register decoded from it and the direction are registered in the setup
+phase, and PRDATA and PSLVERR of the access phase come from these registers,
+so an access completes in its first access-phase cycle. A status register is read as it stands in the access
 phase.
 
 Writing ``0x4B53_4C55`` and then ``0xB4AC_B3AA`` to KEY, in two consecutive
