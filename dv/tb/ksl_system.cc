@@ -75,6 +75,13 @@ bool SystemModel::address_error(uint32_t address) const {
   return false;
 }
 
+bool SystemModel::beat_held(const ReadTxn& txn) const {
+  uint32_t address = beat_address(txn, txn.beat);
+  for (const auto& range : held_fetches)
+    if (range.contains(address)) return true;
+  return false;
+}
+
 uint32_t SystemModel::read_word(uint32_t address) {
   uint32_t offset = (address & ~3u) - ksl::RAM_BASE;
   if (offset + 3 >= ram.size()) return 0;
@@ -146,12 +153,14 @@ void SystemModel::drive_read(ReadPort& port, ReadResponse& response, uint64_t cy
       bool oldest_of_id = true;
       for (size_t older = 0; older < index; older++)
         if (port.pending[older].id == txn.id) oldest_of_id = false;
-      if (oldest_of_id && txn.due <= cycle) eligible.push_back(static_cast<int>(index));
+      bool held = instruction && beat_held(txn);
+      if (oldest_of_id && txn.due <= cycle && !held) eligible.push_back(static_cast<int>(index));
       if (!config_.reorder) break;
     }
     if (eligible.empty()) return;
     port.current = eligible[random() % eligible.size()];
   }
+  if (instruction && beat_held(port.pending[port.current])) return;
   if (!chance(config_.valid_percent)) return;
   ReadTxn& txn = port.pending[port.current];
   uint32_t address = beat_address(txn, txn.beat);
@@ -239,6 +248,10 @@ void SystemModel::clock(const SystemInputs& in, uint64_t cycle) {
       errors.push_back(text);
     }
     accept_read(instr_, in.instr_ar, true, cycle);
+    if (config_.fetch_accept_run && ++fetch_run_ >= config_.fetch_accept_run) {
+      fetch_run_ = 0;
+      refuse_left_ = config_.fetch_refuse;
+    }
   }
   if (in.data_ar.valid && out_.data_arready && (in.data_ar.len != 0 || in.data_ar.size > 2)) {
     char text[128];
@@ -318,6 +331,10 @@ void SystemModel::clock(const SystemInputs& in, uint64_t cycle) {
     }
   }
   out_.instr_arready = chance(config_.ready_percent) && instr_.pending.size() < 8;
+  if (config_.fetch_accept_run) {
+    out_.instr_arready = refuse_left_ == 0 && instr_.pending.size() < 8;
+    if (refuse_left_ > 0) refuse_left_--;
+  }
   out_.data_arready = chance(config_.ready_percent) && data_.pending.size() < 8;
   out_.awready = chance(config_.ready_percent) && aw_queue_.size() < 4;
   out_.wready = chance(config_.ready_percent) && w_queue_.size() < 4;

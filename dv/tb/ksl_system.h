@@ -35,6 +35,10 @@ struct SystemConfig {
   int valid_percent = 85;             // RVALID and BVALID once a response is due
   bool reorder = true;                // responses of different IDs out of order
   std::vector<AddressRange> error_ranges;   // SLVERR, besides the device error range
+  // Instruction ARREADY high until this many fetches are taken, then low for fetch_refuse cycles, in turn
+  // (0: ready_percent alone)
+  int fetch_accept_run = 0;
+  int fetch_refuse = 0;
 };
 
 // ----------------------------------------------------------------------------
@@ -116,6 +120,8 @@ class SystemModel {
   std::vector<SystemAccess> data_log;       // m_data handshakes
   std::vector<std::string> errors;
   std::vector<DeviceAccess> fetch_outside;  // fetches that left normal memory
+  // Instruction-read beats at these addresses are not driven while listed, as a memory may keep them
+  std::vector<AddressRange> held_fetches;
   uint64_t tohost_cycle = 0;
   uint32_t tohost_address = 0;
   int outstanding() const;
@@ -159,6 +165,7 @@ class SystemModel {
   bool chance(int percent) { return static_cast<int>(random() % 100) < percent; }
   int latency(uint32_t address, bool write);
   bool address_error(uint32_t address) const;
+  bool beat_held(const ReadTxn& txn) const;
   uint32_t read_word(uint32_t address);
   void accept_read(ReadPort& port, const ReadRequest& request, bool instruction, uint64_t cycle);
   void drive_read(ReadPort& port, ReadResponse& response, uint64_t cycle, bool instruction);
@@ -176,6 +183,8 @@ class SystemModel {
   std::deque<WriteTxn> writes_;     // W complete, waiting for B
   std::deque<std::pair<uint32_t, uint8_t>> w_queue_;
   int b_current_ = -1;
+  int fetch_run_ = 0;        // fetches taken in the current accepting run
+  int refuse_left_ = 0;      // cycles of refusal left
 };
 
 // Device traffic, the order of system writes and the final memory image,

@@ -830,14 +830,23 @@ void top_model_replay_store(const std::string& dir, TestResult& result) {
     scenario.config.system.latency_rules = {slow_range(DEVICE_RANGE.low, DEVICE_RANGE.high, 4, 24)};
     scenario.config.core.store_retire = CoreConfig::STORE_EARLY;
     scenario.config.core.split_write_percent = 100;
+    scenario.config.core.fetch_shape = CoreConfig::FETCH_SINGLE;
     scenario.rollbacks = 1;
     auto shown = std::make_shared<int>(0);
     auto released = std::make_shared<uint64_t>(0);
     scenario.prepare = [shown, released](KslHarness& harness) {
       // The record after the store differs, so the released store stays uncommitted and is logged
-      harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_PC, 2, symbol(harness, "replay_store_next")));
+      uint32_t next = symbol(harness, "replay_store_next");
+      harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_PC, 2, next));
+
+      // Memory keeps the word that ends the next instruction, which the store does not share, until the
+      // store has been released. The store's release waits for older writes, so the mismatch could otherwise
+      // come first.
+      uint32_t word = (next + 3) & ~3u;
+      harness.system().held_fetches = {{word, word + 4}};
       auto last = std::make_shared<bool>(false);
-      harness.on_cycle = [shown, last, released](KslHarness& h) {
+      auto first_shown = std::make_shared<uint64_t>(0);
+      harness.on_cycle = [shown, last, released, first_shown](KslHarness& h) {
         Vksl_dual_top* top = h.dut();
         if (!*released && top->m_data_awvalid && top->m_data_awaddr == ksl_dev::BASE + ksl_dev::TX_FIFO)
           *released = h.cycle();
@@ -845,7 +854,12 @@ void top_model_replay_store(const std::string& dir, TestResult& result) {
         bool presenting = (out.awvalid && out.awaddr == ksl_dev::BASE + ksl_dev::TX_FIFO) ||
                           (out.wvalid && out.wdata == 0x5A5A0001u);
         if (presenting && !*last) (*shown)++;
+        if (presenting && !*first_shown) *first_shown = h.cycle();
         *last = presenting;
+
+        // The hold ends at the release, or 256 cycles after the store is shown, which fails the test below
+        bool late = *first_shown && h.cycle() > *first_shown + 256;
+        if ((*released || late) && !h.system().held_fetches.empty()) h.system().held_fetches.clear();
       };
     };
     scenario.verify = [shown, released](KslHarness& harness, TestResult& part) {
@@ -859,6 +873,10 @@ void top_model_replay_store(const std::string& dir, TestResult& result) {
       const auto& rewinds = harness.core(0).rewinds();
       part.expect(!rewinds.empty() && harness.trace().entries[rewinds.front()].pc == harness.trace().symbol("replay_store"),
                   "core 0 did not resume at the logged store");
+      if (!harness.mismatches().empty())
+        std::printf("NOTE %s: store released at cycle %llu, mismatch at cycle %llu\n", part.name.c_str(),
+                    static_cast<unsigned long long>(*released),
+                    static_cast<unsigned long long>(harness.mismatches().front().cycle));
     };
     run_scenario(dir, result, scenario);
   }

@@ -80,6 +80,9 @@ struct PortWatch {
   Core core[2];
   uint64_t writes_accepted = 0, writes_sent = 0;
   uint64_t withheld_cycles = 0, last_withheld = 0;
+  std::deque<uint64_t> handed;        // cycles in which m_instr handed a beat not yet shown to core 0
+  uint64_t late_cycles = 0, last_late = 0, late_bound_cycles = 0;
+  std::map<uint64_t, uint64_t> delays;   // beats by cycles from the system's handshake to core 0
   uint64_t bound_cycles = 0, both_at_bound_cycles = 0;
 
   void sample(KslHarness& h, const CoreInputs* in) {
@@ -114,7 +117,22 @@ struct PortWatch {
       withheld_cycles++;
       last_withheld = h.cycle();
     }
+    // A beat that the system handed over and that core 0 is not shown in the next cycle is withheld
+    // as well. Beats are dropped while the cores are held.
+    if (!top->c0_rst_n_o || top->c0_halt_req_o) {
+      handed.clear();
+    } else {
+      if (top->m_instr_rvalid && top->m_instr_rready) handed.push_back(h.cycle());
+      if (top->s_c0_instr_rvalid && !handed.empty()) {
+        delays[h.cycle() - handed.front()]++;
+        handed.pop_front();
+      } else if (!handed.empty() && handed.front() < h.cycle()) {
+        late_cycles++;
+        last_late = h.cycle();
+      }
+    }
     if (at_bound()) bound_cycles++;
+    if (at_bound() && last_late && last_late + 2 >= h.cycle()) late_bound_cycles++;
     if (both_at_bound()) both_at_bound_cycles++;
   }
 
@@ -135,6 +153,7 @@ struct Snapshot {
   int reads = 0;
   uint64_t writes_held = 0;
   bool throttled = false;
+  bool late = false;          // a handed beat not shown to core 0 in the last cycles
 };
 
 Snapshot snapshot_of(const PortWatch& watch, uint64_t cycle) {
@@ -150,6 +169,7 @@ Snapshot snapshot_of(const PortWatch& watch, uint64_t cycle) {
   shot.reads = watch.core[0].reads;
   shot.writes_held = watch.writes_held();
   shot.throttled = watch.last_withheld && watch.last_withheld + 4 >= cycle;
+  shot.late = watch.last_late && watch.last_late + 4 >= cycle;
   return shot;
 }
 
@@ -276,10 +296,10 @@ void run_bound_case(const std::string& dir, TestResult& result, BoundCase item) 
     const Snapshot& shot = (*shots)[index];
     std::printf("NOTE %s: mismatch %zu at cycle %llu: records after the last beat %d/%d, core 0 fetch waiting %d, "
                 "fetch bursts owed to core 0 %d (wrap %d, incr %d), data reads owed %d, writes held %llu, "
-                "beats withheld %d\n",
+                "beats withheld %d, a handed beat late %d\n",
                 part.name.c_str(), index + 1, static_cast<unsigned long long>(shot.cycle), shot.records[0],
                 shot.records[1], shot.fetch_waiting, shot.bursts, shot.wraps, shot.incrs, shot.reads,
-                static_cast<unsigned long long>(shot.writes_held), shot.throttled);
+                static_cast<unsigned long long>(shot.writes_held), shot.throttled, shot.late);
   }
   if (carrier->second >= 0)
     std::printf("NOTE %s: the upset record has pc 0x%08x, log entries with that pc before it %d\n", part.name.c_str(),
@@ -287,12 +307,16 @@ void run_bound_case(const std::string& dir, TestResult& result, BoundCase item) 
   part.expect(expected == 0 || !shots->empty(), "no mismatch event");
   if (!shots->empty() && item.check) item.check(harness, *shots, part);
   std::printf("NOTE %s: %llu cycles, %llu records, %zu mismatch events, %zu rollbacks, %llu cycles at the bound (%llu with core 0's "
-              "fetch waiting), %llu cycles with beats withheld\n",
+              "fetch waiting, %llu of them with a beat late), %llu cycles with beats withheld, %llu with a handed beat late\n",
               part.name.c_str(), static_cast<unsigned long long>(cycles),
               static_cast<unsigned long long>(harness.core(0).retired()), harness.mismatches().size(),
               harness.rollbacks().size(), static_cast<unsigned long long>(watch->both_at_bound_cycles),
-              static_cast<unsigned long long>(watch->bound_cycles),
-              static_cast<unsigned long long>(watch->withheld_cycles));
+              static_cast<unsigned long long>(watch->bound_cycles), static_cast<unsigned long long>(watch->late_bound_cycles),
+              static_cast<unsigned long long>(watch->withheld_cycles), static_cast<unsigned long long>(watch->late_cycles));
+  std::string delays;
+  for (const auto& item : watch->delays)
+    delays += " " + std::to_string(item.first) + ":" + std::to_string(item.second);
+  std::printf("NOTE %s: instruction beats by cycles from m_instr to core 0,%s\n", part.name.c_str(), delays.c_str());
   for (const auto& failure : part.failures) result.failures.push_back(part.name + ": " + failure);
 }
 
@@ -362,22 +386,28 @@ void top_fb_bursts_outstanding(const std::string& dir, TestResult& result) {
 }
 
 // Core 0's fetch waits at the bound while the gate withholds beats for the shadow
-// state's mark
+// state's mark. Memory takes one fetch and then refuses addresses for 100 cycles,
+// so core 0 stops at the bound with a fetch presented while the last beats come in.
+bool beat_withheld(const PortWatch& watch, uint64_t cycle, uint64_t within) {
+  return (watch.last_withheld && watch.last_withheld + within >= cycle) ||
+         (watch.last_late && watch.last_late + within >= cycle);
+}
+
 void top_fb_throttle_bound(const std::string& dir, TestResult& result) {
-  {
-    BoundCase item;
-    item.label = "bound";
-    item.config = bound_config(dir, "device", 70, CoreConfig::FETCH_RANDOM, 32, 32);
-    item.config.system.ready_percent = 5;
-    item.trigger = [](KslHarness& h, const PortWatch& watch) {
-      return watch.at_bound() && watch.last_withheld && watch.last_withheld + 2 >= h.cycle();
-    };
-    item.check = [](KslHarness&, const std::vector<Snapshot>& shots, TestResult& part) {
-      expect_bound(shots.front(), part);
-      part.expect(shots.front().throttled, "instruction beats were not withheld at the mismatch, so the throttle was not active");
-    };
-    run_bound_case(dir, result, item);
-  }
+  BoundCase item;
+  item.label = "bound";
+  item.config = bound_config(dir, "device", 70, CoreConfig::FETCH_RANDOM, 8, 32);
+  item.config.system.fetch_accept_run = 1;
+  item.config.system.fetch_refuse = 100;
+  item.trigger = [](KslHarness& h, const PortWatch& watch) {
+    return watch.at_bound() && beat_withheld(watch, h.cycle(), 2);
+  };
+  item.check = [](KslHarness&, const std::vector<Snapshot>& shots, TestResult& part) {
+    expect_bound(shots.front(), part);
+    part.expect(shots.front().throttled || shots.front().late,
+                "instruction beats were not withheld at the mismatch, so the throttle was not active");
+  };
+  run_bound_case(dir, result, item);
 }
 
 // The difference comes while beats are withheld, in programs with trap entries
