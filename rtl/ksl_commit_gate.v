@@ -178,7 +178,6 @@ module ksl_commit_gate (
   // Parameters
   // ---------------------------------------------------------------------------
   localparam integer IDX_W = `KSL_HOLD_IDX_W;
-  localparam integer ID_N = (1 << `KSL_ID_W);
   localparam integer BQ_W = `KSL_ID_W;
   localparam [`KSL_SEQ_W-1:0] SEQ_WINDOW = (1 << (`KSL_SEQ_W - 1)) - 1;
 
@@ -249,28 +248,36 @@ module ksl_commit_gate (
   // ---------------------------------------------------------------------------
   reg                       ar_wait_reg;
   reg                       write_wait_reg;
-  reg                       aw_wait_reg;
-  reg                       w_wait_reg;
   reg                       write_older_reg;
   wire                      write_first;
+  wire                      load_first;
   reg                       sink_reg;
   reg  [    `KSL_LEN_W-1:0] sink_count_reg;
-  reg  [     `KSL_ID_W-1:0] sink_id_reg;
+  reg  [     `KSL_ID_W-1:0] store_id_reg;
+  reg                       store_wlast_reg;
   reg  [    `KSL_SEQ_W-1:0] next_seq_reg;
   reg  [`KSL_ERR_VEC_W-1:0] load_err_reg;
 
-  wire                      write_present;
   wire                      accept_open;
+  wire                      port_open;
   wire                      hold_full;
   wire                      hold_empty;
-  wire [          ID_N-1:0] held_read_ids;
+  wire                      hold_part;
+  wire                      hold_part_aw;
+  wire                      held_read;
   wire                      reads_full;
   wire                      reads_empty;
   wire                      issue_space;
   wire                      read_ok;
-  wire                      write_ok;
-  wire                      ar_handshake;
-  wire                      write_handshake;
+  wire                      store_ok;
+  wire                      aw_ok;
+  wire                      w_ok;
+  wire                      ar_take;
+  wire                      aw_take;
+  wire                      w_take;
+  wire                      store_start;
+  wire                      store_end;
+  wire                      clash;
   wire                      sink_handshake;
   wire                      sink_last;
   wire [               2:0] bq_count_full;
@@ -280,66 +287,12 @@ module ksl_commit_gate (
   wire [    `KSL_SEQ_W-1:0] seq_distance;
   wire                      seq_window_open;
 
-  assign write_present = s_data_awvalid || s_data_wvalid;
-
-  // The order of a load and a store comes from the valids of the previous
-  // cycle, so ARREADY never depends on AWVALID or WVALID. A store that waits
-  // for its partner keeps every younger load out. The core contract never
-  // presents a load and a store first in the same cycle, and if a core does,
-  // the load goes first.
+  // Program order comes from the cycle in which each valid first rose, kept
+  // in registers, so no ready depends on a valid or a field of its own
+  // cycle. The core contract never presents a load and a store first in the
+  // same cycle.
   assign write_first = write_wait_reg && (!ar_wait_reg || write_older_reg);
-
-  // ---------------------------------------------------------------------------
-  // Data port classification
-  // ---------------------------------------------------------------------------
-  // Only the older channel can be accepted in a cycle, so one window check on
-  // its address serves both.
-  wire [`KSL_ADDR_W-1:12] class_addr;
-  wire                    normal_region;
-  wire                    ar_normal_region;
-  wire                    ar_legal;
-  wire                    ar_normal;
-  wire                    ar_direct;
-  wire                    aw_normal_region;
-  wire                    aw_legal;
-
-  assign class_addr = write_ok ? s_data_awaddr[`KSL_ADDR_W-1:12] :
-      s_data_araddr[`KSL_ADDR_W-1:12];
-  assign normal_region = in_window(class_addr, win_base_i, win_mask_i);
-
-  // A read is classified in the cycles before it is taken, so ARREADY depends
-  // on no AR field of the same cycle. AXI keeps the fields stable while
-  // ARVALID waits, and a cycle that takes a store leaves the class as it was.
-  reg                  ar_known_reg;
-  reg                  ar_region_reg;
-  reg                  ar_legal_reg;
-  reg  [`KSL_ID_W-1:0] ar_id_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || core_flush_i) begin
-      ar_known_reg  <= 1'b0;
-      ar_region_reg <= 1'b0;
-      ar_legal_reg  <= 1'b0;
-      ar_id_reg     <= {`KSL_ID_W{1'b0}};
-    end else begin
-      ar_known_reg <= s_data_arvalid && !ar_handshake && (ar_known_reg || !write_ok);
-      if (!write_ok) begin
-        ar_region_reg <= normal_region;
-        ar_legal_reg  <= (s_data_arlen == {`KSL_LEN_W{1'b0}}) && (s_data_arsize <= 3'd2);
-        ar_id_reg     <= s_data_arid;
-      end
-    end
-  end
-
-  assign ar_normal_region = ar_region_reg;
-  assign ar_legal = ar_legal_reg;
-  assign ar_normal = ar_normal_region && ar_legal;
-
-  // During replay every read waits for the compare and the log's answer,
-  // so that only an access both copies agree on can be a departure.
-  assign ar_direct = ar_normal && !replay_active_i;
-  assign aw_normal_region = normal_region;
-  assign aw_legal = (s_data_awlen == {`KSL_LEN_W{1'b0}}) && (s_data_awsize <= 3'd2);
+  assign load_first = ar_wait_reg && !write_first;
 
   // Sequence numbers are ordered modulo 256, so no request is taken while the
   // oldest hold entry lies 127 or more numbers behind the next one. A
@@ -349,70 +302,109 @@ module ksl_commit_gate (
   assign seq_distance = next_seq_reg - hold_head_seq;
   assign seq_window_open = hold_empty || (seq_distance < SEQ_WINDOW);
 
-  assign accept_open = enable && !frozen && !core_flush_i && !sink_reg && seq_window_open;
+  assign port_open = enable && !frozen && !core_flush_i;
+  assign accept_open = port_open && !sink_reg && seq_window_open;
 
-  // A normal read waits while an older read with its ID is still held.
-  assign read_ok = accept_open && ar_known_reg && !write_first && !reads_full &&
-      (ar_direct ? (issue_space && !held_read_ids[ar_id_reg]) : !hold_full);
-  // A store is taken once both halves have waited a cycle, so AWREADY and
-  // WREADY depend on no valid of the same cycle. AXI keeps both valids high
-  // until the handshake.
-  assign write_ok = accept_open && aw_wait_reg && w_wait_reg && write_first &&
-      !hold_full && bq_space;
+  // A load is refused while an older store half waits or an entry is
+  // incomplete, and while any read is held, because its ID is not known
+  // before the handshake. Its class is not known either, so it needs room
+  // both in the hold buffer and in the system read queue.
+  assign read_ok = accept_open && !write_first && !hold_part && !held_read && !hold_full &&
+      !reads_full && issue_space;
+
+  // A store's first half allocates its entry. The second half is always
+  // taken, and no other store starts while an entry is incomplete.
+  assign store_ok = accept_open && !load_first && !hold_part && !hold_full && bq_space;
+  assign aw_ok = store_ok || (port_open && hold_part && !hold_part_aw);
+  assign w_ok = store_ok || (port_open && hold_part && hold_part_aw) || (port_open && sink_reg);
 
   assign s_data_arready = read_ok;
-  assign s_data_awready = write_ok;
-  assign s_data_wready = write_ok || (sink_reg && enable && !frozen && !core_flush_i);
+  assign s_data_awready = aw_ok;
+  assign s_data_wready = w_ok;
 
-  assign ar_handshake = s_data_arvalid && read_ok;
-  assign write_handshake = write_ok && s_data_awvalid && s_data_wvalid;
+  assign ar_take = s_data_arvalid && read_ok;
+  assign aw_take = s_data_awvalid && aw_ok;
+  assign w_take = s_data_wvalid && w_ok && !sink_reg;
+  assign store_start = (aw_take || w_take) && !hold_part;
+  assign store_end = hold_part ? (hold_part_aw ? w_take : aw_take) : (aw_take && w_take);
+
+  // A load taken in the cycle in which a store starts breaks the contract.
+  // It is ordered first and answered locally with SLVERR, so that the hold
+  // buffer takes one entry per cycle.
+  assign clash = ar_take && store_start;
+
   assign sink_handshake = sink_reg && s_data_wvalid && s_data_wready;
   assign sink_last = sink_handshake && (s_data_wlast || (sink_count_reg == 8'd1));
 
-  // Beats after the first of an illegal burst are taken and dropped until
-  // WLAST or the burst length, whichever comes first, so the core never stalls.
-  wire burst_done;
-  assign burst_done = (s_data_awlen == {`KSL_LEN_W{1'b0}}) || s_data_wlast;
-
-  // The order is kept through a freeze, because requests that wait across
-  // it are still older than anything the core presents afterwards.
+  // A request that waits across a freeze is still older than anything the
+  // core presents afterwards, so the order is kept through it.
   always @(posedge clk) begin
     if (!rst_n || core_flush_i) begin
       ar_wait_reg     <= 1'b0;
       write_wait_reg  <= 1'b0;
-      aw_wait_reg     <= 1'b0;
-      w_wait_reg      <= 1'b0;
       write_older_reg <= 1'b0;
     end else begin
-      ar_wait_reg     <= s_data_arvalid && !ar_handshake;
-      write_wait_reg  <= write_present && !write_handshake && !sink_reg;
-      aw_wait_reg     <= s_data_awvalid && !write_handshake && !sink_reg;
-      w_wait_reg      <= s_data_wvalid && !write_handshake && !sink_reg;
+      ar_wait_reg     <= s_data_arvalid && !ar_take;
+      write_wait_reg  <= ((s_data_awvalid && !aw_take) || (s_data_wvalid && !w_ok)) && !sink_reg;
       write_older_reg <= write_first;
     end
   end
 
   // ---------------------------------------------------------------------------
+  // Data port classification
+  // ---------------------------------------------------------------------------
+  // At most one address is classified per cycle. A store's AW takes the
+  // window check, and a load that clashes with it is answered locally.
+  wire [`KSL_ADDR_W-1:12] class_addr;
+  wire                    normal_region;
+  wire                    ar_legal;
+  wire                    ar_normal;
+  wire                    ar_direct;
+  wire                    ar_held;
+  wire                    aw_legal;
+
+  assign class_addr = aw_take ? s_data_awaddr[`KSL_ADDR_W-1:12] : s_data_araddr[`KSL_ADDR_W-1:12];
+  assign normal_region = in_window(class_addr, win_base_i, win_mask_i);
+
+  assign ar_legal = (s_data_arlen == {`KSL_LEN_W{1'b0}}) && (s_data_arsize <= 3'd2);
+  assign ar_normal = normal_region && ar_legal;
+  assign aw_legal = (s_data_awlen == {`KSL_LEN_W{1'b0}}) && (s_data_awsize <= 3'd2);
+
+  // During replay every read waits for the compare and the log's answer,
+  // so that only an access both copies agree on can be a departure.
+  assign ar_direct = ar_normal && !replay_active_i && !clash;
+  assign ar_held = ar_take && !ar_direct && !clash;
+
+  // ---------------------------------------------------------------------------
   // Write beats past the first of an illegal burst
   // ---------------------------------------------------------------------------
+  // The AW's length and ID and the first W's WLAST are kept until the store
+  // is complete. Beats after the first of an illegal burst are taken and
+  // dropped until WLAST or the burst length, whichever comes first, so the
+  // core never stalls.
+  wire burst_done;
+  assign burst_done = (aw_take ? (s_data_awlen == {`KSL_LEN_W{1'b0}}) :
+      (sink_count_reg == {`KSL_LEN_W{1'b0}})) || (w_take ? s_data_wlast : store_wlast_reg);
+
   always @(posedge clk) begin
     if (!rst_n || core_flush_i) begin
-      sink_reg       <= 1'b0;
-      sink_count_reg <= {`KSL_LEN_W{1'b0}};
-    end else if (write_handshake && !burst_done) begin
-      sink_reg       <= 1'b1;
-      sink_count_reg <= s_data_awlen;
-    end else if (sink_handshake) begin
-      sink_count_reg <= sink_count_reg - 1'b1;
-      if (sink_last) begin
-        sink_reg <= 1'b0;
-      end
+      sink_reg <= 1'b0;
+    end else if (store_end && !burst_done) begin
+      sink_reg <= 1'b1;
+    end else if (sink_last) begin
+      sink_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (write_handshake) begin
-      sink_id_reg <= s_data_awid;
+    if (aw_take) begin
+      sink_count_reg <= s_data_awlen;
+      store_id_reg   <= s_data_awid;
+    end else if (sink_handshake) begin
+      sink_count_reg <= sink_count_reg - 1'b1;
+    end
+    if (w_take) begin
+      store_wlast_reg <= s_data_wlast;
     end
   end
 
@@ -424,8 +416,8 @@ module ksl_commit_gate (
   wire            bq_valid;
   wire [BQ_W-1:0] bq_head;
 
-  assign bq_push = (write_handshake && burst_done) || sink_last;
-  assign bq_data = sink_last ? sink_id_reg : s_data_awid;
+  assign bq_push = (store_end && burst_done) || sink_last;
+  assign bq_data = aw_take ? s_data_awid : store_id_reg;
 
   ksl_gate_fifo #(
       .WIDTH(BQ_W),
@@ -454,19 +446,20 @@ module ksl_commit_gate (
   // ---------------------------------------------------------------------------
   // Sequence numbers and load errors
   // ---------------------------------------------------------------------------
-  wire       seq_assign;
-  wire       err_set;
-  wire [3:0] err_idx;
+  wire                  err_set;
+  wire [           3:0] err_idx;
+  wire [`KSL_SEQ_W-1:0] store_seq;
 
-  assign seq_assign = ar_handshake || write_handshake;
+  // a clashing load takes the number before the store's
+  assign store_seq = next_seq_reg + {{(`KSL_SEQ_W - 1) {1'b0}}, ar_take};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       next_seq_reg <= {`KSL_SEQ_W{1'b0}};
     end else if (resume_i) begin
       next_seq_reg <= commit_mem_count_i;
-    end else if (seq_assign) begin
-      next_seq_reg <= next_seq_reg + 1'b1;
+    end else if (ar_take || store_start) begin
+      next_seq_reg <= store_seq + {{(`KSL_SEQ_W - 1) {1'b0}}, store_start};
     end
   end
 
@@ -474,8 +467,11 @@ module ksl_commit_gate (
     if (!rst_n) begin
       load_err_reg <= {`KSL_ERR_VEC_W{1'b0}};
     end else begin
-      if (seq_assign) begin
+      if (ar_take) begin
         load_err_reg[next_seq_reg[3:0]] <= 1'b0;
+      end
+      if (store_start) begin
+        load_err_reg[store_seq[3:0]] <= 1'b0;
       end
       if (err_set) begin
         load_err_reg[err_idx] <= 1'b1;
@@ -521,31 +517,35 @@ module ksl_commit_gate (
   wire                          fetch_idle;
   wire [  `KSL_OUTSTANDING-1:0] drop_slots;
 
-  assign hold_alloc = (ar_handshake && !ar_direct) || write_handshake;
+  assign hold_alloc = ar_held || store_start;
 
   ksl_gate_hold u_hold (
       .clk                 (clk),
       .rst_n               (rst_n),
       .enable_i            (enable),
       .alloc_i             (hold_alloc),
-      .alloc_write_i       (write_handshake),
-      .alloc_device_i      (write_handshake ? !aw_normal_region : !ar_normal_region),
-      .alloc_illegal_i     (write_handshake ? !aw_legal : !ar_legal),
-      .alloc_seq_i         (next_seq_reg),
-      .alloc_addr_i        (write_handshake ? s_data_awaddr : s_data_araddr),
-      .alloc_size_i        (write_handshake ? s_data_awsize : s_data_arsize),
-      .alloc_burst_i       (write_handshake ? s_data_awburst : s_data_arburst),
-      .alloc_lock_i        (write_handshake ? s_data_awlock : s_data_arlock),
-      .alloc_cache_i       (write_handshake ? s_data_awcache : s_data_arcache),
-      .alloc_prot_i        (write_handshake ? s_data_awprot : s_data_arprot),
-      .alloc_id_i          (write_handshake ? s_data_awid : s_data_arid),
+      .alloc_write_i       (store_start),
+      .fill_addr_i         (ar_held || aw_take),
+      .fill_data_i         (w_take),
+      .alloc_device_i      (!normal_region),
+      .alloc_illegal_i     (aw_take ? !aw_legal : !ar_legal),
+      .alloc_seq_i         (store_start ? store_seq : next_seq_reg),
+      .alloc_addr_i        (aw_take ? s_data_awaddr : s_data_araddr),
+      .alloc_size_i        (aw_take ? s_data_awsize : s_data_arsize),
+      .alloc_burst_i       (aw_take ? s_data_awburst : s_data_arburst),
+      .alloc_lock_i        (aw_take ? s_data_awlock : s_data_arlock),
+      .alloc_cache_i       (aw_take ? s_data_awcache : s_data_arcache),
+      .alloc_prot_i        (aw_take ? s_data_awprot : s_data_arprot),
+      .alloc_id_i          (aw_take ? s_data_awid : s_data_arid),
       .alloc_data_i        (s_data_wdata),
       .alloc_strb_i        (s_data_wstrb),
       .alloc_slot_i        (read_slot),
       .full_o              (hold_full),
       .empty_o             (hold_empty),
       .occupancy_o         (hold_occ_o),
-      .held_read_ids_o     (held_read_ids),
+      .part_o              (hold_part),
+      .part_aw_o           (hold_part_aw),
+      .held_read_o         (held_read),
       .head_seq_o          (hold_head_seq),
       .cmp_eq_data_aw_i    (cmp_eq_data_aw_i),
       .cmp_eq_data_w_i     (cmp_eq_data_w_i),
@@ -636,8 +636,9 @@ module ksl_commit_gate (
       .enable_i        (enable),
       .frozen_i        (frozen),
       .drop_slots_i    (drop_slots),
-      .alloc_i         (ar_handshake),
+      .alloc_i         (ar_take),
       .alloc_issue_i   (ar_direct),
+      .alloc_local_i   (clash),
       .alloc_id_i      (s_data_arid),
       .alloc_seq_i     (next_seq_reg[3:0]),
       .alloc_len_i     (s_data_arlen),

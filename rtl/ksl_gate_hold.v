@@ -11,6 +11,8 @@ module ksl_gate_hold (
     // allocation at acceptance
     input  wire                          alloc_i,
     input  wire                          alloc_write_i,
+    input  wire                          fill_addr_i,
+    input  wire                          fill_data_i,
     input  wire                          alloc_device_i,
     input  wire                          alloc_illegal_i,
     input  wire [        `KSL_SEQ_W-1:0] alloc_seq_i,
@@ -27,7 +29,9 @@ module ksl_gate_hold (
     output wire                          full_o,
     output wire                          empty_o,
     output wire [                   2:0] occupancy_o,
-    output wire [    (1<<`KSL_ID_W)-1:0] held_read_ids_o,
+    output wire                          part_o,
+    output wire                          part_aw_o,
+    output wire                          held_read_o,
     output wire [        `KSL_SEQ_W-1:0] head_seq_o,
     // compare and commit
     input  wire                          cmp_eq_data_aw_i,
@@ -128,7 +132,6 @@ module ksl_gate_hold (
   localparam integer IDX_W = `KSL_HOLD_IDX_W;
   localparam integer ORD_W = 4;
   localparam integer BLK_W = 26;
-  localparam integer ID_N = (1 << `KSL_ID_W);
 
   `KSL_SEQ_FUNCTIONS
 
@@ -139,6 +142,7 @@ module ksl_gate_hold (
   reg  [       DEPTH-1:0] released_reg;
   reg  [       DEPTH-1:0] done_reg;
   reg  [       DEPTH-1:0] cmp_ok_reg;
+  reg  [       DEPTH-1:0] cmp_half_reg;
   reg  [       DEPTH-1:0] cmp_bad_reg;
   reg  [       DEPTH-1:0] checked_reg;
   reg  [       DEPTH-1:0] committed_reg;
@@ -167,9 +171,16 @@ module ksl_gate_hold (
   reg  [       ORD_W-1:0] write_count_reg;
   reg  [       ORD_W-1:0] check_count_reg;
 
+  // incomplete store, always the youngest entry
+  reg                     part_reg;
+  reg                     part_aw_reg;
+  wire [       IDX_W-1:0] fill_idx;
+
   // compare delay line, lead cycle t to t+3
   reg  [             2:0] pipe_valid_reg;
   reg  [             2:0] pipe_write_reg;
+  reg  [             2:0] pipe_addr_reg;
+  reg  [             2:0] pipe_data_reg;
   reg  [     IDX_W*3-1:0] pipe_idx_reg;
 
 
@@ -469,22 +480,15 @@ module ksl_gate_hold (
   generate
     for (g = 0; g < DEPTH; g = g + 1) begin : g_block
       assign wr_block_o[g*BLK_W+:BLK_W] = entry_addr[g][`KSL_ADDR_W-1:6];
-      assign wr_block_valid_o[g] = valid_reg[g] && write_reg[g] && !done_reg[g] && !illegal_reg[g];
+      assign wr_block_valid_o[g] = valid_reg[g] && write_reg[g] && !done_reg[g] && !illegal_reg[g] &&
+          !(part_reg && !part_aw_reg && (fill_idx == g[IDX_W-1:0]));
       assign wr_block_checked_o[g] = checked_reg[g];
     end
   endgenerate
 
-  reg [ID_N-1:0] held_ids;
-  always @(*) begin : held_read_ids
-    integer k;
-    held_ids = {ID_N{1'b0}};
-    for (k = 0; k < DEPTH; k = k + 1) begin
-      if (valid_reg[k] && !write_reg[k] && !released_reg[k]) begin
-        held_ids[entry_id[k]] = 1'b1;
-      end
-    end
-  end
-  assign held_read_ids_o = held_ids;
+  assign held_read_o = |(valid_reg & ~write_reg & ~released_reg);
+  assign part_o = part_reg;
+  assign part_aw_o = part_aw_reg;
   assign head_seq_o = entry_seq[head_reg];
 
   assign full_o = (count_reg == DEPTH[IDX_W:0]);
@@ -497,6 +501,22 @@ module ksl_gate_hold (
   wire pop;
   assign pop = valid_reg[head_reg] && released_reg[head_reg] && done_reg[head_reg];
   assign release_advance = valid_reg[release_reg] && (released_reg[release_reg] || release_any);
+
+  // A store's second half fills the entry that its first half allocated.
+  // Nothing else is allocated while an entry is incomplete.
+  assign fill_idx = part_reg ? tail_reg - 1'b1 : tail_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush_i || discard_i) begin
+      part_reg    <= 1'b0;
+      part_aw_reg <= 1'b0;
+    end else if (alloc_i && alloc_write_i) begin
+      part_reg    <= fill_addr_i ^ fill_data_i;
+      part_aw_reg <= fill_addr_i;
+    end else if (fill_addr_i || fill_data_i) begin
+      part_reg <= 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -533,23 +553,34 @@ module ksl_gate_hold (
   // ---------------------------------------------------------------------------
   // Compare delay line
   // ---------------------------------------------------------------------------
+  // Each half of a store is compared in its own cycle, and an entry counts
+  // as equal once both halves have compared equal.
+  wire pipe_push;
+  assign pipe_push = alloc_i || (part_reg && (fill_addr_i || fill_data_i));
+
   always @(posedge clk) begin
     if (!rst_n || flush_i) begin
       pipe_valid_reg <= 3'b000;
     end else begin
-      pipe_valid_reg <= {pipe_valid_reg[1:0], alloc_i};
+      pipe_valid_reg <= {pipe_valid_reg[1:0], pipe_push};
     end
   end
 
   always @(posedge clk) begin
-    pipe_write_reg <= {pipe_write_reg[1:0], alloc_write_i};
-    pipe_idx_reg   <= {pipe_idx_reg[IDX_W*2-1:0], tail_reg};
+    pipe_write_reg <= {pipe_write_reg[1:0], alloc_write_i || part_reg};
+    pipe_addr_reg  <= {pipe_addr_reg[1:0], fill_addr_i};
+    pipe_data_reg  <= {pipe_data_reg[1:0], fill_data_i};
+    pipe_idx_reg   <= {pipe_idx_reg[IDX_W*2-1:0], fill_idx};
   end
 
   wire [IDX_W-1:0] pipe_idx;
   wire             pipe_equal;
-  assign pipe_idx   = pipe_idx_reg[IDX_W*3-1:IDX_W*2];
-  assign pipe_equal = pipe_write_reg[2] ? (cmp_eq_data_aw_i && cmp_eq_data_w_i) : cmp_eq_data_ar_i;
+  wire             pipe_half;
+  assign pipe_idx = pipe_idx_reg[IDX_W*3-1:IDX_W*2];
+  assign pipe_equal = pipe_write_reg[2] ?
+      ((cmp_eq_data_aw_i || !pipe_addr_reg[2]) && (cmp_eq_data_w_i || !pipe_data_reg[2])) :
+      cmp_eq_data_ar_i;
+  assign pipe_half = pipe_write_reg[2] && (pipe_addr_reg[2] ^ pipe_data_reg[2]);
 
   // ---------------------------------------------------------------------------
   // Entry control
@@ -581,6 +612,7 @@ module ksl_gate_hold (
       released_reg  <= {DEPTH{1'b0}};
       done_reg      <= {DEPTH{1'b0}};
       cmp_ok_reg    <= {DEPTH{1'b0}};
+      cmp_half_reg  <= {DEPTH{1'b0}};
       cmp_bad_reg   <= {DEPTH{1'b0}};
       checked_reg   <= {DEPTH{1'b0}};
       committed_reg <= {DEPTH{1'b0}};
@@ -608,10 +640,12 @@ module ksl_gate_hold (
       end
 
       if (pipe_valid_reg[2]) begin
-        if (pipe_equal) begin
-          cmp_ok_reg[pipe_idx] <= 1'b1;
-        end else begin
+        if (!pipe_equal) begin
           cmp_bad_reg[pipe_idx] <= 1'b1;
+        end else if (pipe_half && !cmp_half_reg[pipe_idx]) begin
+          cmp_half_reg[pipe_idx] <= 1'b1;
+        end else begin
+          cmp_ok_reg[pipe_idx] <= 1'b1;
         end
       end
 
@@ -632,22 +666,28 @@ module ksl_gate_hold (
         released_reg[tail_reg]  <= 1'b0;
         done_reg[tail_reg]      <= 1'b0;
         cmp_ok_reg[tail_reg]    <= 1'b0;
+        cmp_half_reg[tail_reg]  <= 1'b0;
         cmp_bad_reg[tail_reg]   <= 1'b0;
         checked_reg[tail_reg]   <= 1'b0;
         committed_reg[tail_reg] <= 1'b0;
         write_reg[tail_reg]     <= alloc_write_i;
-        device_reg[tail_reg]    <= alloc_device_i;
-        illegal_reg[tail_reg]   <= alloc_illegal_i;
+      end
+
+      if (fill_addr_i) begin
+        device_reg[fill_idx]  <= alloc_device_i;
+        illegal_reg[fill_idx] <= alloc_illegal_i;
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Entry payload, one clock gate per entry
+  // Entry payload, clock gates per entry and half
   // ---------------------------------------------------------------------------
   generate
     for (g = 0; g < DEPTH; g = g + 1) begin : g_payload
       wire entry_clk;
+      wire addr_clk;
+      wire data_clk;
 
       ksl_clock_gate u_gate (
           .clk_i(clk),
@@ -655,8 +695,21 @@ module ksl_gate_hold (
           .clk_o(entry_clk)
       );
 
+      ksl_clock_gate u_addr_gate (
+          .clk_i(clk),
+          .en_i (fill_addr_i && (fill_idx == g[IDX_W-1:0])),
+          .clk_o(addr_clk)
+      );
+
+      ksl_clock_gate u_data_gate (
+          .clk_i(clk),
+          .en_i (fill_data_i && (fill_idx == g[IDX_W-1:0])),
+          .clk_o(data_clk)
+      );
+
       reg [  `KSL_SEQ_W-1:0] seq_reg;
       reg [       ORD_W-1:0] order_reg;
+      reg [       IDX_W-1:0] slot_reg;
       reg [ `KSL_ADDR_W-1:0] addr_reg;
       reg [ `KSL_SIZE_W-1:0] size_reg;
       reg [`KSL_BURST_W-1:0] burst_reg;
@@ -666,11 +719,14 @@ module ksl_gate_hold (
       reg [   `KSL_ID_W-1:0] id_reg;
       reg [ `KSL_DATA_W-1:0] data_reg;
       reg [ `KSL_STRB_W-1:0] strb_reg;
-      reg [       IDX_W-1:0] slot_reg;
 
       always @(posedge entry_clk) begin
         seq_reg   <= alloc_seq_i;
         order_reg <= write_count_reg;
+        slot_reg  <= alloc_slot_i;
+      end
+
+      always @(posedge addr_clk) begin
         addr_reg  <= alloc_addr_i;
         size_reg  <= alloc_size_i;
         burst_reg <= alloc_burst_i;
@@ -678,13 +734,16 @@ module ksl_gate_hold (
         cache_reg <= alloc_cache_i;
         prot_reg  <= alloc_prot_i;
         id_reg    <= alloc_id_i;
-        data_reg  <= alloc_data_i;
-        strb_reg  <= alloc_strb_i;
-        slot_reg  <= alloc_slot_i;
+      end
+
+      always @(posedge data_clk) begin
+        data_reg <= alloc_data_i;
+        strb_reg <= alloc_strb_i;
       end
 
       assign entry_seq[g]   = seq_reg;
       assign entry_order[g] = order_reg;
+      assign entry_slot[g]  = slot_reg;
       assign entry_addr[g]  = addr_reg;
       assign entry_size[g]  = size_reg;
       assign entry_burst[g] = burst_reg;
@@ -694,7 +753,6 @@ module ksl_gate_hold (
       assign entry_id[g]    = id_reg;
       assign entry_data[g]  = data_reg;
       assign entry_strb[g]  = strb_reg;
-      assign entry_slot[g]  = slot_reg;
     end
   endgenerate
 

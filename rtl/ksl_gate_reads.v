@@ -12,6 +12,7 @@ module ksl_gate_reads (
     // allocation at acceptance
     input  wire                        alloc_i,
     input  wire                        alloc_issue_i,
+    input  wire                        alloc_local_i,
     input  wire [       `KSL_ID_W-1:0] alloc_id_i,
     input  wire [                 3:0] alloc_seq_i,
     input  wire [      `KSL_LEN_W-1:0] alloc_len_i,
@@ -329,7 +330,7 @@ module ksl_gate_reads (
       if (alloc_i) begin
         valid_reg[tail_reg]   <= 1'b1;
         issued_reg[tail_reg]  <= alloc_issue_i;
-        arrived_reg[tail_reg] <= 1'b0;
+        arrived_reg[tail_reg] <= alloc_local_i;
         logged_reg[tail_reg]  <= 1'b0;
         tail_reg              <= tail_reg + 1'b1;
       end
@@ -388,14 +389,15 @@ module ksl_gate_reads (
         assign data_reg[g][b*8+:8] = byte_reg;
       end
 
+      // a read answered at its acceptance gets SLVERR
       ksl_clock_gate u_resp_gate (
           .clk_i(clk),
-          .en_i (take_answer || take_system),
+          .en_i (take_answer || take_system || (take_alloc && alloc_local_i)),
           .clk_o(resp_clk)
       );
 
       always @(posedge resp_clk) begin
-        resp_value_reg <= resp_code;
+        resp_value_reg <= take_alloc ? `KSL_RESP_SLVERR : resp_code;
       end
 
       assign resp_reg[g] = resp_value_reg;

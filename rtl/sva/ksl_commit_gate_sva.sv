@@ -112,6 +112,8 @@ module ksl_commit_gate_sva (
     input wire                          cmp_eq_data_w_i,
     input wire                          cmp_eq_data_ar_i,
     input wire                          hold_alloc_write,
+    input wire                          sink,
+    input wire                          read_local,
     input wire [   `KSL_HOLD_DEPTH-1:0] hold_cmp_ok,
     // release after agreement, end to end
     input wire                          store_checked_i,
@@ -159,6 +161,8 @@ module ksl_commit_gate_sva (
   reg  [          3:0] instr_reads_open_reg;
   reg                  ar_older_reg;
   reg                  write_older_reg;
+  reg                  half_aw_reg;
+  reg                  half_w_reg;
   reg  [`KSL_ID_W-1:0] order_id_reg         [0:7];
   reg  [          2:0] order_head_reg;
   reg  [          2:0] order_tail_reg;
@@ -168,13 +172,23 @@ module ksl_commit_gate_sva (
   wire                 s_aw_hs;
   wire                 s_w_hs;
   wire                 s_r_last_hs;
-  wire                 write_present;
+  wire                 store_w_hs;
+  wire                 store_half;
+  wire                 store_start;
+  wire                 store_end;
+  wire                 store_busy;
 
-  assign s_ar_hs       = s_data_arvalid && s_data_arready;
-  assign s_aw_hs       = s_data_awvalid && s_data_awready;
-  assign s_w_hs        = s_data_wvalid && s_data_wready;
-  assign s_r_last_hs   = s_data_rvalid && s_data_rready && s_data_rlast;
-  assign write_present = s_data_awvalid || s_data_wvalid;
+  assign s_ar_hs     = s_data_arvalid && s_data_arready;
+  assign s_aw_hs     = s_data_awvalid && s_data_awready;
+  assign s_w_hs      = s_data_wvalid && s_data_wready;
+  assign s_r_last_hs = s_data_rvalid && s_data_rready && s_data_rlast;
+
+  // store halves, burst beats after the first excluded
+  assign store_w_hs  = s_w_hs && !sink;
+  assign store_half  = half_aw_reg || half_w_reg;
+  assign store_start = (s_aw_hs || store_w_hs) && !store_half;
+  assign store_end   = half_aw_reg ? store_w_hs : half_w_reg ? s_aw_hs : (s_aw_hs && store_w_hs);
+  assign store_busy  = store_half || s_data_awvalid || (s_data_wvalid && !sink);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -191,7 +205,19 @@ module ksl_commit_gate_sva (
     end
   end
 
-  // first-presentation order on the data port
+  // A store is busy from its first presentation until both halves are
+  // taken. The older of a waiting load and a busy store is the one seen
+  // first.
+  always @(posedge clk) begin
+    if (!rst_n || core_flush_i) begin
+      half_aw_reg <= 1'b0;
+      half_w_reg  <= 1'b0;
+    end else begin
+      half_aw_reg <= half_aw_reg ? !store_w_hs : (s_aw_hs && !store_w_hs && !half_w_reg);
+      half_w_reg  <= half_w_reg ? !s_aw_hs : (store_w_hs && !s_aw_hs && !half_aw_reg);
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n || frozen || core_flush_i) begin
       ar_older_reg    <= 1'b0;
@@ -199,10 +225,10 @@ module ksl_commit_gate_sva (
     end else begin
       if (s_ar_hs || !s_data_arvalid) begin
         ar_older_reg <= 1'b0;
-      end else if (!write_present && !write_older_reg) begin
+      end else if (!store_busy && !write_older_reg) begin
         ar_older_reg <= 1'b1;
       end
-      if (s_w_hs || !write_present) begin
+      if (store_end || !store_busy) begin
         write_older_reg <= 1'b0;
       end else if (!s_data_arvalid && !ar_older_reg) begin
         write_older_reg <= 1'b1;
@@ -272,23 +298,26 @@ module ksl_commit_gate_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       frozen |-> !s_instr_arready && !s_data_arready && !s_data_awready && !s_data_wready);
 
-  // AW and W together, AR never with them
-  a_s_aw_with_w :
-  assert property (@(posedge clk) disable iff (!rst_n) s_aw_hs |-> s_w_hs);
-  a_s_ar_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) s_ar_hs |-> !s_aw_hs && !s_w_hs);
+  // Program order: no store half while an older load waits, no load while
+  // an older store half waits or a store is incomplete
   a_s_ar_order :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_older_reg |-> !s_aw_hs);
+  assert property (@(posedge clk) disable iff (!rst_n) ar_older_reg |-> !s_aw_hs && !store_w_hs);
   a_s_write_order :
   assert property (@(posedge clk) disable iff (!rst_n) write_older_reg |-> !s_ar_hs);
+  a_s_ar_incomplete :
+  assert property (@(posedge clk) disable iff (!rst_n) store_half |-> !s_ar_hs);
 
-  // Readies are decided from the valids of earlier cycles
-  a_s_ar_waited :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen_reg)
-      s_data_arready |-> $past(s_data_arvalid && !s_data_arready));
-  a_s_write_waited :
-  assert property (@(posedge clk) disable iff (!rst_n || reset_seen_reg)
-      s_data_awready |-> $past(s_data_awvalid && s_data_wvalid && !s_data_awready));
+  // the second half of a taken store is always taken
+  a_s_second_aw :
+  assert property (@(posedge clk) disable iff (!rst_n || frozen || core_flush_i)
+      half_w_reg && s_data_awvalid |-> s_data_awready);
+  a_s_second_w :
+  assert property (@(posedge clk) disable iff (!rst_n || frozen || core_flush_i)
+      half_aw_reg && s_data_wvalid |-> s_data_wready);
+
+  // a load taken with a starting store is answered here, not sent
+  a_s_clash_local :
+  assert property (@(posedge clk) disable iff (!rst_n) s_ar_hs && store_start |-> read_local);
 
   // responses in acceptance order, which keeps same-ID order
   a_s_r_order :
@@ -409,17 +438,6 @@ module ksl_commit_gate_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       replay_take |-> replay_active_i && cand_seq == replay_seq_i);
 
-  // An entry counts as compared equal only if the ports showed equal three
-  // cycles after its acceptance, so the release rule above holds end to end.
-  a_cmp_write_from_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(hold_alloc && hold_alloc_write, 3) && !(cmp_eq_data_aw_i && cmp_eq_data_w_i) |=>
-      !hold_cmp_ok[$past(hold_tail, 4)]);
-  a_cmp_read_from_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(hold_alloc && !hold_alloc_write, 3) && !cmp_eq_data_ar_i |=>
-      !hold_cmp_ok[$past(hold_tail, 4)]);
-
   // every read is held during replay
   a_replay_read_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -440,8 +458,7 @@ module ksl_commit_gate_sva (
 
   // a drained gate has no system read left to answer
   a_drain_reads_closed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      frozen && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) frozen && $past(
       frozen
   ) && drain_done_o |-> data_reads_open_reg == 4'd0 && !m_data_arvalid);
 
@@ -498,30 +515,49 @@ module ksl_commit_gate_sva (
   // rule at reduced size. The n-th store check since a resume belongs to the
   // n-th write accepted since then. In the triple build a check can come
   // before its write is accepted, so both are counted modulo 16.
-  reg  [  `KSL_HOLD_DEPTH-1:0] agree_equal_reg;
-  reg  [  `KSL_HOLD_DEPTH-1:0] agree_checked_reg;
-  reg  [  `KSL_HOLD_DEPTH-1:0] agree_aw_sent_reg;
-  reg  [  `KSL_HOLD_DEPTH-1:0] agree_w_sent_reg;
-  reg  [                  3:0] agree_order_reg     [0:`KSL_HOLD_DEPTH-1];
-  reg  [                  3:0] agree_writes_reg;
-  reg  [                  3:0] agree_checks_reg;
-  reg  [                  2:0] agree_pipe_valid_reg;
-  reg  [                  2:0] agree_pipe_write_reg;
-  reg  [`KSL_HOLD_IDX_W-1:0] agree_pipe_idx_reg  [0:2];
-  reg  [                  1:0] agree_ar_count_reg;
-  reg  [                  1:0] agree_ar_device_reg;
-  reg  [                  1:0] agree_ar_equal_reg;
-  reg  [  `KSL_HOLD_DEPTH-1:0] agree_checked;
+  reg  [`KSL_HOLD_DEPTH-1:0] agree_bad_reg;
+  reg  [`KSL_HOLD_DEPTH-1:0] agree_addr_reg;
+  reg  [`KSL_HOLD_DEPTH-1:0] agree_data_reg;
+  reg  [`KSL_HOLD_DEPTH-1:0] agree_write_reg;
+  wire [`KSL_HOLD_DEPTH-1:0] agree_equal;
+  reg  [`KSL_HOLD_DEPTH-1:0] agree_checked_reg;
+  reg  [`KSL_HOLD_DEPTH-1:0] agree_aw_sent_reg;
+  reg  [`KSL_HOLD_DEPTH-1:0] agree_w_sent_reg;
+  reg  [                3:0] agree_order_reg      [0:`KSL_HOLD_DEPTH-1];
+  reg  [                3:0] agree_writes_reg;
+  reg  [                3:0] agree_checks_reg;
+  reg  [                2:0] agree_pipe_valid_reg;
+  reg  [                2:0] agree_pipe_write_reg;
+  reg  [                2:0] agree_pipe_addr_reg;
+  reg  [                2:0] agree_pipe_data_reg;
+  reg  [`KSL_HOLD_IDX_W-1:0] agree_pipe_idx_reg   [                0:2];
+  reg  [                1:0] agree_ar_count_reg;
+  reg  [                1:0] agree_ar_device_reg;
+  reg  [                1:0] agree_ar_equal_reg;
+  reg  [`KSL_HOLD_DEPTH-1:0] agree_checked;
 
-  wire                         agree_ar_push;
-  wire                         agree_ar_pop;
-  wire                         agree_ar_device;
-  wire [                  1:0] agree_ar_slot;
+  wire                       agree_ar_push;
+  wire                       agree_ar_pop;
+  wire                       agree_ar_device;
+  wire [                1:0] agree_ar_slot;
 
-  assign agree_ar_push   = rel_ar || direct_issue;
-  assign agree_ar_pop    = m_data_arvalid && m_data_arready;
+  wire                       agree_event;
+  wire [`KSL_HOLD_IDX_W-1:0] agree_idx;
+  wire                       agree_pipe_equal;
+
+  // Each half of a store is compared in its own cycle, and the second half
+  // belongs to the entry that the first half allocated.
+  assign agree_event = hold_alloc || (store_half && (s_aw_hs || store_w_hs));
+  assign agree_idx = store_half ? hold_tail - 1'b1 : hold_tail;
+  assign agree_pipe_equal = agree_pipe_write_reg[2] ?
+      ((cmp_eq_data_aw_i || !agree_pipe_addr_reg[2]) && (cmp_eq_data_w_i || !agree_pipe_data_reg[2])) :
+      cmp_eq_data_ar_i;
+  assign agree_equal = ~agree_bad_reg & agree_addr_reg & (agree_data_reg | ~agree_write_reg);
+
+  assign agree_ar_push = rel_ar || direct_issue;
+  assign agree_ar_pop = m_data_arvalid && m_data_arready;
   assign agree_ar_device = rel_ar && cand_device;
-  assign agree_ar_slot   = agree_ar_count_reg - {1'b0, agree_ar_pop};
+  assign agree_ar_slot = agree_ar_count_reg - {1'b0, agree_ar_pop};
 
   always @(*) begin : agree_check_credit
     integer k;
@@ -537,10 +573,12 @@ module ksl_commit_gate_sva (
     if (!rst_n || core_flush_i) begin
       agree_pipe_valid_reg <= 3'd0;
     end else begin
-      agree_pipe_valid_reg <= {agree_pipe_valid_reg[1:0], hold_alloc};
+      agree_pipe_valid_reg <= {agree_pipe_valid_reg[1:0], agree_event};
     end
-    agree_pipe_write_reg  <= {agree_pipe_write_reg[1:0], hold_alloc_write};
-    agree_pipe_idx_reg[0] <= hold_tail;
+    agree_pipe_write_reg <= {agree_pipe_write_reg[1:0], hold_alloc_write || store_half};
+    agree_pipe_addr_reg <= {agree_pipe_addr_reg[1:0], s_aw_hs || (hold_alloc && !hold_alloc_write)};
+    agree_pipe_data_reg <= {agree_pipe_data_reg[1:0], store_w_hs};
+    agree_pipe_idx_reg[0] <= agree_idx;
     agree_pipe_idx_reg[1] <= agree_pipe_idx_reg[0];
     agree_pipe_idx_reg[2] <= agree_pipe_idx_reg[1];
   end
@@ -550,12 +588,15 @@ module ksl_commit_gate_sva (
     if (!rst_n) begin
       agree_writes_reg  <= 4'd0;
       agree_checks_reg  <= 4'd0;
-      agree_equal_reg   <= {`KSL_HOLD_DEPTH{1'b0}};
+      agree_bad_reg     <= {`KSL_HOLD_DEPTH{1'b0}};
+      agree_addr_reg    <= {`KSL_HOLD_DEPTH{1'b0}};
+      agree_data_reg    <= {`KSL_HOLD_DEPTH{1'b0}};
+      agree_write_reg   <= {`KSL_HOLD_DEPTH{1'b0}};
       agree_checked_reg <= {`KSL_HOLD_DEPTH{1'b0}};
       agree_aw_sent_reg <= {`KSL_HOLD_DEPTH{1'b0}};
       agree_w_sent_reg  <= {`KSL_HOLD_DEPTH{1'b0}};
     end else begin
-      agree_writes_reg <= agree_writes_reg + {3'd0, s_aw_hs};
+      agree_writes_reg <= agree_writes_reg + {3'd0, store_start};
       if (resume_i) begin
         agree_checks_reg <= agree_writes_reg;
       end else begin
@@ -566,8 +607,15 @@ module ksl_commit_gate_sva (
       agree_checked_reg <= agree_checked_reg | agree_checked;
 
       if (agree_pipe_valid_reg[2]) begin
-        agree_equal_reg[agree_pipe_idx_reg[2]] <= agree_pipe_write_reg[2] ?
-            (cmp_eq_data_aw_i && cmp_eq_data_w_i) : cmp_eq_data_ar_i;
+        if (!agree_pipe_equal) begin
+          agree_bad_reg[agree_pipe_idx_reg[2]] <= 1'b1;
+        end
+        if (agree_pipe_addr_reg[2]) begin
+          agree_addr_reg[agree_pipe_idx_reg[2]] <= 1'b1;
+        end
+        if (agree_pipe_data_reg[2]) begin
+          agree_data_reg[agree_pipe_idx_reg[2]] <= 1'b1;
+        end
       end
 
       if (m_data_awvalid && m_data_awready) begin
@@ -578,7 +626,10 @@ module ksl_commit_gate_sva (
       end
 
       if (hold_alloc) begin
-        agree_equal_reg[hold_tail]   <= 1'b0;
+        agree_bad_reg[hold_tail]     <= 1'b0;
+        agree_addr_reg[hold_tail]    <= 1'b0;
+        agree_data_reg[hold_tail]    <= 1'b0;
+        agree_write_reg[hold_tail]   <= hold_alloc_write;
         agree_checked_reg[hold_tail] <= 1'b0;
         agree_aw_sent_reg[hold_tail] <= 1'b0;
         agree_w_sent_reg[hold_tail]  <= 1'b0;
@@ -586,6 +637,18 @@ module ksl_commit_gate_sva (
       end
     end
   end
+
+  // an entry counts as equal only if the ports showed every half equal
+  reg                       unequal_reg;
+  reg [`KSL_HOLD_IDX_W-1:0] unequal_idx_reg;
+
+  always @(posedge clk) begin
+    unequal_reg     <= rst_n && agree_pipe_valid_reg[2] && !agree_pipe_equal;
+    unequal_idx_reg <= agree_pipe_idx_reg[2];
+  end
+
+  a_cmp_from_port :
+  assert property (@(posedge clk) disable iff (!rst_n) unequal_reg |-> !hold_cmp_ok[unequal_idx_reg]);
 
   // device flag and compare result of each read in the system read queue
   always @(posedge clk) begin
@@ -598,7 +661,7 @@ module ksl_commit_gate_sva (
       end
       if (agree_ar_push) begin
         agree_ar_device_reg[agree_ar_slot[0]] <= agree_ar_device;
-        agree_ar_equal_reg[agree_ar_slot[0]]  <= agree_equal_reg[release_idx];
+        agree_ar_equal_reg[agree_ar_slot[0]]  <= agree_equal[release_idx];
       end
       agree_ar_count_reg <= agree_ar_count_reg + {1'b0, agree_ar_push} - {1'b0, agree_ar_pop};
     end
@@ -611,12 +674,12 @@ module ksl_commit_gate_sva (
   // a write leaves once, after AW and W compared equal and its record was checked
   a_agree_write_aw :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_data_awvalid && m_data_awready |-> agree_equal_reg[aw_queue_idx] &&
+      m_data_awvalid && m_data_awready |-> agree_equal[aw_queue_idx] &&
       (agree_checked_reg[aw_queue_idx] || agree_checked[aw_queue_idx]) &&
       !agree_aw_sent_reg[aw_queue_idx]);
   a_agree_write_w :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_data_wvalid && m_data_wready |-> agree_equal_reg[w_queue_idx] &&
+      m_data_wvalid && m_data_wready |-> agree_equal[w_queue_idx] &&
       (agree_checked_reg[w_queue_idx] || agree_checked[w_queue_idx]) &&
       !agree_w_sent_reg[w_queue_idx]);
 `endif
@@ -706,6 +769,8 @@ bind ksl_commit_gate ksl_commit_gate_sva u_sva (
     .log_needed      (u_hold.log_needed),
     .answer_valid    (u_hold.answer_valid_o),
     .hold_alloc_write(u_hold.alloc_write_i),
+    .sink            (sink_reg),
+    .read_local      (u_reads.alloc_local_i),
     .hold_cmp_ok     (u_hold.cmp_ok_reg),
     .rel_ar          (u_hold.rel_ar_o),
     .release_idx     (u_hold.release_reg),

@@ -43,8 +43,10 @@ struct DataRequest {
     uint32_t data  = 0;
     unsigned id    = 0;
     unsigned burst = 1;
-    // presentation of a store: cycles from first presentation to AW and to W
+    // presentation of a store: cycles from first presentation to AW and to W,
+    // and a load whose data the W waits for
     unsigned aw_delay = 0, w_delay = 0;
+    int      w_after_load = -1;
     // expected bytes of a load, from the program-order image
     uint8_t  expected[4] = {};
     bool     device  = false;
@@ -167,6 +169,7 @@ struct GateOptions {
     bool     fetch_enable = false;
     unsigned wq_high_pct = 0;
     bool     early_load_commit = false; // a load may commit before its read data arrives
+    unsigned in_flight_limit = 4;      // data requests accepted and not retired (contract: 4)
 };
 
 class GateBench {
@@ -191,6 +194,8 @@ public:
 
     // per program request: cycles of interest
     std::vector<int64_t> accept_cycle, checked_cycle, system_cycle, answer_cycle;
+    // per program request: cycle of first presentation and of each half's handshake
+    std::vector<int64_t> present_cycle, aw_cycle, w_cycle, w_shown_cycle;
 
     uint64_t now() const { return check_.cycle; }
 
@@ -219,6 +224,10 @@ public:
         checked_cycle.assign(program_.size(), -1);
         system_cycle.assign(program_.size(), -1);
         answer_cycle.assign(program_.size(), -1);
+        present_cycle.assign(program_.size(), -1);
+        aw_cycle.assign(program_.size(), -1);
+        w_cycle.assign(program_.size(), -1);
+        w_shown_cycle.assign(program_.size(), -1);
         answered_.assign(program_.size(), false);
         first_present_.assign(program_.size(), 0);
         accepted_image_ = system_memory;
@@ -363,6 +372,7 @@ private:
     int    ar_waiting_ = -1, aw_waiting_ = -1;     // program index presented and not accepted
     uint64_t ar_first_ = 0, aw_first_ = 0;
     bool   aw_up_ = false, w_up_ = false;
+    bool   aw_taken_ = false, w_taken_ = false;
     std::deque<int> outstanding_reads_;            // accepted, in acceptance order
     std::deque<int> outstanding_writes_;
     std::map<int, unsigned> read_beats_;
@@ -434,7 +444,7 @@ private:
 // -----------------------------------------------------------------------------
 void GateBench::clear_core_side() {
     ar_waiting_ = aw_waiting_ = fetch_waiting_ = -1;
-    aw_up_ = w_up_ = false;
+    aw_up_ = w_up_ = aw_taken_ = w_taken_ = false;
     outstanding_reads_.clear();
     outstanding_writes_.clear();
     read_beats_.clear();
@@ -452,6 +462,9 @@ void GateBench::restart_from_commit() {
         answered_[i]     = false;
         accept_cycle[i]  = -1;
         checked_cycle[i] = -1;
+        aw_cycle[i]      = -1;
+        w_cycle[i]       = -1;
+        w_shown_cycle[i] = -1;
     }
     if (!fetches_.empty()) {
         for (size_t i = 0; i < fetches_.size(); i++)
@@ -483,17 +496,19 @@ void GateBench::drive_core() {
             if (accept_cycle[i] >= 0 && !(program_[i].write ? checked_cycle[i] >= 0 : answered_[i])) in_flight++;
         bool other_waiting = ar_waiting_ >= 0 || aw_waiting_ >= 0;
         bool channel_free = r.write ? aw_waiting_ < 0 : ar_waiting_ < 0;
-        if (channel_free && in_flight < 4 && (!other_waiting || rng_.pct(options.overlap_pct))) {
+        if (channel_free && in_flight < options.in_flight_limit &&
+            (!other_waiting || rng_.pct(options.overlap_pct))) {
             if (r.write) {
                 aw_waiting_ = static_cast<int>(next_present_);
                 aw_first_ = now();
-                aw_up_ = r.aw_delay == 0;
-                w_up_  = r.w_delay == 0;
+                aw_up_ = aw_taken_ = w_taken_ = false;
+                w_up_  = false;
             } else {
                 ar_waiting_ = static_cast<int>(next_present_);
                 ar_first_ = now();
             }
             first_present_[next_present_] = now();
+            present_cycle[next_present_] = static_cast<int64_t>(now());
             last_first_present_ = now();
             next_present_++;
         }
@@ -501,7 +516,10 @@ void GateBench::drive_core() {
     if (aw_waiting_ >= 0) {
         const DataRequest& r = program_[aw_waiting_];
         if (now() - aw_first_ >= r.aw_delay) aw_up_ = true;
-        if (now() - aw_first_ >= r.w_delay) w_up_ = true;
+        if (now() - aw_first_ >= r.w_delay && (r.w_after_load < 0 || answered_[r.w_after_load])) {
+            if (!w_up_) w_shown_cycle[aw_waiting_] = static_cast<int64_t>(now());
+            w_up_ = true;
+        }
     }
 
     // AR
@@ -525,8 +543,8 @@ void GateBench::drive_core() {
     d.s_data_arprot = 0;
 
     // AW and W
-    d.s_data_awvalid = aw_waiting_ >= 0 && aw_up_ && !core_held;
-    d.s_data_wvalid  = aw_waiting_ >= 0 && w_up_ && !core_held;
+    d.s_data_awvalid = aw_waiting_ >= 0 && aw_up_ && !aw_taken_ && !core_held;
+    d.s_data_wvalid  = aw_waiting_ >= 0 && w_up_ && !w_taken_ && !core_held;
     if (aw_waiting_ >= 0) {
         const DataRequest& r = program_[aw_waiting_];
         d.s_data_awid = r.id;
@@ -779,19 +797,22 @@ void GateBench::observe() {
         check_.checks++;
     }
 
-    // AW and W are taken together
+    // Acceptance in order of first presentation. A store counts as waiting
+    // until both of its halves have been taken.
     bool aw_hs = d.s_data_awvalid && d.s_data_awready;
     bool w_hs  = d.s_data_wvalid && d.s_data_wready;
-    if (aw_hs != w_hs) check_.fail("AW and W handshakes in different cycles");
-
-    // acceptance in order of first presentation
     bool ar_hs = d.s_data_arvalid && d.s_data_arready;
-    if (ar_hs && aw_waiting_ >= 0 && aw_waiting_ < ar_waiting_ && !aw_hs)
-        check_.fail("load accepted while an older store waits");
-    if (aw_hs && ar_waiting_ >= 0 && ar_waiting_ < aw_waiting_ && !ar_hs)
-        check_.fail("store accepted while an older load waits");
-    if (ar_hs && aw_hs) check_.fail("load and store accepted in one cycle");
-    check_.checks += 3;
+    if (ar_hs && aw_waiting_ >= 0 && aw_waiting_ < ar_waiting_)
+        check_.fail("load accepted while an older store half waits or its entry is incomplete");
+    if ((aw_hs || w_hs) && ar_waiting_ >= 0 && ar_waiting_ < aw_waiting_)
+        check_.fail("store half accepted while an older load waits");
+    if (ar_hs && (aw_hs || w_hs)) check_.fail("load and store half accepted in one cycle");
+    // the second half of a taken store is always taken
+    if (!frozen && !core_flush_ && aw_waiting_ >= 0 && aw_taken_ != w_taken_) {
+        if (d.s_data_awvalid && !d.s_data_awready) check_.fail("AW of a started store refused");
+        if (d.s_data_wvalid && !d.s_data_wready) check_.fail("W of a started store refused");
+    }
+    check_.checks += 4;
 
     // system side rules
     if (d.m_data_awvalid) {
@@ -840,23 +861,39 @@ void GateBench::update_models() {
 
     // ----- core data port -----
     bool ar_hs = d.s_data_arvalid && d.s_data_arready;
-    bool aw_hs = d.s_data_awvalid && d.s_data_awready && d.s_data_wvalid && d.s_data_wready;
-    if (ar_hs || aw_hs) {
+    bool aw_hs = d.s_data_awvalid && d.s_data_awready;
+    bool w_hs  = d.s_data_wvalid && d.s_data_wready;
+    bool first_half = (aw_hs || w_hs) && !aw_taken_ && !w_taken_;
+    if (ar_hs || first_half) {
         int index = ar_hs ? ar_waiting_ : aw_waiting_;
         check_.eq("next_seq_o at acceptance", d.next_seq_o, next_seq_);
         check_.eq("sequence number is the program position", next_seq_, (seq_base_ + index) & 0xFF);
         next_seq_ = (next_seq_ + 1) & 0xFF;
-        accept_cycle[index] = static_cast<int64_t>(now());
-        if (ar_hs) {
-            outstanding_reads_.push_back(index);
-            read_beats_[index] = 0;
-            ar_waiting_ = -1;
-        } else {
+    }
+    if (ar_hs) {
+        accept_cycle[ar_waiting_] = static_cast<int64_t>(now());
+        outstanding_reads_.push_back(ar_waiting_);
+        read_beats_[ar_waiting_] = 0;
+        ar_waiting_ = -1;
+    }
+    if (aw_hs || w_hs) {
+        int index = aw_waiting_;
+        if (aw_hs) {
+            aw_taken_ = true;
+            aw_cycle[index] = static_cast<int64_t>(now());
+        }
+        if (w_hs) {
+            w_taken_ = true;
+            w_cycle[index] = static_cast<int64_t>(now());
+        }
+        // a store is accepted, and its write response posted, once both halves are in
+        if (aw_taken_ && w_taken_) {
             const DataRequest& r = program_[index];
+            accept_cycle[index] = static_cast<int64_t>(now());
             if (!r.illegal && !r.error) accepted_image_.write(r.addr, r.data, r.strb);
             outstanding_writes_.push_back(index);
             aw_waiting_ = -1;
-            aw_up_ = w_up_ = false;
+            aw_up_ = w_up_ = aw_taken_ = w_taken_ = false;
         }
     }
     if (!core_held && !freeze_ && !mm_valid_ && d.s_data_rvalid && rready_) {
