@@ -196,6 +196,9 @@ public:
     std::vector<int64_t> accept_cycle, checked_cycle, system_cycle, answer_cycle;
     // per program request: cycle of first presentation and of each half's handshake
     std::vector<int64_t> present_cycle, aw_cycle, w_cycle, w_shown_cycle;
+    // cycles of the system's write responses, and per fetch its first presentation
+    std::vector<uint64_t> b_cycles;
+    std::vector<int64_t> fetch_present, fetch_accept_cycle;
 
     uint64_t now() const { return check_.cycle; }
 
@@ -232,6 +235,7 @@ public:
         first_present_.assign(program_.size(), 0);
         accepted_image_ = system_memory;
         writes_answered_ = 0;
+        b_cycles.clear();
         last_first_present_ = UINT64_MAX;
         next_present_ = 0;
         commit_ptr_ = 0;
@@ -249,6 +253,8 @@ public:
         next_fetch_ = 0;
         fetch_answered_.assign(fetches_.size(), 0);
         fetch_accept_.assign(fetches_.size(), -1);
+        fetch_present.assign(fetches_.size(), -1);
+        fetch_accept_cycle.assign(fetches_.size(), -1);
         fetch_system_.assign(fetches_.size(), -1);
     }
 
@@ -265,10 +271,14 @@ public:
     // Compare status: a lead frame marked as different gives eq = 0 three cycles later.
     void mark_difference_from(uint64_t frame) { diff_from_ = frame; }
 
+    // first cycle in which the readies may be high after the last reset
+    int64_t ready_from = 0;
+
     void reset(unsigned cycles = 3) {
         in_reset_ = true;
         for (unsigned i = 0; i < cycles; i++) cycle();
         in_reset_ = false;
+        ready_from = static_cast<int64_t>(now()) + 1;
         clear_core_side();
         sys_reads_.clear();
         instr_reads_.clear();
@@ -578,6 +588,7 @@ void GateBench::drive_core() {
     if (!core_held && options.fetch_enable && fetch_waiting_ < 0 && next_fetch_ < fetches_.size() &&
         fetch_outstanding_.size() < 4 && !rng_.pct(options.present_gap_pct)) {
         fetch_waiting_ = static_cast<int>(next_fetch_++);
+        fetch_present[fetch_waiting_] = static_cast<int64_t>(now());
     }
     d.s_instr_arvalid = fetch_waiting_ >= 0 && !core_held;
     if (fetch_waiting_ >= 0) {
@@ -974,6 +985,7 @@ void GateBench::update_models() {
             words.push_back(accepted_image_.word(address));
         fetch_snapshot_[fetch_waiting_] = words;
         fetch_accept_[fetch_waiting_] = static_cast<int64_t>(now());
+        fetch_accept_cycle[fetch_waiting_] = static_cast<int64_t>(now());
         fetch_outstanding_.push_back(fetch_waiting_);
         fetch_waiting_ = -1;
     }
@@ -1098,6 +1110,7 @@ void GateBench::update_models() {
         write_jobs_.push_back(job);
     }
     if (sys_bvalid_ && d.m_data_bready) {
+        b_cycles.push_back(t);
         if (write_jobs_.front().resp != kOkay) expected_buserr_.push_back(write_jobs_.front().addr);
         write_jobs_.pop_front();
         writes_answered_++;
@@ -1650,6 +1663,299 @@ KSL_TEST(gate_committed_held_read, 200000) {
         bench.run_to_completion(5000);
         bench.final_checks();
     }
+}
+
+// -----------------------------------------------------------------------------
+// Port timing: rates and refusals
+// -----------------------------------------------------------------------------
+// The expected cycles below follow the port timing rules of the interface
+// specification, applied to what the bench presented and to the system's
+// answers, never to the gate's own state.
+
+// a request can be taken from the second cycle after reset on
+static int64_t earliest(const GateBench& bench, int64_t cycle) { return std::max(cycle, bench.ready_from); }
+
+// cycle of the first handshake of store i, or -1
+static int64_t first_half(const GateBench& bench, size_t i) {
+    int64_t aw = bench.aw_cycle[i], w = bench.w_cycle[i];
+    if (aw < 0) return w;
+    if (w < 0) return aw;
+    return std::min(aw, w);
+}
+
+// Hold-buffer entries that the readies of a cycle see, for programs whose
+// only held requests are writes: an entry counts from the cycle after its
+// first half, and is free again two cycles after the system's write response.
+static unsigned hold_entries_seen(const GateBench& bench, uint64_t cycle) {
+    unsigned allocated = 0, freed = 0;
+    for (size_t i = 0; i < bench.program().size(); i++) {
+        int64_t first = bench.program()[i].write ? first_half(bench, i) : -1;
+        if (first >= 0 && (uint64_t)first < cycle) allocated++;
+    }
+    for (uint64_t b : bench.b_cycles)
+        if (b + 2 <= cycle) freed++;
+    return allocated - freed;
+}
+
+// first cycle from 'from' on in which the hold buffer has room
+static int64_t first_room(const GateBench& bench, int64_t from) {
+    uint64_t cycle = static_cast<uint64_t>(earliest(bench, from));
+    while (hold_entries_seen(bench, cycle) >= 4 && cycle < static_cast<uint64_t>(from) + 100000) cycle++;
+    return static_cast<int64_t>(cycle);
+}
+
+static DataRequest normal_store(Rng& rng, unsigned word) {
+    return make_access(rng, true, kNormalBase + 4 * word, rng.below(3));
+}
+
+static DataRequest normal_load(Rng& rng, unsigned word) {
+    return make_access(rng, false, kNormalBase + 4 * word, rng.below(3));
+}
+
+// Loads to normal memory are taken in the cycle they are first presented, up
+// to the contract's four in flight, so the load rate is set by the latency.
+KSL_TEST(gate_load_rate, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 6;
+    bench.reset();
+    unsigned runs_of_four = 0;
+    for (unsigned round = 0; round < 20; round++) {
+        std::vector<DataRequest> program;
+        for (unsigned n = 0; n < 40; n++) program.push_back(normal_load(rng, rng.below(64)));
+        bench.load_program(program);
+        bench.run_to_completion(3000);
+        bench.final_checks();
+        unsigned run = 1;
+        for (size_t i = 0; i < program.size(); i++) {
+            check.eq("load taken in its first cycle", bench.accept_cycle[i], earliest(bench, bench.present_cycle[i]));
+            if (i > 0) run = bench.accept_cycle[i] == bench.accept_cycle[i - 1] + 1 ? run + 1 : 1;
+            if (run == 4) runs_of_four++;
+        }
+    }
+    check.expect(runs_of_four >= 20, "four loads taken in consecutive cycles");
+}
+
+// A store whose AW and W come together is taken in that cycle whenever the
+// hold buffer has room.
+KSL_TEST(gate_store_rate, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 2;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 100;
+    bench.reset();
+    unsigned at_once = 0, refused = 0;
+    for (unsigned round = 0; round < 20; round++) {
+        std::vector<DataRequest> program;
+        for (unsigned n = 0; n < 40; n++) program.push_back(normal_store(rng, rng.below(16)));
+        bench.load_program(program);
+        bench.run_to_completion(4000);
+        bench.final_checks();
+        for (size_t i = 0; i < program.size(); i++) {
+            int64_t expected = first_room(bench, bench.present_cycle[i]);
+            check.eq("store AW taken in the first cycle with room", bench.aw_cycle[i], expected);
+            check.eq("store W taken with its AW", bench.w_cycle[i], expected);
+            if (expected == bench.present_cycle[i]) at_once++;
+            else refused++;
+        }
+    }
+    check.expect(at_once >= 100, "stores taken in the cycle they came");
+    check.expect(refused >= 10, "stores refused while the hold buffer was full");
+}
+
+// AW and W in different cycles: the first half allocates the entry, the
+// second is taken in the cycle it comes, and a load behind the store waits
+// until the entry is complete and then sees the store's bytes.
+KSL_TEST(gate_split_store, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 3;
+    bench.options.overlap_pct = 100;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 100;
+    bench.reset();
+    for (unsigned round = 0; round < 150; round++) {
+        unsigned word = rng.below(8);
+        DataRequest store = normal_store(rng, word);
+        if (round % 2 == 0) store.w_delay = rng.range(1, 5);
+        else store.aw_delay = rng.range(1, 5);
+        std::vector<DataRequest> program = {store, normal_load(rng, word), normal_load(rng, 8 + rng.below(8))};
+        bench.load_program(program);
+        bench.run_to_completion(2000);
+        bench.final_checks();
+        int64_t present = bench.present_cycle[0];
+        int64_t aw_shown = present + store.aw_delay;
+        int64_t w_shown = bench.w_shown_cycle[0];
+        int64_t first = std::min(aw_shown, w_shown);
+        check.eq("first half taken in its first cycle", first_half(bench, 0), first_room(bench, first));
+        check.eq("AW taken in the cycle it came", bench.aw_cycle[0], earliest(bench, aw_shown));
+        check.eq("W taken in the cycle it came", bench.w_cycle[0], earliest(bench, w_shown));
+        check.expect(bench.present_cycle[1] <= bench.accept_cycle[0], "load presented behind the incomplete store");
+        check.eq("load taken in the cycle after the store is complete", bench.accept_cycle[1],
+                 std::max(bench.present_cycle[1], bench.accept_cycle[0] + 1));
+    }
+    check.expect(bench.loads_checked >= 300, "loads checked");
+}
+
+// R27, first case: an AW waits at a full hold buffer with a load to the same
+// address behind it. The freed entry takes the AW alone, and the load waits
+// for the W and returns the store's bytes.
+KSL_TEST(gate_r27_aw_full, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 4;
+    bench.options.data_sys.write_latency = 40;
+    bench.options.overlap_pct = 100;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 100;
+    bench.reset();
+    for (unsigned round = 0; round < 40; round++) {
+        std::vector<DataRequest> program;
+        for (unsigned n = 0; n < 4; n++) program.push_back(normal_store(rng, 8 + n));
+        unsigned word = rng.below(8);
+        DataRequest store = normal_store(rng, word);
+        store.w_delay = 70;
+        program.push_back(store);
+        program.push_back(normal_load(rng, word));
+        program.push_back(normal_load(rng, word));
+        bench.load_program(program);
+        bench.run_to_completion(4000);
+        bench.final_checks();
+        int64_t room = first_room(bench, bench.present_cycle[4]);
+        check.expect(room > bench.present_cycle[4], "the AW waited for room");
+        check.eq("AW taken in the first cycle with room", bench.aw_cycle[4], room);
+        check.expect(bench.aw_cycle[4] < bench.w_shown_cycle[4], "AW taken before its W came");
+        check.eq("W taken in the cycle it came", bench.w_cycle[4], bench.w_shown_cycle[4]);
+        check.expect(bench.present_cycle[5] < bench.aw_cycle[4], "load presented behind the waiting AW");
+        check.eq("load taken in the cycle after the store is complete", bench.accept_cycle[5],
+                 bench.accept_cycle[4] + 1);
+    }
+    check.expect(bench.loads_checked >= 80, "loads checked");
+}
+
+// R27, second case: lw then sw whose W waits for the load's data. The AW is
+// taken once the load has been taken, and the W when it comes.
+KSL_TEST(gate_r27_lw_sw, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 20;
+    bench.options.data_sys.write_latency = 30;
+    bench.options.overlap_pct = 100;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 100;
+    bench.reset();
+    for (unsigned round = 0; round < 40; round++) {
+        // in odd rounds four slow writes fill the hold buffer, so the load waits
+        bool full = round % 2 == 1;
+        std::vector<DataRequest> program;
+        if (full)
+            for (unsigned n = 0; n < 4; n++) program.push_back(normal_store(rng, 8 + n));
+        size_t load = program.size();
+        program.push_back(normal_load(rng, rng.below(8)));
+        DataRequest store = normal_store(rng, rng.below(8));
+        store.w_after_load = static_cast<int>(load);
+        program.push_back(store);
+        bench.load_program(program);
+        bench.run_to_completion(4000);
+        bench.final_checks();
+        size_t st = load + 1;
+        check.eq("load taken in the first cycle with room", bench.accept_cycle[load],
+                 first_room(bench, bench.present_cycle[load]));
+        if (full) check.expect(bench.accept_cycle[load] > bench.present_cycle[st], "AW presented while the load waited");
+        check.eq("AW taken in the cycle after the load", bench.aw_cycle[st],
+                 std::max(bench.present_cycle[st], bench.accept_cycle[load] + 1));
+        check.expect(bench.aw_cycle[st] < bench.answer_cycle[load], "AW taken before the load's data");
+        check.eq("W taken in the cycle it came", bench.w_cycle[st], bench.w_shown_cycle[st]);
+    }
+}
+
+// Refusal: a load waits while any read is held, whatever its ID, and is taken
+// from the cycle in which the held read is issued to the system.
+KSL_TEST(gate_refuse_held_read, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 6;
+    bench.options.overlap_pct = 100;
+    bench.reset();
+    for (unsigned round = 0; round < 60; round++) {
+        DataRequest device = make_access(rng, false, kDeviceBase + 4 * rng.below(4), 2);
+        device.id = 1;
+        DataRequest other = normal_load(rng, rng.below(16));
+        other.id = 2;
+        bench.load_program({device, other, normal_load(rng, rng.below(16))});
+        bench.run_to_completion(2000);
+        bench.final_checks();
+        check.eq("load with another ID taken when the held read is issued", bench.accept_cycle[1],
+                 std::max(bench.present_cycle[1], bench.system_cycle[0]));
+    }
+}
+
+// Refusal: no load is taken while the hold buffer is full.
+KSL_TEST(gate_refuse_hold_full, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 4;
+    bench.options.data_sys.write_latency = 40;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 100;
+    bench.reset();
+    for (unsigned round = 0; round < 40; round++) {
+        std::vector<DataRequest> program;
+        for (unsigned n = 0; n < 4; n++) program.push_back(normal_store(rng, n));
+        for (unsigned n = 0; n < 3; n++) program.push_back(normal_load(rng, 8 + rng.below(8)));
+        bench.load_program(program);
+        bench.run_to_completion(4000);
+        bench.final_checks();
+        int64_t room = first_room(bench, bench.present_cycle[4]);
+        check.expect(room > bench.present_cycle[4], "the load met a full hold buffer");
+        check.eq("load taken in the first cycle with room", bench.accept_cycle[4], room);
+    }
+}
+
+// Refusal: a fifth read waits for a free slot in the read table, which the
+// core's handshake on the oldest read's data frees for the next cycle. The
+// core breaks the contract's limit of four here on purpose.
+KSL_TEST(gate_refuse_reads_full, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 30;
+    bench.options.in_flight_limit = 5;
+    bench.reset();
+    for (unsigned round = 0; round < 30; round++) {
+        std::vector<DataRequest> program;
+        for (unsigned n = 0; n < 5; n++) program.push_back(normal_load(rng, rng.below(16)));
+        bench.load_program(program);
+        bench.run_to_completion(2000);
+        bench.final_checks();
+        for (size_t i = 0; i < 4; i++)
+            check.eq("load taken in its first cycle", bench.accept_cycle[i], earliest(bench, bench.present_cycle[i]));
+        check.eq("fifth load taken after the first one's data", bench.accept_cycle[4], bench.answer_cycle[0] + 1);
+    }
+}
+
+// The instruction port takes a burst request in every cycle while fewer than
+// four fetches are outstanding.
+KSL_TEST(gate_fetch_rate, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.instr_sys.latency_min = bench.options.instr_sys.latency_max = 5;
+    bench.options.fetch_enable = true;
+    bench.reset();
+    unsigned consecutive = 0;
+    for (unsigned round = 0; round < 20; round++) {
+        std::vector<FetchRequest> fetches;
+        for (unsigned n = 0; n < 30; n++) fetches.push_back(make_fetch(rng, true, true));
+        bench.load_program({});
+        bench.load_fetches(fetches);
+        bench.run_to_completion(4000);
+        for (size_t i = 0; i < fetches.size(); i++) {
+            check.eq("fetch taken in its first cycle", bench.fetch_accept_cycle[i], earliest(bench, bench.fetch_present[i]));
+            if (i > 0 && bench.fetch_accept_cycle[i] == bench.fetch_accept_cycle[i - 1] + 1) consecutive++;
+        }
+    }
+    printf("fetches taken in the cycle after the previous one: %u\n", consecutive);
+    check.expect(consecutive >= 50, "bursts taken in consecutive cycles");
 }
 
 int main(int argc, char** argv) { return run_unit_main(argc, argv); }
