@@ -76,7 +76,8 @@ module ksl_gate_release (
     input logic                      rq_match_i,
     input logic                      rq_done_i,
     input logic    [`KSL_DATA_W-1:0] rq_rdata_i,
-    input logic    [`KSL_RESP_W-1:0] rq_rresp_i
+    input logic    [`KSL_RESP_W-1:0] rq_rresp_i,
+    input logic                      write_pick_i
 );
 
   localparam int SEQ_W = `KSL_SEQ_W;
@@ -392,6 +393,31 @@ module ksl_gate_release (
   assign s_ar_hs = s_data_arvalid && s_data_arready;
   assign s_aw_hs = s_data_awvalid && s_data_awready;
   assign s_w_hs  = s_data_wvalid && s_data_wready;
+
+  // Store halves. A W beat after the first of an illegal burst belongs to no
+  // new store. A store with one half taken stays incomplete until the other
+  // half, or until the core flush or the discard of a rollback.
+  logic store_w_hs;
+  logic half_aw_reg;
+  logic half_w_reg;
+  logic store_half;
+  logic store_start;
+  logic [IDX_W-1:0] part_idx;
+
+  assign store_w_hs  = s_w_hs && !u_gate.sink_reg;
+  assign part_idx    = u_gate.u_hold.tail_reg - 1'b1;
+  assign store_half  = half_aw_reg || half_w_reg;
+  assign store_start = (s_aw_hs || store_w_hs) && !store_half;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || core_flush_i || u_gate.discard) begin
+      half_aw_reg <= 1'b0;
+      half_w_reg  <= 1'b0;
+    end else begin
+      half_aw_reg <= half_aw_reg ? !store_w_hs : (s_aw_hs && !store_w_hs && !half_w_reg);
+      half_w_reg  <= half_w_reg ? !s_aw_hs : (store_w_hs && !s_aw_hs && !half_aw_reg);
+    end
+  end
   assign m_ar_hs = m_data_arvalid && m_data_arready;
   assign m_aw_hs = m_data_awvalid && m_data_awready;
   assign m_w_hs  = m_data_wvalid && m_data_wready;
@@ -449,10 +475,10 @@ module ksl_gate_release (
         accept_seq_reg <= commit_mem_count_i;
         unchecked_reg  <= '0;
       end else begin
-        if (s_ar_hs || s_aw_hs) begin
+        if (s_ar_hs || store_start) begin
           accept_seq_reg <= accept_seq_reg + 1'b1;
         end
-        unchecked_reg <= unchecked_reg + 3'(s_aw_hs) - 3'(store_checked_i);
+        unchecked_reg <= unchecked_reg + 3'(store_start) - 3'(store_checked_i);
       end
     end
   end
@@ -460,14 +486,25 @@ module ksl_gate_release (
   // ---------------------------------------------------------------------------
   // Tracked write and tracked read
   // ---------------------------------------------------------------------------
-  // The tracked write is the first one accepted at marker_addr and carries
-  // marker_data. The tracked read is the first read accepted at marker_addr.
+  // The tracked write is the store that write_pick_i names at its first
+  // half. Its AW alone carries marker_addr and its W alone marker_data. The
+  // tracked read is the first read accepted at marker_addr.
   logic             write_taken_reg;
   logic             write_live_reg;
   logic [SEQ_W-1:0] write_seq_reg;
   logic [      2:0] write_ahead_reg;
-  logic [      2:0] write_pipe_reg;
-  logic             write_equal_reg;
+  logic [      2:0] write_pipe_aw_reg;
+  logic [      2:0] write_pipe_w_reg;
+  logic             write_aw_equal_reg;
+  logic             write_w_equal_reg;
+  logic             write_equal;
+  logic             write_owes_aw_reg;
+  logic             write_owes_w_reg;
+  logic             write_split_reg;
+  logic             write_aw_in_reg;
+  logic             write_w_in_reg;
+  logic             tracked_aw;
+  logic             tracked_w;
   logic             write_checked_reg;
   logic             write_committed_reg;
   logic             write_aw_sent_reg;
@@ -487,11 +524,14 @@ module ksl_gate_release (
   logic             write_agreed;
   logic             read_agreed;
 
-  assign write_track     = s_aw_hs && (s_data_awaddr == marker_addr) && !write_taken_reg;
+  assign write_track     = store_start && write_pick_i && !write_taken_reg;
+  assign tracked_aw      = s_aw_hs && (write_track || write_owes_aw_reg);
+  assign tracked_w       = store_w_hs && (write_track || write_owes_w_reg);
+  assign write_equal     = write_aw_equal_reg && write_w_equal_reg;
   assign read_track      = s_ar_hs && (s_data_araddr == marker_addr) && !read_taken_reg;
   assign write_check_now = write_live_reg && store_checked_i && write_ahead_reg == '0 &&
       !resume_i;
-  assign write_agreed    = write_taken_reg && write_equal_reg && write_checked_reg;
+  assign write_agreed    = write_taken_reg && write_equal && write_checked_reg;
   assign read_agreed     = read_taken_reg && read_equal_reg;
 
   always_ff @(posedge clk) begin
@@ -499,8 +539,15 @@ module ksl_gate_release (
       write_taken_reg     <= 1'b0;
       write_live_reg      <= 1'b0;
       write_ahead_reg     <= '0;
-      write_pipe_reg      <= '0;
-      write_equal_reg     <= 1'b0;
+      write_pipe_aw_reg   <= '0;
+      write_pipe_w_reg    <= '0;
+      write_aw_equal_reg  <= 1'b0;
+      write_w_equal_reg   <= 1'b0;
+      write_owes_aw_reg   <= 1'b0;
+      write_owes_w_reg    <= 1'b0;
+      write_split_reg     <= 1'b0;
+      write_aw_in_reg     <= 1'b0;
+      write_w_in_reg      <= 1'b0;
       write_checked_reg   <= 1'b0;
       write_committed_reg <= 1'b0;
       write_aw_sent_reg   <= 1'b0;
@@ -513,9 +560,36 @@ module ksl_gate_release (
       read_sent_reg       <= 1'b0;
     end else begin
       // the compare result of acceptance cycle t is seen in t+3
-      write_pipe_reg <= {write_pipe_reg[1:0], write_track};
-      if (write_pipe_reg[2]) begin
-        write_equal_reg <= cmp_eq_data_aw_i && cmp_eq_data_w_i;
+      // each half is compared in its own cycle, and a core flush empties
+      // the gate's compare delay line
+      if (core_flush_i) begin
+        write_pipe_aw_reg <= '0;
+        write_pipe_w_reg  <= '0;
+      end else begin
+        write_pipe_aw_reg <= {write_pipe_aw_reg[1:0], tracked_aw};
+        write_pipe_w_reg  <= {write_pipe_w_reg[1:0], tracked_w};
+      end
+      if (write_pipe_aw_reg[2] && cmp_eq_data_aw_i) begin
+        write_aw_equal_reg <= 1'b1;
+      end
+      if (write_pipe_w_reg[2] && cmp_eq_data_w_i) begin
+        write_w_equal_reg <= 1'b1;
+      end
+      if (core_flush_i || u_gate.discard) begin
+        write_owes_aw_reg <= 1'b0;
+        write_owes_w_reg  <= 1'b0;
+      end else begin
+        write_owes_aw_reg <= (write_track && !s_aw_hs) || (write_owes_aw_reg && !s_aw_hs);
+        write_owes_w_reg  <= (write_track && !store_w_hs) || (write_owes_w_reg && !store_w_hs);
+      end
+      if (write_track && !(s_aw_hs && store_w_hs)) begin
+        write_split_reg <= 1'b1;
+      end
+      if (tracked_aw) begin
+        write_aw_in_reg <= 1'b1;
+      end
+      if (tracked_w) begin
+        write_w_in_reg <= 1'b1;
       end
       read_pipe_reg <= {read_pipe_reg[1:0], read_track};
       if (read_pipe_reg[2]) begin
@@ -630,9 +704,14 @@ module ksl_gate_release (
             s_data_araddr[11:4] == marker_addr[11:4]);
 
     // one tracked write and one tracked read
-    assume (!write_track || s_data_wdata == marker_data);
-    assume (!(s_w_hs && !write_track) || s_data_wdata != marker_data);
-    assume (!(s_aw_hs && write_taken_reg) || s_data_awaddr != marker_addr);
+    assume (!s_aw_hs || ((s_data_awaddr == marker_addr) == tracked_aw));
+    assume (!s_w_hs || ((s_data_wdata == marker_data) == tracked_w));
+
+    // A load and a store are never presented for the first time in the same
+    // cycle (core contract).
+    assume (!(s_data_arvalid && !ar_wait_reg &&
+              (s_data_awvalid || (s_data_wvalid && !u_gate.sink_reg)) &&
+              !aw_wait_reg && !w_wait_reg && !store_half));
     assume (!(s_ar_hs && read_taken_reg) || s_data_araddr != marker_addr);
 
     // no fetches, the instruction port is outside this proof
@@ -648,12 +727,12 @@ module ksl_gate_release (
             s_data_awprot == '0);
 
     // the core keeps few requests in flight
-    assume (!(s_ar_hs || s_aw_hs) || (accept_seq_reg - commit_mem_count_i) < SPAN);
-    assume (!s_aw_hs || unchecked_reg < UNCHECKED_MAX);
+    assume (!(s_ar_hs || store_start) || (accept_seq_reg - commit_mem_count_i) < SPAN);
+    assume (!store_start || unchecked_reg < UNCHECKED_MAX);
 
     // The system takes and answers a held access before SPAN younger requests
     // are accepted, so that sequence numbers in the hold buffer keep their order.
-    assume (!(s_ar_hs || s_aw_hs) || u_gate.u_hold.count_reg == '0 ||
+    assume (!(s_ar_hs || store_start) || u_gate.u_hold.count_reg == '0 ||
             (accept_seq_reg - u_gate.u_hold.entry_seq[u_gate.u_hold.head_reg]) < SPAN);
 
     // store records are checked in program order after their acceptance
@@ -676,6 +755,9 @@ module ksl_gate_release (
               !older(u_gate.u_hold.entry_seq[k], commit_mem_count_i));
     end
     assume (!(read_live_reg && !read_agreed) || !older(read_seq_reg, commit_mem_count_i));
+
+    // a store commits only after its write is released, so never incomplete
+    assume (!store_half || !older(u_gate.u_hold.entry_seq[part_idx], commit_mem_count_i));
 
     // The log answers only for its replay entry, which stays until it is
     // taken, and moves only after a take or a resume.
@@ -855,6 +937,31 @@ module ksl_gate_release (
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Incomplete store and compare history
+  // ---------------------------------------------------------------------------
+  logic [DEPTH-1:0] part_entry;
+  logic             part_has_aw;
+  logic [      2:0] alloc_history_reg;
+  logic             sink_prev_reg;
+
+  assign part_has_aw = half_aw_reg;
+
+  always_comb begin
+    for (int k = 0; k < DEPTH; k++) begin
+      part_entry[k] = store_half && part_idx == IDX_W'(k);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sink_prev_reg <= u_gate.sink_reg;
+    if (!rst_n || core_flush_i) begin
+      alloc_history_reg <= '0;
+    end else begin
+      alloc_history_reg <= {alloc_history_reg[1:0], u_gate.hold_alloc};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n && !first_reg) begin
       // gate state mirrored here
@@ -926,10 +1033,16 @@ module ksl_gate_release (
             !u_gate.u_hold.write_reg[k]) begin
           assert (u_gate.u_hold.done_reg[k]);
         end
-        // only the tracked write carries the marker address or data
+        // Only the tracked write carries the marker address or data. The half
+        // that an incomplete entry still waits for holds no value yet.
         if (u_gate.u_hold.valid_reg[k] && u_gate.u_hold.write_reg[k] &&
-            !(write_held_reg && write_slot_reg == IDX_W'(k))) begin
+            !(write_held_reg && write_slot_reg == IDX_W'(k)) && !(part_entry[k] && !part_has_aw) &&
+            !(u_gate.u_hold.released_reg[k] && u_gate.u_hold.done_reg[k])) begin
           assert (u_gate.u_hold.entry_addr[k] != marker_addr);
+        end
+        if (u_gate.u_hold.valid_reg[k] && u_gate.u_hold.write_reg[k] &&
+            !(write_held_reg && write_slot_reg == IDX_W'(k)) && !(part_entry[k] && part_has_aw) &&
+            !(u_gate.u_hold.released_reg[k] && u_gate.u_hold.done_reg[k])) begin
           assert (u_gate.u_hold.entry_data[k] != marker_data);
         end
         if (u_gate.u_hold.valid_reg[k] && !u_gate.u_hold.write_reg[k] &&
@@ -938,14 +1051,62 @@ module ksl_gate_release (
         end
       end
 
+      // acceptance order state, so that no load and store start together
+      assert (u_gate.ar_wait_reg == ar_wait_reg);
+      assert (u_gate.write_wait_reg == (aw_wait_reg || (w_wait_reg && !sink_prev_reg)));
+      assert (!u_gate.clash);
+
+      // incomplete store, the youngest entry
+      assert (!(half_aw_reg && half_w_reg) && !(store_half && u_gate.sink_reg));
+      assert (u_gate.u_hold.part_reg == store_half);
+      if (store_half) begin
+        assert (u_gate.u_hold.part_aw_reg == half_aw_reg);
+        assert (u_gate.u_hold.count_reg != '0);
+        assert (u_gate.u_hold.valid_reg[part_idx] && u_gate.u_hold.write_reg[part_idx]);
+        assert (!u_gate.u_hold.released_reg[part_idx] && !u_gate.u_hold.cmp_ok_reg[part_idx]);
+        assert (u_gate.u_hold.entry_seq[part_idx] == accept_seq_reg - 1'b1);
+        assert (!write_held_reg || write_slot_reg == part_idx || !(write_owes_aw_reg || write_owes_w_reg));
+      end
+      assert (!write_owes_aw_reg || !write_aw_in_reg);
+      assert (!write_owes_w_reg || !write_w_in_reg);
+      assert (write_taken_reg || (!write_aw_in_reg && !write_w_in_reg));
+      if (write_held_reg && store_half && part_idx == write_slot_reg) begin
+        assert (write_owes_aw_reg == half_w_reg && write_owes_w_reg == half_aw_reg);
+      end
+      if (write_held_reg && !u_gate.u_hold.done_reg[write_slot_reg]) begin
+        assert (write_aw_in_reg || write_owes_aw_reg);
+        assert (write_w_in_reg || write_owes_w_reg);
+      end
+      for (int j = 0; j < 3; j++) begin
+        if (write_pipe_aw_reg[j] || write_pipe_w_reg[j]) begin
+          assert (u_gate.u_hold.pipe_valid_reg[j] && pipe_idx[j] == write_slot_reg);
+          assert (u_gate.u_hold.pipe_addr_reg[j] == write_pipe_aw_reg[j]);
+          assert (u_gate.u_hold.pipe_data_reg[j] == write_pipe_w_reg[j]);
+        end
+      end
+      assert (!(write_owes_aw_reg || write_owes_w_reg) ||
+              (write_held_reg && store_half && write_slot_reg == part_idx &&
+               write_owes_aw_reg == half_w_reg && write_owes_w_reg == half_aw_reg));
+
       // compare delay line
       for (int j = 0; j < 3; j++) begin
         if (u_gate.u_hold.pipe_valid_reg[j]) begin
           assert (u_gate.u_hold.valid_reg[pipe_idx[j]]);
-          assert (u_gate.u_hold.entry_seq[pipe_idx[j]] == accept_history_reg[j]);
+          if (alloc_history_reg[j]) begin
+            assert (u_gate.u_hold.entry_seq[pipe_idx[j]] == accept_history_reg[j]);
+          end else begin
+            assert (u_gate.u_hold.pipe_write_reg[j]);
+            assert (u_gate.u_hold.pipe_addr_reg[j] != u_gate.u_hold.pipe_data_reg[j]);
+          end
           assert (u_gate.u_hold.pipe_write_reg[j] == u_gate.u_hold.write_reg[pipe_idx[j]]);
+          if (u_gate.u_hold.pipe_write_reg[j]) begin
+            assert (u_gate.u_hold.pipe_addr_reg[j] || u_gate.u_hold.pipe_data_reg[j]);
+          end else begin
+            assert (u_gate.u_hold.pipe_addr_reg[j] && !u_gate.u_hold.pipe_data_reg[j]);
+          end
           if (write_held_reg && pipe_idx[j] == write_slot_reg) begin
-            assert (write_pipe_reg[j]);
+            assert (write_pipe_aw_reg[j] == u_gate.u_hold.pipe_addr_reg[j]);
+            assert (write_pipe_w_reg[j] == u_gate.u_hold.pipe_data_reg[j]);
           end
           if (read_held_reg && pipe_idx[j] == read_slot_reg) begin
             assert (read_pipe_reg[j]);
@@ -981,24 +1142,41 @@ module ksl_gate_release (
 
       // nothing tracked before the first tracked request
       assert (write_taken_reg || (!write_live_reg && !write_held_reg && !write_checked_reg &&
-              !write_equal_reg && write_pipe_reg == '0 && !write_aw_sent_reg &&
+              !write_aw_equal_reg && !write_w_equal_reg && write_pipe_aw_reg == '0 &&
+              write_pipe_w_reg == '0 && !write_owes_aw_reg && !write_owes_w_reg &&
+              !write_aw_sent_reg &&
               !write_w_sent_reg && !write_committed_reg));
       assert (read_taken_reg || (!read_live_reg && !read_held_reg && !read_queued_reg &&
               !read_equal_reg && read_pipe_reg == '0 && !read_sent_reg && !read_committed_reg));
       assert (unchecked_reg <= UNCHECKED_MAX);
       assert (!(write_live_reg && !write_checked_reg) || write_ahead_reg < unchecked_reg);
-      assert (!write_pipe_reg[0] || write_held_reg);
-      assert (!write_pipe_reg[1] || write_held_reg);
-      assert (!write_pipe_reg[2] || write_held_reg);
+      // each half of the tracked write is compared once
+      for (int j = 0; j < 3; j++) begin
+        assert (!(write_pipe_aw_reg[j] || write_pipe_w_reg[j]) || write_held_reg);
+        assert (!write_pipe_aw_reg[j] || (write_aw_in_reg && !write_aw_equal_reg));
+        assert (!write_pipe_w_reg[j] || (write_w_in_reg && !write_w_equal_reg));
+      end
+      assert ($countones(write_pipe_aw_reg) <= 1 && $countones(write_pipe_w_reg) <= 1);
+      assert (!write_aw_equal_reg || write_aw_in_reg);
+      assert (!write_w_equal_reg || write_w_in_reg);
 
       // the tracked write in the hold buffer
       assert (!write_held_reg || write_live_reg);
       if (write_held_reg) begin
         assert (u_gate.u_hold.valid_reg[write_slot_reg] && u_gate.u_hold.write_reg[write_slot_reg]);
-        assert (u_gate.u_hold.entry_addr[write_slot_reg] == marker_addr);
-        assert (u_gate.u_hold.entry_data[write_slot_reg] == marker_data);
+        assert (!write_aw_in_reg || u_gate.u_hold.entry_addr[write_slot_reg] == marker_addr);
+        assert (!write_w_in_reg || u_gate.u_hold.entry_data[write_slot_reg] == marker_data);
+        assert (write_aw_in_reg || !u_gate.u_hold.cmp_ok_reg[write_slot_reg]);
+        assert (write_w_in_reg || !u_gate.u_hold.cmp_ok_reg[write_slot_reg]);
+        if (!u_gate.u_hold.cmp_bad_reg[write_slot_reg]) begin
+          assert ((u_gate.u_hold.cmp_half_reg[write_slot_reg] || u_gate.u_hold.cmp_ok_reg[write_slot_reg]) ==
+                  (write_aw_equal_reg || write_w_equal_reg));
+          assert (!u_gate.u_hold.cmp_half_reg[write_slot_reg] || u_gate.u_hold.cmp_ok_reg[write_slot_reg] ||
+                  (write_aw_equal_reg != write_w_equal_reg));
+        end
         assert (u_gate.u_hold.entry_seq[write_slot_reg] == write_seq_reg);
-        assert (!u_gate.u_hold.cmp_ok_reg[write_slot_reg] || write_equal_reg);
+        assert (!u_gate.u_hold.cmp_ok_reg[write_slot_reg] || write_equal);
+        assert (!u_gate.u_hold.cmp_half_reg[write_slot_reg] || write_aw_equal_reg || write_w_equal_reg);
         assert (!u_gate.u_hold.checked_reg[write_slot_reg] || write_checked_reg);
         assert (!u_gate.u_hold.committed_reg[write_slot_reg] || write_agreed);
         assert (!write_checked_reg ||

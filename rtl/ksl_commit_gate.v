@@ -345,7 +345,7 @@ module ksl_commit_gate (
       write_older_reg <= 1'b0;
     end else begin
       ar_wait_reg     <= s_data_arvalid && !ar_take;
-      write_wait_reg  <= ((s_data_awvalid && !aw_take) || (s_data_wvalid && !w_ok)) && !sink_reg;
+      write_wait_reg  <= (s_data_awvalid && !aw_take) || (s_data_wvalid && !w_ok && !sink_reg);
       write_older_reg <= write_first;
     end
   end

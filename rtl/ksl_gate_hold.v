@@ -649,6 +649,12 @@ module ksl_gate_hold (
         end
       end
 
+      // a core reset ends an incomplete store, which never reaches memory
+      if (flush_i && part_reg) begin
+        released_reg[fill_idx] <= 1'b1;
+        done_reg[fill_idx]     <= 1'b1;
+      end
+
       if (release_any) begin
         released_reg[release_reg] <= 1'b1;
         // reads hand their response to the tracker, writes wait for B
