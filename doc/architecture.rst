@@ -500,16 +500,15 @@ Module                    Content
 Request classes
 ---------------
 
-Every fetch and every store of core 0 is classified in the cycle it is
-accepted, and a load in the cycles before it is accepted. An address
-is normal memory when some window ``n`` has its enable bit set and
-``(addr & mask) == (base & mask)`` over bits [31:12]. Any other data address is
-device region. The instruction port is classified by the same windows. On the
-data port one window check serves both channels. It is made on AWADDR in a
-cycle that accepts a store and on ARADDR otherwise, and its result for the
-waiting load is registered with the load's legal shape and ARID. A load is
-accepted only once its class has been registered, so ARREADY depends on no AR
-field of the same cycle. AXI keeps those fields stable while ARVALID waits.
+Every request of core 0 is classified in the cycle it is accepted, from the
+fields of that cycle. The readies do not depend on the class, so no ready
+depends on a field of its own cycle. An address is normal memory when some
+window ``n`` has its enable bit set and ``(addr & mask) == (base & mask)``
+over bits [31:12]. Any other data address is device region. The instruction
+port is classified by the same windows. On the data port one window check
+serves both channels. It is made on AWADDR in a cycle that accepts an AW and
+on ARADDR otherwise. A store whose W comes first is classified when its AW
+is accepted.
 
 A data read has a legal shape when ARLEN is 0 and ARSIZE is at most 2. A data
 write has a legal shape when AWLEN is 0 and AWSIZE is at most 2. A fetch has a
@@ -519,13 +518,14 @@ stays inside its 4 KB page, or a WRAP burst of 2, 4, 8 or 16 beats starting on a
 
 The release rule of each class is given in the following table. The compare
 result for a request accepted in cycle t is the compare unit's channel status
-of cycle t+3.
+of cycle t+3. A store taken in halves needs the AW status of its AW's cycle
+and the W status of its W's cycle.
 
 ==========================  ===================================================
 Request                     Sent to the system when
 ==========================  ===================================================
 Normal data read, legal     At once outside replay. It is not accepted while
-                            an older read with the same ARID is still held.
+                            any read is held.
 Any data read during        Its AR fields compared equal and the I/O log has
 replay                      placed it (see I/O log record and replay). A normal read is then sent
                             without waiting for older write responses.
@@ -563,16 +563,49 @@ in flight is therefore always the next memory instruction to commit.
 Data-port acceptance
 --------------------
 
-Data requests are accepted strictly in the order in which they were first
-presented. A store's AW and W are accepted together in one cycle, so AWREADY
-and WREADY are asserted together, and only in a cycle after the one in which
-both valids were high. Every ready is decided from registers that hold the
-valids of the previous cycle and their order. While an older request waits,
-the ready of the younger channel is held low. This covers an AW or W waiting
-for its partner, which therefore blocks a younger load. The core contract
-guarantees that a load's AR and a store's AW or W are never first presented in
-the same cycle. If they are, the load is treated as older. The order is kept
-through a freeze and cleared by a core flush.
+ARREADY, AWREADY and WREADY are decided from registered state alone, and a
+request presented while its ready is high is accepted in that cycle. Program
+order comes from three registers: a load waited in the previous cycle, a
+store half (an AW, or a W that is not a burst beat) waited in the previous
+cycle, and which of the two is older. A valid that waits is older than one
+that rises later, and the core contract guarantees that a load's AR and a
+store's AW or W are never first presented in the same cycle.
+
+The readies follow the rules below.
+
+* ARREADY is high when no older store half waits, no hold entry is
+  incomplete, no read is held, the hold buffer, the read tracker and the
+  system read queue each have room, and the common conditions hold.
+* AWREADY and WREADY are high for a new store when no older load waits, no
+  hold entry is incomplete, the hold buffer and the posted-response queue
+  each have room, and the common conditions hold.
+* While an entry is incomplete, the ready of its missing half is high
+  whenever the gate is out of reset, not frozen and not in a core flush.
+* During the extra W beats of an illegal write burst only WREADY is high.
+
+The common conditions are the registered enable, no freeze, no core flush,
+no extra burst beats and an open sequence window. A load is never refused
+for its class, because it needs room both in the hold buffer and in the
+system read queue before its class is known. For the same reason a load is
+refused while any read is held, whatever its ARID, which keeps the same-ID
+order of held reads.
+
+A store's first half allocates its hold entry and takes the sequence number.
+The AW fields (address, size, burst, lock, cache, prot, ID, class) and the W
+fields (data and strobes) are written by clock gates of their own, in the
+cycle of each half. An entry that has one half only is incomplete, and the
+gate keeps a register for it and one for the half it has. The incomplete
+entry is always the youngest, because nothing else is accepted meanwhile,
+so the second half fills the entry before the tail. The posted write
+response is queued when the store is complete. For a burst the AW's length
+and ID and the first W's WLAST are kept until then.
+
+A load and a store that start in the same cycle break the contract. The load
+is then ordered first, gets its sequence number and read tracker slot, and
+is answered with SLVERR from the slot without entering the hold buffer or the
+system read queue, so the hold buffer still takes one entry per cycle and
+the window check serves the AW. The order is kept through a freeze and
+cleared by a core flush.
 
 Every ready and valid of the gate, on both sides, is low from the first clock
 edge that samples ``rst_n`` low up to the first edge that samples it high
@@ -581,8 +614,8 @@ from the registered enable alone and never from ``rst_n`` itself, so a
 handshake on the first edge that samples ``rst_n`` low is discarded by the
 reset.
 
-At most one data request is accepted per cycle. Each accepted request gets the
-next 8-bit sequence number, which ``next_seq_o`` shows. Sequence numbers are
+Each accepted request gets the next 8-bit sequence number, which
+``next_seq_o`` shows. Sequence numbers are
 compared modulo 256, which keeps program order only while every number in use
 lies less than 128 behind the next one. Acceptance therefore stops while the
 hold buffer is not empty and ``next_seq - seq`` of its head entry, modulo 256,
@@ -594,15 +627,12 @@ committed log entry is freed within the log depth in cycles. Without the stop,
 a committed write that the system neither takes nor answers while 128 younger
 loads are accepted would count as uncommitted again, lose its commit turn and
 be discarded by the next freeze. The test reads registers only (the next
-number and the head entry's payload), so ARREADY and AWREADY still depend on
-no input of the same cycle. Acceptance also needs a free read
-tracker slot for a read, a free hold entry for a held request, a free slot in
-the 4-entry posted-response queue for a write, and a free entry in the 2-entry
-system read queue for a normal read sent at once. A read is never accepted
-during the extra write beats of an illegal write burst.
+number and the head entry's payload), so the readies still depend on no
+input of the same cycle.
 
 The posted write response (OKAY, BID equal to the core's AWID) enters the
-response queue in the cycle the write is accepted and is shown one cycle later.
+response queue in the cycle the store is complete and is shown one cycle
+later.
 For an illegal burst write the W beats after the first are accepted and
 discarded until the beat with WLAST or the AWLEN+1th beat, and the response is
 queued after that beat.
@@ -627,7 +657,9 @@ Field             Meaning
 valid             Entry allocated
 released          Sent, answered locally, taken by replay, or discarded
 done              No system response outstanding
-cmp_ok, cmp_bad   Compare result of the acceptance cycle, set in t+4
+cmp_ok, cmp_bad   Compare result, set in t+4 after the acceptance cycle, or
+                  after the second half's cycle for a store taken in halves
+cmp_half          One half of a store taken in halves compared equal
 checked           Store record checked (writes only)
 committed         Sequence number older than ``commit_mem_count_i``
 write, device,    Request class
@@ -671,9 +703,9 @@ Forwarding
 ----------
 
 A normal read is checked against every write entry that is valid, legal and
-still without its system write response. All of them are older than the read,
-because writes are accepted in order and entries are written in the cycle of
-acceptance. The word address (bits [31:2]) must match. For each byte lane the
+still without its system write response. All of them are older than the read
+and complete, because writes are accepted in order and no read is accepted
+while an entry is incomplete. The word address (bits [31:2]) must match. For each byte lane the
 youngest matching write whose strobe covers the lane supplies the byte. The
 lookup runs in the acceptance cycle, and the forwarded bytes and their mask are
 stored in the read's tracker slot. When the read data returns, lanes in the mask
@@ -696,9 +728,9 @@ inside the gate (local SLVERR and replay) after every older read without any
 per-ID counting. ``m_data_rready`` is always high outside reset, because every
 sent read has storage in its slot.
 
-A read is never sent while an older read with the same ARID is still held. A
-normal read that would be sent at once is not accepted in that case, and held
-reads are sent in order. System beats are therefore matched to slots in issue
+A read is never sent while an older read with the same ARID is still held.
+No read is accepted while any read is held, and held reads are sent in
+order. System beats are therefore matched to slots in issue
 order. An answer made inside the gate can never be overtaken, because delivery
 follows acceptance order.
 
@@ -804,7 +836,8 @@ While frozen:
 
 From the second frozen cycle on, every unreleased hold entry that is not
 committed is discarded, and the read tracker slot of every discarded read is
-dropped. The wait lets ``commit_mem_count_i`` settle, because the shadow state
+dropped. An incomplete store is never committed, so it is always discarded,
+and the gate stops waiting for its missing half. The wait lets ``commit_mem_count_i`` settle, because the shadow state
 may still commit in the first cycle of a freeze started by ``freeze_i``. The
 hold buffer names the slots to drop, one bit per slot. A held read that has
 committed keeps its slot, because it is still released and its system
@@ -814,7 +847,8 @@ by retiring a load before its data, which the contract allows.
 ``drain_done_o`` is a register that is high when the hold buffer and the read
 tracker are empty and no fetch is outstanding. ``core_flush_i`` clears the posted-response queue, the
 fetch response queue, the acceptance-order state, the compare delay lines, the
-held fetch and any illegal-burst write beats still expected. Read tracker slots
+held fetch and any illegal-burst write beats still expected. An incomplete
+store is marked released and done, so it leaves the hold buffer. Read tracker slots
 are not cleared, because they still wait for system data, and while frozen each
 answered slot is dropped as it reaches the head. ``resume_i`` sets
 the next sequence number to ``commit_mem_count_i`` and leaves the freeze.

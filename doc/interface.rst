@@ -181,18 +181,66 @@ APB setup phase                          1 (PRDATA and PSLVERR of the access
                                          phase, no wait state)
 =======================================  ======================================
 
-In the dual build the readies of core 0's data port are decided from
-registered state. A load's AR is accepted at the earliest in the cycle after it is first
-presented, and a store's AW and W are accepted together at the earliest in
-the cycle after both have been presented. The order of a load and a store
-comes from the valids of the previous cycle, never from AWVALID and WVALID
-of the same cycle. A load whose AR is presented while a store waits for its
-partner waits until the store is accepted. This relies on the contract rule
-that a load's AR and a store's AW or W are never first presented in the same
-cycle. A core that breaks the rule has its load taken first. The readies
-are also held low while the sequence window is closed (section Sequence
-numbers and the I/O log). In the triple build the readies toward core 0 come
-from the fill state of the input queues alone.
+In the dual build ARREADY, AWREADY and WREADY of core 0's data port are
+decided from registered state alone, and a request presented while its ready
+is high is accepted in that cycle. Loads to normal memory are accepted one per
+cycle, up to the contract's four requests in flight, so their rate is set by
+the system's latency. A store whose AW and W are presented together is
+accepted in that cycle. AW and W may also be accepted in different cycles.
+The first half allocates the store's hold-buffer entry, which stays
+incomplete until the other half arrives, and the other half is accepted in
+the cycle it is presented.
+
+Program order comes from the cycle in which each valid first rose, which is
+registered. This relies on the contract rule that a load's AR and a store's
+AW or W are never first presented in the same cycle. No load is accepted
+while an older AW or W waits or a hold-buffer entry is incomplete, and no
+half of a new store is accepted while an older load waits. A load therefore
+always finds the data of every older store in the hold buffer, and a store
+whose W waits for the data of an older load cannot block that load.
+
+A request that registered state cannot place at once is refused by a
+conservative ready. The refusals and their cost are listed in the table
+below.
+
+=====================================  ==============  ===========================
+Case                                   Ready held low  Request accepted from
+=====================================  ==============  ===========================
+Older store half waiting, or a store   ARREADY         The cycle after the store's
+entry incomplete                                       entry is complete
+Older load waiting                     AWREADY and     The cycle after the load
+                                       WREADY of a     is accepted
+                                       new store
+A read held in the hold buffer, any    ARREADY         The cycle in which the
+ID (device read, illegal shape,                        held read is sent to the
+replay)                                                system or answered
+Hold buffer full                       ARREADY, and    Two cycles after the event
+                                       AWREADY and     that ends the oldest entry
+                                       WREADY of a     (its system write response,
+                                       new store       or the release of a read)
+Four data reads accepted and not       ARREADY         The cycle after the core
+answered                                               takes the oldest read's
+                                                       last beat
+Two normal reads waiting for the       ARREADY         The cycle after the system
+system's ARREADY                                       takes one
+Four posted write responses not taken  AWREADY and     The cycle after the core
+by the core                            WREADY of a     takes one
+                                       new store
+Sequence window closed (section        All three       The cycle after it opens
+Sequence numbers and the I/O log)
+Beats after the first of an illegal    ARREADY and     The cycle after the last
+write burst                            AWREADY         beat
+=====================================  ==============  ===========================
+
+During replay every read is held, so each read waits for the release of the
+one before it, which takes at least five cycles. The second half of a store
+is refused only in reset, while the gate is frozen and during a core reset.
+A core that breaks the contract and starts a load and a store in the same
+cycle has its load ordered first and answered with SLVERR, and the store
+proceeds.
+
+In the triple build the readies toward core 0 come from the fill state of
+the input queues alone.
 
 No output depends in the same cycle on an input of another interface
 either. The system-side responses reach the cores through the gate's
@@ -407,14 +455,14 @@ fetch-ahead bound, and it could only retire after this fetch returns data.
 A program that executes code it has stored must refetch it after the store
 retires, as ``fence.i`` does.
 
-Write responses toward the core are posted: OKAY is returned when the write
-enters the four-entry hold buffer, in acceptance order. An error response
+Write responses toward the core are posted: OKAY is returned when both
+halves of the write are in the four-entry hold buffer, in acceptance order. An error response
 from the system to a released write raises the write bus error source and
 is never reported to the core. All system writes use AWID 0, so two writes
 to one address always reach memory in program order.
 
 Loads and stores are accepted strictly in the order in which they are first
-presented. A normal read receives, byte by byte, the data of the youngest
+presented (section Port timing). A normal read receives, byte by byte, the data of the youngest
 older write that has not yet been answered by the system, merged into the
 data returned by memory. Read responses toward the core keep AXI same-ID
 order, including answers made inside Kaslo-DCLS (log replay, local SLVERR).

@@ -467,11 +467,8 @@ module ksl_commit_gate (
     if (!rst_n) begin
       load_err_reg <= {`KSL_ERR_VEC_W{1'b0}};
     end else begin
-      if (ar_take) begin
+      if (ar_take || store_start) begin
         load_err_reg[next_seq_reg[3:0]] <= 1'b0;
-      end
-      if (store_start) begin
-        load_err_reg[store_seq[3:0]] <= 1'b0;
       end
       if (err_set) begin
         load_err_reg[err_idx] <= 1'b1;

@@ -52,6 +52,8 @@ struct DataRequest {
     bool     device  = false;
     bool     illegal = false;
     bool     error   = false;
+    // presented in the same cycle as the store after it, outside the contract
+    bool     with_next = false;
 };
 
 struct Memory {
@@ -196,6 +198,8 @@ public:
     std::vector<int64_t> accept_cycle, checked_cycle, system_cycle, answer_cycle;
     // per program request: cycle of first presentation and of each half's handshake
     std::vector<int64_t> present_cycle, aw_cycle, w_cycle, w_shown_cycle;
+    // loads taken in the same cycle as a store's first half
+    std::vector<bool> clashed;
     // cycles of the system's write responses, and per fetch its first presentation
     std::vector<uint64_t> b_cycles;
     std::vector<int64_t> fetch_present, fetch_accept_cycle;
@@ -231,6 +235,7 @@ public:
         aw_cycle.assign(program_.size(), -1);
         w_cycle.assign(program_.size(), -1);
         w_shown_cycle.assign(program_.size(), -1);
+        clashed.assign(program_.size(), false);
         answered_.assign(program_.size(), false);
         first_present_.assign(program_.size(), 0);
         accepted_image_ = system_memory;
@@ -495,6 +500,20 @@ void GateBench::drive_core() {
     bool core_held = in_reset_ || core_flush_ || core_halted_;
 
     // a new request may be first presented one cycle after the previous one
+    // a load and the store after it, first presented together
+    if (!core_held && next_present_ + 1 < program_.size() && program_[next_present_].with_next &&
+        ar_waiting_ < 0 && aw_waiting_ < 0 && (last_first_present_ == UINT64_MAX || now() > last_first_present_)) {
+        ar_waiting_ = static_cast<int>(next_present_);
+        aw_waiting_ = static_cast<int>(next_present_ + 1);
+        ar_first_ = aw_first_ = now();
+        aw_up_ = aw_taken_ = w_taken_ = w_up_ = false;
+        for (size_t i = next_present_; i < next_present_ + 2; i++) {
+            first_present_[i] = now();
+            present_cycle[i] = static_cast<int64_t>(now());
+        }
+        last_first_present_ = now();
+        next_present_ += 2;
+    }
     if (!core_held && next_present_ < program_.size() &&
         (last_first_present_ == UINT64_MAX || now() > last_first_present_) &&
         !rng_.pct(options.present_gap_pct)) {
@@ -815,9 +834,10 @@ void GateBench::observe() {
     bool ar_hs = d.s_data_arvalid && d.s_data_arready;
     if (ar_hs && aw_waiting_ >= 0 && aw_waiting_ < ar_waiting_)
         check_.fail("load accepted while an older store half waits or its entry is incomplete");
-    if ((aw_hs || w_hs) && ar_waiting_ >= 0 && ar_waiting_ < aw_waiting_)
+    if ((aw_hs || w_hs) && ar_waiting_ >= 0 && ar_waiting_ < aw_waiting_ && !(ar_hs && program_[ar_waiting_].with_next))
         check_.fail("store half accepted while an older load waits");
-    if (ar_hs && (aw_hs || w_hs)) check_.fail("load and store half accepted in one cycle");
+    if (ar_hs && (aw_hs || w_hs) && !(ar_waiting_ >= 0 && program_[ar_waiting_].with_next))
+        check_.fail("load and store half accepted in one cycle");
     // the second half of a taken store is always taken
     if (!frozen && !core_flush_ && aw_waiting_ >= 0 && aw_taken_ != w_taken_) {
         if (d.s_data_awvalid && !d.s_data_awready) check_.fail("AW of a started store refused");
@@ -879,7 +899,8 @@ void GateBench::update_models() {
         int index = ar_hs ? ar_waiting_ : aw_waiting_;
         check_.eq("next_seq_o at acceptance", d.next_seq_o, next_seq_);
         check_.eq("sequence number is the program position", next_seq_, (seq_base_ + index) & 0xFF);
-        next_seq_ = (next_seq_ + 1) & 0xFF;
+        next_seq_ = (next_seq_ + (ar_hs && first_half ? 2 : 1)) & 0xFF;
+        if (ar_hs && first_half) clashed[ar_waiting_] = true;
     }
     if (ar_hs) {
         accept_cycle[ar_waiting_] = static_cast<int64_t>(now());
@@ -922,8 +943,8 @@ void GateBench::update_models() {
             unsigned beat = read_beats_[index]++;
             unsigned beats = r.illegal ? r.len + 1 : 1;
             check_.eq("rlast", d.s_data_rlast, beat + 1 == beats);
-            if (r.illegal) {
-                check_.eq("illegal read answered with SLVERR", d.s_data_rresp, kSlvErr);
+            if (r.illegal || clashed[index]) {
+                check_.eq("illegal or clashing read answered with SLVERR", d.s_data_rresp, kSlvErr);
             } else if (r.error) {
                 check_.eq("error read answered with SLVERR", d.s_data_rresp, kSlvErr);
             } else {
@@ -1956,6 +1977,40 @@ KSL_TEST(gate_fetch_rate, 200000) {
     }
     printf("fetches taken in the cycle after the previous one: %u\n", consecutive);
     check.expect(consecutive >= 50, "bursts taken in consecutive cycles");
+}
+
+// Outside the contract: a load and a store first presented in the same cycle
+// are both taken. The load is ordered first and answered with SLVERR, and
+// the store reaches memory.
+KSL_TEST(gate_clash, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 4;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 100;
+    bench.reset();
+    unsigned both = 0;
+    for (unsigned round = 0; round < 60; round++) {
+        unsigned word = rng.below(8);
+        bool device = round % 3 == 1;
+        DataRequest load = make_access(rng, false, (device ? kDeviceBase : kNormalBase) + 4 * word, 2);
+        load.with_next = true;
+        DataRequest store = normal_store(rng, word);
+        if (round % 3 == 2) store.aw_delay = 2;
+        bench.load_program({load, store, normal_load(rng, word)});
+        bench.run_to_completion(2000);
+        bench.final_checks();
+        // Presented before the readies rise after reset, both wait, and the
+        // load is taken first as the older of the two.
+        bool at_once = bench.present_cycle[0] >= bench.ready_from;
+        check.eq("load taken in its first cycle", bench.accept_cycle[0], earliest(bench, bench.present_cycle[0]));
+        check.eq("store taken with the load only when both rose together", first_half(bench, 1) == bench.accept_cycle[0],
+                 at_once);
+        check.eq("the load is answered locally when it clashes", bench.clashed[0], at_once);
+        if (at_once) both++;
+        if (device) check.expect(bench.system_cycle[0] < 0, "clashing device load never reaches the system");
+    }
+    check.expect(both >= 59, "load and store taken in one cycle");
 }
 
 int main(int argc, char** argv) { return run_unit_main(argc, argv); }
