@@ -3030,9 +3030,9 @@ cycles, and for a cover check the longest trace.
 ================  =====  =======  =========  =====  ======
 File              Task   Sizes    Solver     Depth  Time
 ================  =====  =======  =========  =====  ======
-ksl_gate_release  prove  Reduced  yices      10     17 s
-ksl_gate_release  full   Full     bitwuzla   10     98 s
-ksl_gate_release  cover  Reduced  yices      16     6 s
+ksl_gate_release  prove  Reduced  yices      10     19 s
+ksl_gate_release  full   Full     bitwuzla   8      57 s
+ksl_gate_release  cover  Reduced  yices      16     8 s
 ksl_log_once      prove  Reduced  yices      8      3 s
 ksl_log_once      full   Full     bitwuzla   8      63 s
 ksl_log_once      cover  Reduced  yices      16     1 s
@@ -3046,11 +3046,14 @@ limit on a loaded machine. The bound checkers ``ksl_commit_gate_sva`` and
 Release after agreement
 -----------------------
 
-The harness follows one write, the first accepted at a free constant address,
-which carries a free constant data word that no other write carries, and one
-read, the first accepted at that address. The write's compare result is the
-AND of ``cmp_eq_data_aw_i`` and ``cmp_eq_data_w_i`` three cycles after its
-acceptance, and the read's is ``cmp_eq_data_ar_i`` at the same offset. The
+The harness follows one write, chosen by a free input when its first half is
+taken, whose AW alone carries a free constant address and whose W alone
+carries a free constant data word. It also follows one read, the first
+accepted at that address. The write's halves may be taken together or in
+different cycles. Its compare result is the AND of ``cmp_eq_data_aw_i``
+three cycles after its AW handshake and ``cmp_eq_data_w_i`` three cycles
+after its W handshake, and the read's is ``cmp_eq_data_ar_i`` three cycles
+after its acceptance. The
 write is checked by the store check that follows the checks of every write
 accepted before it since the last resume. The assertions are:
 
@@ -3072,6 +3075,8 @@ Reset in the first cycle only     Reset in mid-traffic is outside the task
 Store checks in order, only for   Retire order and data request rules of the
 accepted writes, at most six      core contract
 writes unchecked
+A load and a store never first    Data request rule of the core contract
+presented in the same cycle
 Fewer than a quarter of the       Sequence window
 sequence numbers (8, or 64 at
 full size) accepted and not
@@ -3089,6 +3094,8 @@ cycles                            the request
 Commit passes a tracked request   Only records whose compare was equal
 only once agreed, and a held      commit, and a load retires only with its
 read not at all                   data
+Commit never passes a store that  A store commits only once its write has
+has one half only                 been accepted into the hold buffer
 The log answers only for its      Replay rules of the I/O log, proved by
 replay entry, which moves only    the second task
 after a take or a resume

@@ -10,9 +10,10 @@ cover
 prove: mode prove
 full: mode prove
 cover: mode cover
-# one step per clock cycle
+# One step per clock cycle. The full-size induction closes at 7 steps, and
+# depth 8 keeps one spare step inside the run's time limit.
 prove: depth 10
-full: depth 10
+full: depth 8
 cover: depth 16
 
 [engines]

@@ -806,12 +806,14 @@ module ksl_gate_release (
   // ---------------------------------------------------------------------------
   // Reachability
   // ---------------------------------------------------------------------------
-  // The cover task shows that the tracked write and read do leave, and that a
-  // committed write leaves while the gate is frozen.
+  // The cover task shows that the tracked write and read do leave, also a
+  // write taken in halves, and that a committed write leaves while the gate
+  // is frozen.
   always_ff @(posedge clk) begin
     if (rst_n && !first_reg) begin
       c_write_sent : cover (m_w_hs && m_data_wdata == marker_data);
       c_device_read_sent : cover (m_ar_hs && m_data_araddr == marker_addr && marker_device);
+      c_split_write_sent : cover (m_w_hs && m_data_wdata == marker_data && write_split_reg);
       c_frozen_write :
       cover (u_gate.u_hold.aw_push && frozen && write_live_reg &&
              u_gate.u_hold.cand_seq == write_seq_reg);
