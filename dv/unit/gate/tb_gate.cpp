@@ -201,7 +201,7 @@ public:
     // loads taken in the same cycle as a store's first half
     std::vector<bool> clashed;
     // cycles of the system's write responses, and per fetch its first presentation
-    std::vector<uint64_t> b_cycles;
+    std::vector<uint64_t> b_cycles, ar_cycles;
     std::vector<int64_t> fetch_present, fetch_accept_cycle;
 
     uint64_t now() const { return check_.cycle; }
@@ -241,6 +241,7 @@ public:
         accepted_image_ = system_memory;
         writes_answered_ = 0;
         b_cycles.clear();
+        ar_cycles.clear();
         last_first_present_ = UINT64_MAX;
         next_present_ = 0;
         commit_ptr_ = 0;
@@ -1045,6 +1046,7 @@ void GateBench::update_models() {
     uint64_t t = now();
     const SystemConfig& ds = options.data_sys;
     if (d.m_data_arvalid && sys_arready_) {
+        ar_cycles.push_back(t);
         uint32_t address = d.m_data_araddr;
         ReadJob job;
         job.id = d.m_data_arid;
@@ -2011,6 +2013,75 @@ KSL_TEST(gate_clash, 200000) {
         if (device) check.expect(bench.system_cycle[0] < 0, "clashing device load never reaches the system");
     }
     check.expect(both >= 59, "load and store taken in one cycle");
+}
+
+// Refusal: a load waits while two normal reads wait for the system's
+// ARREADY in the two-entry read queue, or while four reads are unanswered.
+KSL_TEST(gate_refuse_read_queue, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.ready_pct = 25;
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 2;
+    bench.reset();
+    unsigned refused = 0;
+    for (unsigned round = 0; round < 20; round++) {
+        std::vector<DataRequest> program;
+        for (unsigned n = 0; n < 30; n++) program.push_back(normal_load(rng, rng.below(64)));
+        bench.load_program(program);
+        bench.run_to_completion(4000);
+        bench.final_checks();
+        for (size_t i = 0; i < program.size(); i++) {
+            int64_t cycle = earliest(bench, bench.present_cycle[i]);
+            for (;; cycle++) {
+                int64_t taken = 0, sent = 0, answered = 0;
+                for (size_t k = 0; k < i; k++) {
+                    if (bench.accept_cycle[k] < cycle) taken++;
+                    if (bench.answer_cycle[k] >= 0 && bench.answer_cycle[k] < cycle) answered++;
+                }
+                for (uint64_t a : bench.ar_cycles)
+                    if ((int64_t)a < cycle) sent++;
+                if (taken - sent < 2 && taken - answered < 4) break;
+            }
+            check.eq("load taken in the first cycle with room in both queues", bench.accept_cycle[i], cycle);
+            if (cycle > earliest(bench, bench.present_cycle[i])) refused++;
+        }
+    }
+    check.expect(refused >= 20, "loads refused by a full queue");
+}
+
+// Refusal: no store starts while four posted write responses wait for the
+// core's BREADY.
+KSL_TEST(gate_refuse_bresp_full, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 1;
+    bench.options.core_ready_pct = 10;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 100;
+    bench.reset();
+    unsigned refused = 0;
+    for (unsigned round = 0; round < 20; round++) {
+        std::vector<DataRequest> program;
+        for (unsigned n = 0; n < 20; n++) program.push_back(normal_store(rng, rng.below(16)));
+        bench.load_program(program);
+        bench.run_to_completion(6000);
+        bench.final_checks();
+        for (size_t i = 0; i < program.size(); i++) {
+            int64_t cycle = earliest(bench, bench.present_cycle[i]);
+            for (;; cycle++) {
+                int64_t posted = 0, taken = 0;
+                for (size_t k = 0; k < i; k++) {
+                    if (bench.accept_cycle[k] < cycle) posted++;
+                    if (bench.answer_cycle[k] >= 0 && bench.answer_cycle[k] < cycle) taken++;
+                }
+                if (posted - taken < 4 && hold_entries_seen(bench, cycle) < 4) break;
+            }
+            check.eq("store taken in the first cycle with room for its response", bench.aw_cycle[i], cycle);
+            bool room_in_hold = hold_entries_seen(bench, earliest(bench, bench.present_cycle[i])) < 4;
+            if (cycle > earliest(bench, bench.present_cycle[i]) && room_in_hold) refused++;
+        }
+    }
+    check.expect(refused >= 10, "stores refused by the response queue alone");
 }
 
 int main(int argc, char** argv) { return run_unit_main(argc, argv); }
