@@ -211,9 +211,10 @@ entry incomplete                                       entry is complete
 Older load waiting                     AWREADY and     The cycle after the load
                                        WREADY of a     is accepted
                                        new store
-A read held in the hold buffer, any    ARREADY         The cycle in which the
-ID (device read, illegal shape,                        held read is sent to the
-replay)                                                system or answered
+A read held in the hold buffer, any    ARREADY         The cycle after the held
+ID (device read, illegal shape,                        read is released, in which
+replay)                                                it shows on the system AR
+                                                       channel
 Hold buffer full                       ARREADY, and    Two cycles after the event
                                        AWREADY and     that ends the oldest entry
                                        WREADY of a     (its system write response,
@@ -226,8 +227,10 @@ system's ARREADY                                       takes one
 Four posted write responses not taken  AWREADY and     The cycle after the core
 by the core                            WREADY of a     takes one
                                        new store
-Sequence window closed (section        All three       The cycle after it opens
-Sequence numbers and the I/O log)
+Sequence window closed (section        ARREADY, and    The cycle after it opens
+Sequence numbers and the I/O log)      AWREADY and
+                                       WREADY of a
+                                       new store
 Beats after the first of an illegal    ARREADY and     The cycle after the last
 write burst                            AWREADY         beat
 =====================================  ==============  ===========================
