@@ -212,9 +212,9 @@ Older load waiting                     AWREADY and     The cycle after the load
                                        WREADY of a     is accepted
                                        new store
 A read held in the hold buffer, any    ARREADY         The cycle after the held
-ID (device read, illegal shape,                        read is released, in which
-replay)                                                it shows on the system AR
-                                                       channel
+ID (device read, illegal shape,                        read is released (sent,
+replay)                                                answered locally or taken
+                                                       by replay)
 Hold buffer full                       ARREADY, and    Two cycles after the event
                                        AWREADY and     that ends the oldest entry
                                        WREADY of a     (its system write response,
