@@ -333,6 +333,10 @@ public:
     }
 
     // Rollback as the sequencer runs it: event, freeze, core reset, drain, resume.
+    // After a rollback the core presents request 'index' at another address,
+    // a departure from the logged access.
+    void depart(size_t index, uint32_t address) { program_[index].addr = address; }
+
     void rollback(uint64_t diff_frame_offset = 0) {
         uint64_t frame = now() - 3 + diff_frame_offset;
         mark_difference_from(frame);
@@ -2082,6 +2086,35 @@ KSL_TEST(gate_refuse_bresp_full, 200000) {
         }
     }
     check.expect(refused >= 10, "stores refused by the response queue alone");
+}
+
+// Replay: a logged write is taken, and the logged device read right behind it
+// departs (another address). The read is never taken, also not with the
+// answer the log gave for the write in the cycle before.
+KSL_TEST(gate_replay_departure, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 4;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 0;
+    bench.reset();
+    for (unsigned round = 0; round < 10; round++) {
+        DataRequest write = make_access(rng, true, kDeviceBase + 4 * rng.below(4), 2);
+        DataRequest read = make_access(rng, false, kDeviceBase + 0x40 + 4 * rng.below(4), 2);
+        bench.load_program({write, read});
+        uint64_t start = bench.now();
+        while (bench.system_cycle[1] < 0 && bench.now() - start < 400) bench.cycle();
+        check.expect(bench.system_cycle[0] >= 0 && bench.system_cycle[1] >= 0, "write and read released before commit");
+        for (unsigned i = 0; i < 40; i++) bench.cycle();
+        uint64_t takes = bench.replay_takes;
+        bench.rollback();
+        bench.depart(1, read.addr + 0x100);
+        for (unsigned i = 0; i < 60; i++) bench.cycle();
+        check.eq("only the logged write is taken by replay", bench.replay_takes - takes, uint64_t(1));
+        check.expect(bench.accept_cycle[1] >= 0, "departing read accepted");
+        // leave the departure: reset, as the collector's fail-safe reaction would
+        bench.reset();
+    }
 }
 
 int main(int argc, char** argv) { return run_unit_main(argc, argv); }
