@@ -43,13 +43,17 @@ struct DataRequest {
     uint32_t data  = 0;
     unsigned id    = 0;
     unsigned burst = 1;
-    // presentation of a store: cycles from first presentation to AW and to W
+    // presentation of a store: cycles from first presentation to AW and to W,
+    // and a load whose data the W waits for
     unsigned aw_delay = 0, w_delay = 0;
+    int      w_after_load = -1;
     // expected bytes of a load, from the program-order image
     uint8_t  expected[4] = {};
     bool     device  = false;
     bool     illegal = false;
     bool     error   = false;
+    // presented in the same cycle as the store after it, outside the contract
+    bool     with_next = false;
 };
 
 struct Memory {
@@ -167,6 +171,7 @@ struct GateOptions {
     bool     fetch_enable = false;
     unsigned wq_high_pct = 0;
     bool     early_load_commit = false; // a load may commit before its read data arrives
+    unsigned in_flight_limit = 4;      // data requests accepted and not retired (contract: 4)
 };
 
 class GateBench {
@@ -191,6 +196,13 @@ public:
 
     // per program request: cycles of interest
     std::vector<int64_t> accept_cycle, checked_cycle, system_cycle, answer_cycle;
+    // per program request: cycle of first presentation and of each half's handshake
+    std::vector<int64_t> present_cycle, aw_cycle, w_cycle, w_shown_cycle;
+    // loads taken in the same cycle as a store's first half
+    std::vector<bool> clashed;
+    // cycles of the system's write responses, and per fetch its first presentation
+    std::vector<uint64_t> b_cycles, ar_cycles;
+    std::vector<int64_t> fetch_present, fetch_accept_cycle;
 
     uint64_t now() const { return check_.cycle; }
 
@@ -219,10 +231,17 @@ public:
         checked_cycle.assign(program_.size(), -1);
         system_cycle.assign(program_.size(), -1);
         answer_cycle.assign(program_.size(), -1);
+        present_cycle.assign(program_.size(), -1);
+        aw_cycle.assign(program_.size(), -1);
+        w_cycle.assign(program_.size(), -1);
+        w_shown_cycle.assign(program_.size(), -1);
+        clashed.assign(program_.size(), false);
         answered_.assign(program_.size(), false);
         first_present_.assign(program_.size(), 0);
         accepted_image_ = system_memory;
         writes_answered_ = 0;
+        b_cycles.clear();
+        ar_cycles.clear();
         last_first_present_ = UINT64_MAX;
         next_present_ = 0;
         commit_ptr_ = 0;
@@ -240,6 +259,8 @@ public:
         next_fetch_ = 0;
         fetch_answered_.assign(fetches_.size(), 0);
         fetch_accept_.assign(fetches_.size(), -1);
+        fetch_present.assign(fetches_.size(), -1);
+        fetch_accept_cycle.assign(fetches_.size(), -1);
         fetch_system_.assign(fetches_.size(), -1);
     }
 
@@ -256,10 +277,14 @@ public:
     // Compare status: a lead frame marked as different gives eq = 0 three cycles later.
     void mark_difference_from(uint64_t frame) { diff_from_ = frame; }
 
+    // first cycle in which the readies may be high after the last reset
+    int64_t ready_from = 0;
+
     void reset(unsigned cycles = 3) {
         in_reset_ = true;
         for (unsigned i = 0; i < cycles; i++) cycle();
         in_reset_ = false;
+        ready_from = static_cast<int64_t>(now()) + 1;
         clear_core_side();
         sys_reads_.clear();
         instr_reads_.clear();
@@ -308,6 +333,10 @@ public:
     }
 
     // Rollback as the sequencer runs it: event, freeze, core reset, drain, resume.
+    // After a rollback the core presents request 'index' at another address,
+    // a departure from the logged access.
+    void depart(size_t index, uint32_t address) { program_[index].addr = address; }
+
     void rollback(uint64_t diff_frame_offset = 0) {
         uint64_t frame = now() - 3 + diff_frame_offset;
         mark_difference_from(frame);
@@ -363,6 +392,7 @@ private:
     int    ar_waiting_ = -1, aw_waiting_ = -1;     // program index presented and not accepted
     uint64_t ar_first_ = 0, aw_first_ = 0;
     bool   aw_up_ = false, w_up_ = false;
+    bool   aw_taken_ = false, w_taken_ = false;
     std::deque<int> outstanding_reads_;            // accepted, in acceptance order
     std::deque<int> outstanding_writes_;
     std::map<int, unsigned> read_beats_;
@@ -434,7 +464,7 @@ private:
 // -----------------------------------------------------------------------------
 void GateBench::clear_core_side() {
     ar_waiting_ = aw_waiting_ = fetch_waiting_ = -1;
-    aw_up_ = w_up_ = false;
+    aw_up_ = w_up_ = aw_taken_ = w_taken_ = false;
     outstanding_reads_.clear();
     outstanding_writes_.clear();
     read_beats_.clear();
@@ -452,6 +482,9 @@ void GateBench::restart_from_commit() {
         answered_[i]     = false;
         accept_cycle[i]  = -1;
         checked_cycle[i] = -1;
+        aw_cycle[i]      = -1;
+        w_cycle[i]       = -1;
+        w_shown_cycle[i] = -1;
     }
     if (!fetches_.empty()) {
         for (size_t i = 0; i < fetches_.size(); i++)
@@ -472,6 +505,20 @@ void GateBench::drive_core() {
     bool core_held = in_reset_ || core_flush_ || core_halted_;
 
     // a new request may be first presented one cycle after the previous one
+    // a load and the store after it, first presented together
+    if (!core_held && next_present_ + 1 < program_.size() && program_[next_present_].with_next &&
+        ar_waiting_ < 0 && aw_waiting_ < 0 && (last_first_present_ == UINT64_MAX || now() > last_first_present_)) {
+        ar_waiting_ = static_cast<int>(next_present_);
+        aw_waiting_ = static_cast<int>(next_present_ + 1);
+        ar_first_ = aw_first_ = now();
+        aw_up_ = aw_taken_ = w_taken_ = w_up_ = false;
+        for (size_t i = next_present_; i < next_present_ + 2; i++) {
+            first_present_[i] = now();
+            present_cycle[i] = static_cast<int64_t>(now());
+        }
+        last_first_present_ = now();
+        next_present_ += 2;
+    }
     if (!core_held && next_present_ < program_.size() &&
         (last_first_present_ == UINT64_MAX || now() > last_first_present_) &&
         !rng_.pct(options.present_gap_pct)) {
@@ -483,17 +530,19 @@ void GateBench::drive_core() {
             if (accept_cycle[i] >= 0 && !(program_[i].write ? checked_cycle[i] >= 0 : answered_[i])) in_flight++;
         bool other_waiting = ar_waiting_ >= 0 || aw_waiting_ >= 0;
         bool channel_free = r.write ? aw_waiting_ < 0 : ar_waiting_ < 0;
-        if (channel_free && in_flight < 4 && (!other_waiting || rng_.pct(options.overlap_pct))) {
+        if (channel_free && in_flight < options.in_flight_limit &&
+            (!other_waiting || rng_.pct(options.overlap_pct))) {
             if (r.write) {
                 aw_waiting_ = static_cast<int>(next_present_);
                 aw_first_ = now();
-                aw_up_ = r.aw_delay == 0;
-                w_up_  = r.w_delay == 0;
+                aw_up_ = aw_taken_ = w_taken_ = false;
+                w_up_  = false;
             } else {
                 ar_waiting_ = static_cast<int>(next_present_);
                 ar_first_ = now();
             }
             first_present_[next_present_] = now();
+            present_cycle[next_present_] = static_cast<int64_t>(now());
             last_first_present_ = now();
             next_present_++;
         }
@@ -501,7 +550,10 @@ void GateBench::drive_core() {
     if (aw_waiting_ >= 0) {
         const DataRequest& r = program_[aw_waiting_];
         if (now() - aw_first_ >= r.aw_delay) aw_up_ = true;
-        if (now() - aw_first_ >= r.w_delay) w_up_ = true;
+        if (now() - aw_first_ >= r.w_delay && (r.w_after_load < 0 || answered_[r.w_after_load])) {
+            if (!w_up_) w_shown_cycle[aw_waiting_] = static_cast<int64_t>(now());
+            w_up_ = true;
+        }
     }
 
     // AR
@@ -525,8 +577,8 @@ void GateBench::drive_core() {
     d.s_data_arprot = 0;
 
     // AW and W
-    d.s_data_awvalid = aw_waiting_ >= 0 && aw_up_ && !core_held;
-    d.s_data_wvalid  = aw_waiting_ >= 0 && w_up_ && !core_held;
+    d.s_data_awvalid = aw_waiting_ >= 0 && aw_up_ && !aw_taken_ && !core_held;
+    d.s_data_wvalid  = aw_waiting_ >= 0 && w_up_ && !w_taken_ && !core_held;
     if (aw_waiting_ >= 0) {
         const DataRequest& r = program_[aw_waiting_];
         d.s_data_awid = r.id;
@@ -560,6 +612,7 @@ void GateBench::drive_core() {
     if (!core_held && options.fetch_enable && fetch_waiting_ < 0 && next_fetch_ < fetches_.size() &&
         fetch_outstanding_.size() < 4 && !rng_.pct(options.present_gap_pct)) {
         fetch_waiting_ = static_cast<int>(next_fetch_++);
+        fetch_present[fetch_waiting_] = static_cast<int64_t>(now());
     }
     d.s_instr_arvalid = fetch_waiting_ >= 0 && !core_held;
     if (fetch_waiting_ >= 0) {
@@ -779,19 +832,23 @@ void GateBench::observe() {
         check_.checks++;
     }
 
-    // AW and W are taken together
+    // Acceptance in order of first presentation. A store counts as waiting
+    // until both of its halves have been taken.
     bool aw_hs = d.s_data_awvalid && d.s_data_awready;
     bool w_hs  = d.s_data_wvalid && d.s_data_wready;
-    if (aw_hs != w_hs) check_.fail("AW and W handshakes in different cycles");
-
-    // acceptance in order of first presentation
     bool ar_hs = d.s_data_arvalid && d.s_data_arready;
-    if (ar_hs && aw_waiting_ >= 0 && aw_waiting_ < ar_waiting_ && !aw_hs)
-        check_.fail("load accepted while an older store waits");
-    if (aw_hs && ar_waiting_ >= 0 && ar_waiting_ < aw_waiting_ && !ar_hs)
-        check_.fail("store accepted while an older load waits");
-    if (ar_hs && aw_hs) check_.fail("load and store accepted in one cycle");
-    check_.checks += 3;
+    if (ar_hs && aw_waiting_ >= 0 && aw_waiting_ < ar_waiting_)
+        check_.fail("load accepted while an older store half waits or its entry is incomplete");
+    if ((aw_hs || w_hs) && ar_waiting_ >= 0 && ar_waiting_ < aw_waiting_ && !(ar_hs && program_[ar_waiting_].with_next))
+        check_.fail("store half accepted while an older load waits");
+    if (ar_hs && (aw_hs || w_hs) && !(ar_waiting_ >= 0 && program_[ar_waiting_].with_next))
+        check_.fail("load and store half accepted in one cycle");
+    // the second half of a taken store is always taken
+    if (!frozen && !core_flush_ && aw_waiting_ >= 0 && aw_taken_ != w_taken_) {
+        if (d.s_data_awvalid && !d.s_data_awready) check_.fail("AW of a started store refused");
+        if (d.s_data_wvalid && !d.s_data_wready) check_.fail("W of a started store refused");
+    }
+    check_.checks += 4;
 
     // system side rules
     if (d.m_data_awvalid) {
@@ -840,23 +897,40 @@ void GateBench::update_models() {
 
     // ----- core data port -----
     bool ar_hs = d.s_data_arvalid && d.s_data_arready;
-    bool aw_hs = d.s_data_awvalid && d.s_data_awready && d.s_data_wvalid && d.s_data_wready;
-    if (ar_hs || aw_hs) {
+    bool aw_hs = d.s_data_awvalid && d.s_data_awready;
+    bool w_hs  = d.s_data_wvalid && d.s_data_wready;
+    bool first_half = (aw_hs || w_hs) && !aw_taken_ && !w_taken_;
+    if (ar_hs || first_half) {
         int index = ar_hs ? ar_waiting_ : aw_waiting_;
         check_.eq("next_seq_o at acceptance", d.next_seq_o, next_seq_);
         check_.eq("sequence number is the program position", next_seq_, (seq_base_ + index) & 0xFF);
-        next_seq_ = (next_seq_ + 1) & 0xFF;
-        accept_cycle[index] = static_cast<int64_t>(now());
-        if (ar_hs) {
-            outstanding_reads_.push_back(index);
-            read_beats_[index] = 0;
-            ar_waiting_ = -1;
-        } else {
+        next_seq_ = (next_seq_ + (ar_hs && first_half ? 2 : 1)) & 0xFF;
+        if (ar_hs && first_half) clashed[ar_waiting_] = true;
+    }
+    if (ar_hs) {
+        accept_cycle[ar_waiting_] = static_cast<int64_t>(now());
+        outstanding_reads_.push_back(ar_waiting_);
+        read_beats_[ar_waiting_] = 0;
+        ar_waiting_ = -1;
+    }
+    if (aw_hs || w_hs) {
+        int index = aw_waiting_;
+        if (aw_hs) {
+            aw_taken_ = true;
+            aw_cycle[index] = static_cast<int64_t>(now());
+        }
+        if (w_hs) {
+            w_taken_ = true;
+            w_cycle[index] = static_cast<int64_t>(now());
+        }
+        // a store is accepted, and its write response posted, once both halves are in
+        if (aw_taken_ && w_taken_) {
             const DataRequest& r = program_[index];
+            accept_cycle[index] = static_cast<int64_t>(now());
             if (!r.illegal && !r.error) accepted_image_.write(r.addr, r.data, r.strb);
             outstanding_writes_.push_back(index);
             aw_waiting_ = -1;
-            aw_up_ = w_up_ = false;
+            aw_up_ = w_up_ = aw_taken_ = w_taken_ = false;
         }
     }
     if (!core_held && !freeze_ && !mm_valid_ && d.s_data_rvalid && rready_) {
@@ -874,8 +948,8 @@ void GateBench::update_models() {
             unsigned beat = read_beats_[index]++;
             unsigned beats = r.illegal ? r.len + 1 : 1;
             check_.eq("rlast", d.s_data_rlast, beat + 1 == beats);
-            if (r.illegal) {
-                check_.eq("illegal read answered with SLVERR", d.s_data_rresp, kSlvErr);
+            if (r.illegal || clashed[index]) {
+                check_.eq("illegal or clashing read answered with SLVERR", d.s_data_rresp, kSlvErr);
             } else if (r.error) {
                 check_.eq("error read answered with SLVERR", d.s_data_rresp, kSlvErr);
             } else {
@@ -937,6 +1011,7 @@ void GateBench::update_models() {
             words.push_back(accepted_image_.word(address));
         fetch_snapshot_[fetch_waiting_] = words;
         fetch_accept_[fetch_waiting_] = static_cast<int64_t>(now());
+        fetch_accept_cycle[fetch_waiting_] = static_cast<int64_t>(now());
         fetch_outstanding_.push_back(fetch_waiting_);
         fetch_waiting_ = -1;
     }
@@ -975,6 +1050,7 @@ void GateBench::update_models() {
     uint64_t t = now();
     const SystemConfig& ds = options.data_sys;
     if (d.m_data_arvalid && sys_arready_) {
+        ar_cycles.push_back(t);
         uint32_t address = d.m_data_araddr;
         ReadJob job;
         job.id = d.m_data_arid;
@@ -1061,6 +1137,7 @@ void GateBench::update_models() {
         write_jobs_.push_back(job);
     }
     if (sys_bvalid_ && d.m_data_bready) {
+        b_cycles.push_back(t);
         if (write_jobs_.front().resp != kOkay) expected_buserr_.push_back(write_jobs_.front().addr);
         write_jobs_.pop_front();
         writes_answered_++;
@@ -1612,6 +1689,431 @@ KSL_TEST(gate_committed_held_read, 200000) {
         bench.rollback();
         bench.run_to_completion(5000);
         bench.final_checks();
+    }
+}
+
+// -----------------------------------------------------------------------------
+// Port timing: rates and refusals
+// -----------------------------------------------------------------------------
+// The expected cycles below follow the port timing rules of the interface
+// specification, applied to what the bench presented and to the system's
+// answers, never to the gate's own state.
+
+// a request can be taken from the second cycle after reset on
+static int64_t earliest(const GateBench& bench, int64_t cycle) { return std::max(cycle, bench.ready_from); }
+
+// cycle of the first handshake of store i, or -1
+static int64_t first_half(const GateBench& bench, size_t i) {
+    int64_t aw = bench.aw_cycle[i], w = bench.w_cycle[i];
+    if (aw < 0) return w;
+    if (w < 0) return aw;
+    return std::min(aw, w);
+}
+
+// Hold-buffer entries that the readies of a cycle see, for programs whose
+// only held requests are writes: an entry counts from the cycle after its
+// first half, and is free again two cycles after the system's write response.
+static unsigned hold_entries_seen(const GateBench& bench, uint64_t cycle) {
+    unsigned allocated = 0, freed = 0;
+    for (size_t i = 0; i < bench.program().size(); i++) {
+        int64_t first = bench.program()[i].write ? first_half(bench, i) : -1;
+        if (first >= 0 && (uint64_t)first < cycle) allocated++;
+    }
+    for (uint64_t b : bench.b_cycles)
+        if (b + 2 <= cycle) freed++;
+    return allocated - freed;
+}
+
+// first cycle from 'from' on in which the hold buffer has room
+static int64_t first_room(const GateBench& bench, int64_t from) {
+    uint64_t cycle = static_cast<uint64_t>(earliest(bench, from));
+    while (hold_entries_seen(bench, cycle) >= 4 && cycle < static_cast<uint64_t>(from) + 100000) cycle++;
+    return static_cast<int64_t>(cycle);
+}
+
+static DataRequest normal_store(Rng& rng, unsigned word) {
+    return make_access(rng, true, kNormalBase + 4 * word, rng.below(3));
+}
+
+static DataRequest normal_load(Rng& rng, unsigned word) {
+    return make_access(rng, false, kNormalBase + 4 * word, rng.below(3));
+}
+
+// Loads to normal memory are taken in the cycle they are first presented, up
+// to the contract's four in flight, so the load rate is set by the latency.
+KSL_TEST(gate_load_rate, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 6;
+    bench.reset();
+    unsigned runs_of_four = 0;
+    for (unsigned round = 0; round < 20; round++) {
+        std::vector<DataRequest> program;
+        for (unsigned n = 0; n < 40; n++) program.push_back(normal_load(rng, rng.below(64)));
+        bench.load_program(program);
+        bench.run_to_completion(3000);
+        bench.final_checks();
+        unsigned run = 1;
+        for (size_t i = 0; i < program.size(); i++) {
+            check.eq("load taken in its first cycle", bench.accept_cycle[i], earliest(bench, bench.present_cycle[i]));
+            if (i > 0) run = bench.accept_cycle[i] == bench.accept_cycle[i - 1] + 1 ? run + 1 : 1;
+            if (run == 4) runs_of_four++;
+        }
+    }
+    check.expect(runs_of_four >= 20, "four loads taken in consecutive cycles");
+}
+
+// A store whose AW and W come together is taken in that cycle whenever the
+// hold buffer has room.
+KSL_TEST(gate_store_rate, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 2;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 100;
+    bench.reset();
+    unsigned at_once = 0, refused = 0;
+    for (unsigned round = 0; round < 20; round++) {
+        std::vector<DataRequest> program;
+        for (unsigned n = 0; n < 40; n++) program.push_back(normal_store(rng, rng.below(16)));
+        bench.load_program(program);
+        bench.run_to_completion(4000);
+        bench.final_checks();
+        for (size_t i = 0; i < program.size(); i++) {
+            int64_t expected = first_room(bench, bench.present_cycle[i]);
+            check.eq("store AW taken in the first cycle with room", bench.aw_cycle[i], expected);
+            check.eq("store W taken with its AW", bench.w_cycle[i], expected);
+            if (expected == bench.present_cycle[i]) at_once++;
+            else refused++;
+        }
+    }
+    check.expect(at_once >= 100, "stores taken in the cycle they came");
+    check.expect(refused >= 10, "stores refused while the hold buffer was full");
+}
+
+// AW and W in different cycles: the first half allocates the entry, the
+// second is taken in the cycle it comes, and a load behind the store waits
+// until the entry is complete and then sees the store's bytes.
+KSL_TEST(gate_split_store, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 3;
+    bench.options.overlap_pct = 100;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 100;
+    bench.reset();
+    for (unsigned round = 0; round < 150; round++) {
+        unsigned word = rng.below(8);
+        DataRequest store = normal_store(rng, word);
+        if (round % 2 == 0) store.w_delay = rng.range(1, 5);
+        else store.aw_delay = rng.range(1, 5);
+        std::vector<DataRequest> program = {store, normal_load(rng, word), normal_load(rng, 8 + rng.below(8))};
+        bench.load_program(program);
+        bench.run_to_completion(2000);
+        bench.final_checks();
+        int64_t present = bench.present_cycle[0];
+        int64_t aw_shown = present + store.aw_delay;
+        int64_t w_shown = bench.w_shown_cycle[0];
+        int64_t first = std::min(aw_shown, w_shown);
+        check.eq("first half taken in its first cycle", first_half(bench, 0), first_room(bench, first));
+        check.eq("AW taken in the cycle it came", bench.aw_cycle[0], earliest(bench, aw_shown));
+        check.eq("W taken in the cycle it came", bench.w_cycle[0], earliest(bench, w_shown));
+        check.expect(bench.present_cycle[1] <= bench.accept_cycle[0], "load presented behind the incomplete store");
+        check.eq("load taken in the cycle after the store is complete", bench.accept_cycle[1],
+                 std::max(bench.present_cycle[1], bench.accept_cycle[0] + 1));
+    }
+    check.expect(bench.loads_checked >= 300, "loads checked");
+}
+
+// R27, first case: an AW waits at a full hold buffer with a load to the same
+// address behind it. The freed entry takes the AW alone, and the load waits
+// for the W and returns the store's bytes.
+KSL_TEST(gate_r27_aw_full, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 4;
+    bench.options.data_sys.write_latency = 40;
+    bench.options.overlap_pct = 100;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 100;
+    bench.reset();
+    for (unsigned round = 0; round < 40; round++) {
+        std::vector<DataRequest> program;
+        for (unsigned n = 0; n < 4; n++) program.push_back(normal_store(rng, 8 + n));
+        unsigned word = rng.below(8);
+        DataRequest store = normal_store(rng, word);
+        store.w_delay = 70;
+        program.push_back(store);
+        program.push_back(normal_load(rng, word));
+        program.push_back(normal_load(rng, word));
+        bench.load_program(program);
+        bench.run_to_completion(4000);
+        bench.final_checks();
+        int64_t room = first_room(bench, bench.present_cycle[4]);
+        check.expect(room > bench.present_cycle[4], "the AW waited for room");
+        check.eq("AW taken in the first cycle with room", bench.aw_cycle[4], room);
+        check.expect(bench.aw_cycle[4] < bench.w_shown_cycle[4], "AW taken before its W came");
+        check.eq("W taken in the cycle it came", bench.w_cycle[4], bench.w_shown_cycle[4]);
+        check.expect(bench.present_cycle[5] < bench.aw_cycle[4], "load presented behind the waiting AW");
+        check.eq("load taken in the cycle after the store is complete", bench.accept_cycle[5],
+                 bench.accept_cycle[4] + 1);
+    }
+    check.expect(bench.loads_checked >= 80, "loads checked");
+}
+
+// R27, second case: lw then sw whose W waits for the load's data. The AW is
+// taken once the load has been taken, and the W when it comes.
+KSL_TEST(gate_r27_lw_sw, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 20;
+    bench.options.data_sys.write_latency = 30;
+    bench.options.overlap_pct = 100;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 100;
+    bench.reset();
+    for (unsigned round = 0; round < 40; round++) {
+        // in odd rounds four slow writes fill the hold buffer, so the load waits
+        bool full = round % 2 == 1;
+        std::vector<DataRequest> program;
+        if (full)
+            for (unsigned n = 0; n < 4; n++) program.push_back(normal_store(rng, 8 + n));
+        size_t load = program.size();
+        program.push_back(normal_load(rng, rng.below(8)));
+        DataRequest store = normal_store(rng, rng.below(8));
+        store.w_after_load = static_cast<int>(load);
+        program.push_back(store);
+        bench.load_program(program);
+        bench.run_to_completion(4000);
+        bench.final_checks();
+        size_t st = load + 1;
+        check.eq("load taken in the first cycle with room", bench.accept_cycle[load],
+                 first_room(bench, bench.present_cycle[load]));
+        if (full) check.expect(bench.accept_cycle[load] > bench.present_cycle[st], "AW presented while the load waited");
+        check.eq("AW taken in the cycle after the load", bench.aw_cycle[st],
+                 std::max(bench.present_cycle[st], bench.accept_cycle[load] + 1));
+        check.expect(bench.aw_cycle[st] < bench.answer_cycle[load], "AW taken before the load's data");
+        check.eq("W taken in the cycle it came", bench.w_cycle[st], bench.w_shown_cycle[st]);
+    }
+}
+
+// Refusal: a load waits while any read is held, whatever its ID, and is taken
+// from the cycle in which the held read is issued to the system.
+KSL_TEST(gate_refuse_held_read, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 6;
+    bench.options.overlap_pct = 100;
+    bench.reset();
+    for (unsigned round = 0; round < 60; round++) {
+        DataRequest device = make_access(rng, false, kDeviceBase + 4 * rng.below(4), 2);
+        device.id = 1;
+        DataRequest other = normal_load(rng, rng.below(16));
+        other.id = 2;
+        bench.load_program({device, other, normal_load(rng, rng.below(16))});
+        bench.run_to_completion(2000);
+        bench.final_checks();
+        check.eq("load with another ID taken when the held read is issued", bench.accept_cycle[1],
+                 std::max(bench.present_cycle[1], bench.system_cycle[0]));
+    }
+}
+
+// Refusal: no load is taken while the hold buffer is full.
+KSL_TEST(gate_refuse_hold_full, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 4;
+    bench.options.data_sys.write_latency = 40;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 100;
+    bench.reset();
+    for (unsigned round = 0; round < 40; round++) {
+        std::vector<DataRequest> program;
+        for (unsigned n = 0; n < 4; n++) program.push_back(normal_store(rng, n));
+        for (unsigned n = 0; n < 3; n++) program.push_back(normal_load(rng, 8 + rng.below(8)));
+        bench.load_program(program);
+        bench.run_to_completion(4000);
+        bench.final_checks();
+        int64_t room = first_room(bench, bench.present_cycle[4]);
+        check.expect(room > bench.present_cycle[4], "the load met a full hold buffer");
+        check.eq("load taken in the first cycle with room", bench.accept_cycle[4], room);
+    }
+}
+
+// Refusal: a fifth read waits for a free slot in the read table, which the
+// core's handshake on the oldest read's data frees for the next cycle. The
+// core breaks the contract's limit of four here on purpose.
+KSL_TEST(gate_refuse_reads_full, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 30;
+    bench.options.in_flight_limit = 5;
+    bench.reset();
+    for (unsigned round = 0; round < 30; round++) {
+        std::vector<DataRequest> program;
+        for (unsigned n = 0; n < 5; n++) program.push_back(normal_load(rng, rng.below(16)));
+        bench.load_program(program);
+        bench.run_to_completion(2000);
+        bench.final_checks();
+        for (size_t i = 0; i < 4; i++)
+            check.eq("load taken in its first cycle", bench.accept_cycle[i], earliest(bench, bench.present_cycle[i]));
+        check.eq("fifth load taken after the first one's data", bench.accept_cycle[4], bench.answer_cycle[0] + 1);
+    }
+}
+
+// The instruction port takes a burst request in every cycle while fewer than
+// four fetches are outstanding.
+KSL_TEST(gate_fetch_rate, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.instr_sys.latency_min = bench.options.instr_sys.latency_max = 5;
+    bench.options.fetch_enable = true;
+    bench.reset();
+    unsigned consecutive = 0;
+    for (unsigned round = 0; round < 20; round++) {
+        std::vector<FetchRequest> fetches;
+        for (unsigned n = 0; n < 30; n++) fetches.push_back(make_fetch(rng, true, true));
+        bench.load_program({});
+        bench.load_fetches(fetches);
+        bench.run_to_completion(4000);
+        for (size_t i = 0; i < fetches.size(); i++) {
+            check.eq("fetch taken in its first cycle", bench.fetch_accept_cycle[i], earliest(bench, bench.fetch_present[i]));
+            if (i > 0 && bench.fetch_accept_cycle[i] == bench.fetch_accept_cycle[i - 1] + 1) consecutive++;
+        }
+    }
+    printf("fetches taken in the cycle after the previous one: %u\n", consecutive);
+    check.expect(consecutive >= 50, "bursts taken in consecutive cycles");
+}
+
+// Outside the contract: a load and a store first presented in the same cycle
+// are both taken. The load is ordered first and answered with SLVERR, and
+// the store reaches memory.
+KSL_TEST(gate_clash, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 4;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 100;
+    bench.reset();
+    unsigned both = 0;
+    for (unsigned round = 0; round < 60; round++) {
+        unsigned word = rng.below(8);
+        bool device = round % 3 == 1;
+        DataRequest load = make_access(rng, false, (device ? kDeviceBase : kNormalBase) + 4 * word, 2);
+        load.with_next = true;
+        DataRequest store = normal_store(rng, word);
+        if (round % 3 == 2) store.aw_delay = 2;
+        bench.load_program({load, store, normal_load(rng, word)});
+        bench.run_to_completion(2000);
+        bench.final_checks();
+        // Presented before the readies rise after reset, both wait, and the
+        // load is taken first as the older of the two.
+        bool at_once = bench.present_cycle[0] >= bench.ready_from;
+        check.eq("load taken in its first cycle", bench.accept_cycle[0], earliest(bench, bench.present_cycle[0]));
+        check.eq("store taken with the load only when both rose together", first_half(bench, 1) == bench.accept_cycle[0],
+                 at_once);
+        check.eq("the load is answered locally when it clashes", bench.clashed[0], at_once);
+        if (at_once) both++;
+        if (device) check.expect(bench.system_cycle[0] < 0, "clashing device load never reaches the system");
+    }
+    check.expect(both >= 59, "load and store taken in one cycle");
+}
+
+// Refusal: a load waits while two normal reads wait for the system's
+// ARREADY in the two-entry read queue, or while four reads are unanswered.
+KSL_TEST(gate_refuse_read_queue, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.ready_pct = 25;
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 2;
+    bench.reset();
+    unsigned refused = 0;
+    for (unsigned round = 0; round < 20; round++) {
+        std::vector<DataRequest> program;
+        for (unsigned n = 0; n < 30; n++) program.push_back(normal_load(rng, rng.below(64)));
+        bench.load_program(program);
+        bench.run_to_completion(4000);
+        bench.final_checks();
+        for (size_t i = 0; i < program.size(); i++) {
+            int64_t cycle = earliest(bench, bench.present_cycle[i]);
+            for (;; cycle++) {
+                int64_t taken = 0, sent = 0, answered = 0;
+                for (size_t k = 0; k < i; k++) {
+                    if (bench.accept_cycle[k] < cycle) taken++;
+                    if (bench.answer_cycle[k] >= 0 && bench.answer_cycle[k] < cycle) answered++;
+                }
+                for (uint64_t a : bench.ar_cycles)
+                    if ((int64_t)a < cycle) sent++;
+                if (taken - sent < 2 && taken - answered < 4) break;
+            }
+            check.eq("load taken in the first cycle with room in both queues", bench.accept_cycle[i], cycle);
+            if (cycle > earliest(bench, bench.present_cycle[i])) refused++;
+        }
+    }
+    check.expect(refused >= 20, "loads refused by a full queue");
+}
+
+// Refusal: no store starts while four posted write responses wait for the
+// core's BREADY.
+KSL_TEST(gate_refuse_bresp_full, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 1;
+    bench.options.core_ready_pct = 10;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 100;
+    bench.reset();
+    unsigned refused = 0;
+    for (unsigned round = 0; round < 20; round++) {
+        std::vector<DataRequest> program;
+        for (unsigned n = 0; n < 20; n++) program.push_back(normal_store(rng, rng.below(16)));
+        bench.load_program(program);
+        bench.run_to_completion(6000);
+        bench.final_checks();
+        for (size_t i = 0; i < program.size(); i++) {
+            int64_t cycle = earliest(bench, bench.present_cycle[i]);
+            for (;; cycle++) {
+                int64_t posted = 0, taken = 0;
+                for (size_t k = 0; k < i; k++) {
+                    if (bench.accept_cycle[k] < cycle) posted++;
+                    if (bench.answer_cycle[k] >= 0 && bench.answer_cycle[k] < cycle) taken++;
+                }
+                if (posted - taken < 4 && hold_entries_seen(bench, cycle) < 4) break;
+            }
+            check.eq("store taken in the first cycle with room for its response", bench.aw_cycle[i], cycle);
+            bool room_in_hold = hold_entries_seen(bench, earliest(bench, bench.present_cycle[i])) < 4;
+            if (cycle > earliest(bench, bench.present_cycle[i]) && room_in_hold) refused++;
+        }
+    }
+    check.expect(refused >= 10, "stores refused by the response queue alone");
+}
+
+// Replay: a logged write is taken, and the logged device read right behind it
+// departs (another address). The read is never taken, also not with the
+// answer the log gave for the write in the cycle before.
+KSL_TEST(gate_replay_departure, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 4;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 0;
+    bench.reset();
+    for (unsigned round = 0; round < 10; round++) {
+        DataRequest write = make_access(rng, true, kDeviceBase + 4 * rng.below(4), 2);
+        DataRequest read = make_access(rng, false, kDeviceBase + 0x40 + 4 * rng.below(4), 2);
+        bench.load_program({write, read});
+        uint64_t start = bench.now();
+        while (bench.system_cycle[1] < 0 && bench.now() - start < 400) bench.cycle();
+        check.expect(bench.system_cycle[0] >= 0 && bench.system_cycle[1] >= 0, "write and read released before commit");
+        for (unsigned i = 0; i < 40; i++) bench.cycle();
+        uint64_t takes = bench.replay_takes;
+        bench.rollback();
+        bench.depart(1, read.addr + 0x100);
+        for (unsigned i = 0; i < 60; i++) bench.cycle();
+        check.eq("only the logged write is taken by replay", bench.replay_takes - takes, uint64_t(1));
+        check.expect(bench.accept_cycle[1] >= 0, "departing read accepted");
+        // leave the departure: reset, as the collector's fail-safe reaction would
+        bench.reset();
     }
 }
 
