@@ -25,7 +25,9 @@ dual upset campaign. The row R24 comes from an induction counterexample of
 the gate proof, and R25 from working the discard rule through a load that
 retires before its data. The row R26 comes from a reset test whose APB
 stimulus starts during reset, and R27 from working the data port's
-registered readies through store and load order. Each finding below
+registered readies through store and load order. The row R28 comes from
+recomputing the port checks of the layout constraints at both corners, and
+R29 from working the triple build's data rate through its voted path. Each finding below
 was worked through the plan with a concrete case, and the plan now carries
 the fix. The last column names the test or
 run that would fail without the fix. The state of each test is in the
@@ -75,9 +77,10 @@ The findings are listed in the table below.
        *t+1*. Forwarding finds no data and the load returns the old value
        in both cores.
      - high
-     - AW and W are accepted together, and ARREADY stays low while an AW or
-       W waits for its partner.
-     - ``gate_r4_w_after_aw``
+     - A load is not taken while an older store half waits or a store's
+       hold-buffer entry is incomplete, so the younger load always finds the
+       store's bytes (the order rules of R27).
+     - ``gate_r4_w_after_aw``, ``gate_r27_aw_full``
    * - R5
      - ``csrsi mstatus,8`` commits in the same cycle as a trap entry. MPIE is
        derived from the SRAM word before the write, so a later rollback
@@ -330,7 +333,33 @@ The findings are listed in the table below.
        not taken while an older load waits, and the second half of a store
        that has been taken is always taken. A lw/sw pair stream therefore
        cannot deadlock, and a younger load finds the older store's bytes.
-     - ``top_order_lw_sw``, ``top_order_aw_first``, ``top_rate_data_port``
+     - ``gate_r27_aw_full``, ``gate_r27_lw_sw``, ``top_order_lw_sw``,
+       ``top_order_aw_first``, ``top_rate_data_port``
+   * - R28
+     - Port delays taken against one neighbour clock latency for every check
+       are optimistic by twice the skew for input setup at the slow corner
+       and for output hold at the fast corner. A registered output with
+       0.1 ns clock-to-Q shows +0.25 ns of hold where silicon sees
+       -0.05 ns. A single window covering both corners pads every port by
+       about 1 ns for hold instead.
+     - medium
+     - Every port delay is taken from the propagated clock edge at a
+       reference register of the block's own tree, near the mean insertion
+       delay Lb at each corner, and widened by the skew allowance s on both
+       sides, so each of the four port checks takes its worst edge at each
+       corner.
+     - ``make pnr`` at the slow and the fast corner, ``make pnr-check``
+   * - R29
+     - The triple build cannot take one data request per cycle. A load's
+       round trip through the three-cycle voted path is about six cycles,
+       and skid space matched to two cycles of registered readies gives
+       about two requests in four cycles.
+     - medium
+     - Each input queue counts its entries and the readies of the last two
+       cycles against four entries, so the queues never set the rate, and
+       the specification states the rate reached.
+     - ``skid_rate``, ``triple_rate_loads``, ``triple_rate_stores``,
+       ``triple_rate_lw_sw``, ``triple_rate_mixed``
    * - M1
      - An illegal-shape read with ARID 0 is answered locally while the core
        holds RREADY low, and a younger normal load with ARID 0 goes out and
