@@ -3127,6 +3127,149 @@ The task leaves out reset in mid-traffic. It does not show that the gate
 presents the request or takes the answer, which the first task and the
 bound checker ``ksl_commit_gate_sva`` cover on the gate's side.
 
+Protocol Models
+===============
+
+Two Murphi models in ``model/`` check the rollback and I/O-log protocol with
+rumur, and ``make model`` runs them outside CI. Both run every program of
+three data accesses and a closing ``wfi``, which is the smallest size at
+which a store, a load and a held access meet in the hold buffer, the log and
+the replay. Each model must finish within 300 s on two threads, and a
+time-out fails the run.
+
+The two models are compared in the table below.
+
+==================  =================================  =================================
+Item                ``ksl_messages``                   ``ksl_pipeline``
+==================  =================================  =================================
+Time base           Messages in any order              One rule per clock cycle
+Core 0              Requests, store halves and         Valids of AR, AW and W, records,
+                    records in program order           fetches and RREADY per cycle
+Core 1              Realignment queue with upsets of   Two realignment stages, one
+                    requests and records               upset
+AXI IDs             Two                                One
+Upsets              Two, the second in restore or      One
+                    replay, and one departure
+Fetch port          Left out                           One fetch at a time in a window
+==================  =================================  =================================
+
+Every message that reaches a state which does not expect it is an error,
+for example a compare result for an unknown request or a store half without
+an incomplete entry. Both models check the properties listed below.
+
+==============  ============================================================
+Check           Property
+==============  ============================================================
+Ownership       No access leaves before both copies agree or once its entry
+                has been discarded. Every write and device read is sent
+                exactly once across every rollback. The log pops no entry
+                before its replay.
+Data            A normal load returns the youngest older store, a device
+                load the device's answer, a fetch every store retired by its
+                handshake, and memory ends with the program's last store.
+Order           Same-ID answers in acceptance order, device accesses behind
+                older write responses, the log in sequence order, the
+                commit count equal to the committed memory instructions.
+Deadlock        Every program completes or fails safe (liveness), and no
+                state is stuck.
+==============  ============================================================
+
+The pipeline model follows the timing of section Data Path Timing and the
+latencies of the commit gate. The data-port readies are decided from the
+state of the cycle before. A load is not taken while an older store half
+waits or a store entry is incomplete, a store half is not taken while an
+older load waits, and the second half of a taken store is always taken. A
+fetch waits for every write without a system response and, from the fifth
+cycle after its handshake, only for those whose store record has been
+checked. The shadow state seals as in section Commit, and the gate and the
+log see the count one cycle later. Uncommitted entries are discarded in the
+second frozen cycle, and committed held writes and reads are released and
+drained.
+
+The writer had to decide the points listed below, which the specification
+leaves open.
+
+* A store record's check flag reaches the hold entry two cycles after the
+  check pulse, as the fetch rule's count of cycles assumes.
+* A committed held entry is released during a freeze without the compare
+  and check conditions, and a committed held read is not logged.
+* The sequence number of a store is given to its first half, and the store
+  retires only after its second.
+* A store half and a load are never taken in one cycle. Under the rules
+  this follows from the registered order.
+* A load at or after the replay entry commits only after its match, as a
+  store does. The seal rules of section Commit name only the store, but a
+  load may retire before its answer, and without the rule the log frees
+  the entry and the gate sends the device read a second time.
+
+The models leave out the items listed below. Each is covered elsewhere, as
+the last column says.
+
+==========================================  ====================================
+Left out                                    Covered by
+==========================================  ====================================
+Sequence window and sequence wrap           ``a_seq_window``, ``gate_seq_window``
+Non-memory instructions, interrupts and     ``top_irq_replay_mask``,
+the replay mask                             ``top_fault_at_irq_entry``
+Write and normal-read error responses       Gate and top-level tests
+Full hold buffer (three accesses, four      ``gate_ld_st_order``, ``gate_random``
+entries)
+Third rollback and escalation               Rollback unit tests
+Fetches outside the windows, illegal        ``gate_fetch_window``,
+shapes, the fetch throttle                  ``top_fb_throttle``
+A W presented before its AW                 ``gate_r4_w_after_aw``
+A second upset, two IDs (pipeline)          Message model
+A load retiring before its data (message    Pipeline model
+model)
+A load other than a device load retiring    Not covered
+before its data (pipeline)
+==========================================  ====================================
+
+The pipeline also cuts the restore to two cycles and the fetch-ahead bound
+to two records, lets every write overlap the fetch, and fetches early only
+while a write entry is open. The W of a store behind a load waits for the
+load's data, which is the lw/sw case of the data-port rules.
+
+Each rule that the models check has a switch, and ``make model`` runs every
+variant with one switch turned off. A variant passes only when it stops on
+its own counterexample within the limit. The variants and the tests that
+cover their counterexamples are listed in the table below.
+
+==========================  ==========================================  ===============================
+Variant                     Counterexample                              Test
+==========================  ==========================================  ===============================
+``answer_order``,           An answer made inside the gate is           ``top_model_answer_order``
+``answer_order_cycle``      overtaken by a younger same-ID read
+``write_commit``            A store is released before an older load    ``top_model_store_after_load``
+                            commits, and the load re-executes
+``commit_replay``           A replayed access commits before its        ``top_model_replay_store``
+                            match, and the log frees its entry. The     (store), not yet written
+                            first one found is a device load that       (load)
+                            retires before its answer.
+``normal_read_hold``        An upset normal read at a replay entry      ``top_model_replay_upset``
+                            fails safe on one copy
+``committed_store``,        A committed held store is discarded at a    ``top_r6_store_commit``
+``committed_store_cycle``   freeze
+``committed_read_cycle``    A committed held read is discarded at a     ``gate_committed_held_read``
+                            freeze and never sent
+``load_behind_store``,      A load is taken while an older store's      ``gate_r4_w_after_aw``
+``load_behind_store_cycle`` entry waits for its W, and misses its data
+``store_behind_load_cycle`` A store's AW is taken while an older load   ``gate_ld_st_order``,
+                            waits, and its W waits for that load        ``top_ld_st_order``
+``fetch_wait_all``          A fetch waits for a store that cannot       ``top_fetch_store_ahead``
+                            retire before the fetch's data
+``fetch_age``               A fetch is released at the fourth cycle,    Not yet written
+                            before the check flag of a store retired
+                            in its handshake cycle
+``log_depth``               A log without backpressure overflows        ``top_model_log_full``
+``log_progress``            A log of one entry deadlocks                ``top_model_log_full``
+==========================  ==========================================  ===============================
+
+The runs measured by ``make model`` on a shared machine with two threads
+are listed in the table below.
+
+RESULTS_TABLE
+
 Test Plan
 =========
 

@@ -8,6 +8,7 @@ RUMUR   ?= rumur
 CC      ?= cc
 MCFLAGS := -O2 -mcx16 -pthread
 LIMIT   := 300
+THREADS := 2
 
 MODELS  := ksl_messages ksl_pipeline
 
@@ -17,43 +18,72 @@ MODELS  := ksl_messages ksl_pipeline
 
 VARIANTS := answer_order answer_order_cycle write_commit commit_replay \
             normal_read_hold committed_store committed_store_cycle \
-            log_depth log_progress
+            committed_read_cycle load_behind_store \
+            load_behind_store_cycle store_behind_load_cycle fetch_wait_all \
+            fetch_age log_depth log_progress
 
-answer_order_MODEL          := ksl_messages
-answer_order_EDIT           := s/^  FIX_ANS_ORDER  : true;/  FIX_ANS_ORDER  : false;/
-answer_order_EXPECT         := same-ID response order broken
+answer_order_MODEL            := ksl_messages
+answer_order_EDIT             := s/^  FIX_ANS_ORDER  : true;/  FIX_ANS_ORDER  : false;/
+answer_order_EXPECT           := same-ID response order broken
 
-answer_order_cycle_MODEL    := ksl_pipeline
-answer_order_cycle_EDIT     := s/^  FIX_ANS_ORDER  : true;/  FIX_ANS_ORDER  : false;/
-answer_order_cycle_EXPECT   := same-ID response order broken
+answer_order_cycle_MODEL      := ksl_pipeline
+answer_order_cycle_EDIT       := s/^  FIX_ANS_ORDER  : true;/  FIX_ANS_ORDER  : false;/
+answer_order_cycle_EXPECT     := same-ID response order broken
 
-write_commit_MODEL          := ksl_messages
-write_commit_EDIT           := s/^  FIX_WRITE_CMC  : true;/  FIX_WRITE_CMC  : false;/
-write_commit_EXPECT         := normal read returned wrong data
+write_commit_MODEL            := ksl_messages
+write_commit_EDIT             := s/^  FIX_WRITE_CMC  : true;/  FIX_WRITE_CMC  : false;/
+write_commit_EXPECT           := normal read returned wrong data
 
-commit_replay_MODEL         := ksl_messages
-commit_replay_EDIT          := s/^  FIX_COMMIT_RP  : true;/  FIX_COMMIT_RP  : false;/
-commit_replay_EXPECT        := committed entry not yet replayed
+commit_replay_MODEL           := ksl_messages
+commit_replay_EDIT            := s/^  FIX_COMMIT_RP  : true;/  FIX_COMMIT_RP  : false;/
+commit_replay_EXPECT          := committed entry not yet replayed
 
-normal_read_hold_MODEL      := ksl_messages
-normal_read_hold_EDIT       := s/^  FIX_NRD_HOLD   : true;/  FIX_NRD_HOLD   : false;/
-normal_read_hold_EXPECT     := failsafe only for departure or escalation
+normal_read_hold_MODEL        := ksl_messages
+normal_read_hold_EDIT         := s/^  FIX_NRD_HOLD   : true;/  FIX_NRD_HOLD   : false;/
+normal_read_hold_EXPECT       := failsafe only for departure or escalation
 
-committed_store_MODEL       := ksl_messages
-committed_store_EDIT        := s/^  KEEP_COMMITTED : true;/  KEEP_COMMITTED : false;/
-committed_store_EXPECT      := normal read returned wrong data
+committed_store_MODEL         := ksl_messages
+committed_store_EDIT          := s/^  KEEP_COMMITTED : true;/  KEEP_COMMITTED : false;/
+committed_store_EXPECT        := normal read returned wrong data
 
-committed_store_cycle_MODEL := ksl_pipeline
-committed_store_cycle_EDIT  := s/^  KEEP_COMMITTED : true;/  KEEP_COMMITTED : false;/
-committed_store_cycle_EXPECT := device access passed an older write
+committed_store_cycle_MODEL   := ksl_pipeline
+committed_store_cycle_EDIT    := s/^  KEEP_COMMITTED : true;/  KEEP_COMMITTED : false;/
+committed_store_cycle_EXPECT  := device access passed an older write
 
-log_depth_MODEL             := ksl_pipeline
-log_depth_EDIT              := s/^  LOGN     : 3;/  LOGN     : 2;/;s/^  LOG_BP   : true;/  LOG_BP   : false;/
-log_depth_EXPECT            := I/O log overflow
+committed_read_cycle_MODEL    := ksl_pipeline
+committed_read_cycle_EDIT     := s/^  KEEP_HELD_READ : true;/  KEEP_HELD_READ : false;/
+committed_read_cycle_EXPECT   := exactly once at the end
 
-log_progress_MODEL          := ksl_pipeline
-log_progress_EDIT           := s/^  LOGN     : 3;/  LOGN     : 1;/
-log_progress_EXPECT         := liveness property "program completes" violated
+load_behind_store_MODEL       := ksl_messages
+load_behind_store_EDIT        := s/^  LOAD_BEHIND_ST : true;/  LOAD_BEHIND_ST : false;/
+load_behind_store_EXPECT      := normal read returned wrong data
+
+load_behind_store_cycle_MODEL := ksl_pipeline
+load_behind_store_cycle_EDIT  := s/^  LOAD_BEHIND_ST : true;/  LOAD_BEHIND_ST : false;/
+load_behind_store_cycle_EXPECT := normal read returned wrong data
+
+store_behind_load_cycle_MODEL := ksl_pipeline
+store_behind_load_cycle_EDIT  := s/^  STORE_BEHIND_LD: true;/  STORE_BEHIND_LD: false;/
+store_behind_load_cycle_EXPECT := liveness property "program completes" violated
+store_behind_load_cycle_THREADS:= 2
+
+fetch_wait_all_MODEL          := ksl_pipeline
+fetch_wait_all_EDIT           := s/^  FETCH_CHECKED  : true;/  FETCH_CHECKED  : false;/
+fetch_wait_all_EXPECT         := liveness property "program completes" violated
+fetch_wait_all_THREADS         := 2
+
+fetch_age_MODEL               := ksl_pipeline
+fetch_age_EDIT                := s/^  FETCH_AGE: 5;/  FETCH_AGE: 4;/
+fetch_age_EXPECT              := fetch missed a retired store
+
+log_depth_MODEL               := ksl_pipeline
+log_depth_EDIT                := s/^  LOGN     : 3;/  LOGN     : 2;/;s/^  LOG_BP   : true;/  LOG_BP   : false;/
+log_depth_EXPECT              := I/O log overflow
+
+log_progress_MODEL            := ksl_pipeline
+log_progress_EDIT             := s/^  LOGN     : 3;/  LOGN     : 1;/
+log_progress_EXPECT           := liveness property "program completes" violated
+log_progress_THREADS           := 2
 
 # ---------------------------------------------------------------------------
 # Targets
@@ -72,7 +102,7 @@ $(BUILD):
 	mkdir -p $@
 
 $(BUILD)/%.c: %.m | $(BUILD)
-	$(RUMUR) --deadlock-detection stuck --output $@ $<
+	$(RUMUR) --threads $(THREADS) --deadlock-detection stuck --output $@ $<
 
 $(BUILD)/%.bin: $(BUILD)/%.c
 	$(CC) $(MCFLAGS) -o $@ $<
@@ -94,9 +124,10 @@ $(BUILD)/fail_%.m: $$($$*_MODEL).m | $(BUILD)
 	sed '$($*_EDIT)' $< > $@
 	@if cmp -s $< $@; then echo "fail_$*: edit did not apply"; rm -f $@; exit 1; fi
 
-# One thread, so the first counterexample is always the same one.
+# One thread, so the first counterexample is always the same one. A liveness
+# failure is only reported after the whole space, so those variants take two.
 $(BUILD)/fail_%.c: $(BUILD)/fail_%.m
-	$(RUMUR) --threads 1 --deadlock-detection stuck --output $@ $<
+	$(RUMUR) --threads $(or $($*_THREADS),1) --deadlock-detection stuck --output $@ $<
 
 $(BUILD)/fail_%.pass: $(BUILD)/fail_%.bin
 	@rm -f $@

@@ -8,10 +8,12 @@
 -- ---------------------------------------------------------------------------
 
 -- Left out to stay under five minutes: non-memory instructions, interrupts
--- and the replay mask, the fetch port, write and normal-read error responses,
--- a full hold buffer (three accesses, four entries), sequence wrap, and the
--- third rollback that escalates. Repeated differences of one upset are in
--- the pipeline model.
+-- and the replay mask, the fetch port, the sequence window, write and
+-- normal-read error responses, a full hold buffer (three accesses, four
+-- entries), sequence wrap, and the third rollback that escalates. Repeated
+-- differences of one upset, cycle timing and the order of the data-port
+-- valids are in the pipeline model, and so is a load that retires before
+-- its data. A store's W is never taken before its AW.
 
 const
   NACC     : 3;      -- data accesses before the closing WFI
@@ -25,11 +27,12 @@ const
   GARBAGE  : 7;
 
   -- Rule switches, true is the corrected rule set.
-  FIX_ANS_ORDER  : true;   -- no read issued behind an undelivered gate answer
+  FIX_ANS_ORDER  : true;   -- read answers reach the core in acceptance order
   FIX_WRITE_CMC  : true;   -- uncommitted write leaves only as the oldest uncommitted access
-  FIX_COMMIT_RP  : true;   -- a store at a replay entry commits after its match
+  FIX_COMMIT_RP  : true;   -- an access at a replay entry commits after its match
   FIX_NRD_HOLD   : true;   -- a normal read at a replay entry waits for compare
   KEEP_COMMITTED : true;   -- committed held stores survive a freeze
+  LOAD_BEHIND_ST : true;   -- no load while a store's entry is incomplete
 
 type
   Acc   : 0..NACC-1;
@@ -40,6 +43,7 @@ type
   Id    : 0..1;
   Sts   : enum { OKAY, SLVERR };
   Gst   : enum { IDLE, HELD, SENT, ANSWER, DONE };
+  Part  : enum { P_AW, P_W, P_BOTH };
   Phase : enum { RUN, FROZEN, RESTORE, FAILSAFE };
   EvTyp : enum { E_REQ, E_RET };
   QIx   : 0..QN-1;
@@ -107,6 +111,7 @@ var
   g_ans_dat : array [Acc] of Val;
   g_lix     : array [Acc] of LIx;
   g_err     : array [Acc] of boolean;
+  g_part    : array [Acc] of Part;    -- store halves taken
 
   -- I/O log
   lg        : array [LIx] of LogEntry;
@@ -200,6 +205,16 @@ begin
   return r_left > 0 & lg[r_ptr].seq = s;
 end;
 
+function complete(s : Acc) : boolean;
+begin
+  return !is_write(prog[s].kind) | g_part[s] = P_BOTH;
+end;
+
+function entry_incomplete() : boolean;
+begin
+  return exists j : Acc do g_st[j] = HELD & !complete(j) endexists;
+end;
+
 function hold_count() : 0..NACC;
 var n : 0..NACC;
 begin
@@ -228,16 +243,15 @@ end;
 function older_same_id_held(s : Acc) : boolean;
 begin
   return exists j : Acc do
-    j < s & (g_st[j] = HELD | (FIX_ANS_ORDER & g_st[j] = ANSWER)) &
-    is_read(g_kind[j]) & prog[j].id = prog[s].id
+    j < s & g_st[j] = HELD & is_read(g_kind[j]) & prog[j].id = prog[s].id
   endexists;
 end;
 
-function older_same_id_open(s : Acc) : boolean;
+-- the read tracker answers in acceptance order
+function older_read_open(s : Acc) : boolean;
 begin
   return exists j : Acc do
-    j < s & (g_st[j] = HELD | g_st[j] = SENT | g_st[j] = ANSWER) &
-    is_read(g_kind[j]) & prog[j].id = prog[s].id
+    j < s & (g_st[j] = HELD | g_st[j] = SENT | g_st[j] = ANSWER) & is_read(g_kind[j])
   endexists;
 end;
 
@@ -279,9 +293,13 @@ begin
 end;
 
 -- Responses reach core 0 in per-ID order or the core pairs them wrongly.
-procedure to_core(s : Acc; st : Sts; d : Val);
-var oldest : Cnt;
+procedure to_core(s : Acc);
+var oldest : Cnt; st : Sts; d : Val;
 begin
+  st := g_ans_sts[s];
+  d  := g_ans_dat[s];
+  undefine g_ans_sts[s];
+  undefine g_ans_dat[s];
   oldest := NACC;
   for j : Acc do
     if oldest = NACC & j < c0_req & is_read(prog[j].kind) &
@@ -290,6 +308,7 @@ begin
     endif;
   endfor;
   assert oldest = s "same-ID response order broken";
+  assert !c0_have[s] "read answered twice";
 
   c0_have[s] := true;
   c0_sts[s]  := st;
@@ -299,6 +318,7 @@ begin
   if prog[s].kind = NRD & !c0_div then
     assert d = expect_mem(s) "normal read returned wrong data";
   endif;
+  undefine g_fwd[s];
   if prog[s].kind = DRD & !c0_div then
     assert st = dev_sts[s] & d = dev_dat[s] "device read answer differs from the device";
   endif;
@@ -345,7 +365,7 @@ begin
   g_st[s] := SENT;
   undefine g_fwd[s];
   for j : Acc do
-    if j < s & (g_st[j] = HELD | g_st[j] = SENT) & g_kind[j] = NWR then
+    if j < s & (g_st[j] = HELD | g_st[j] = SENT) & g_kind[j] = NWR & complete(j) then
       g_fwd[s] := (g_bad[j] ? GARBAGE : j + 1);
     endif;
   endfor;
@@ -364,6 +384,7 @@ begin
   undefine g_ans_sts[s];
   undefine g_ans_dat[s];
   undefine g_lix[s];
+  undefine g_part[s];
 end;
 
 procedure freeze();
@@ -495,11 +516,17 @@ assume "canonical program"
 -- Core 0 and gate acceptance
 -- ---------------------------------------------------------------------------
 
--- upset: 0 none, 1 request fields, 2 device access turned into a normal read
-ruleset upset : 0..2; dep : boolean do
+-- upset: 0 none, 1 request fields, 2 device access turned into a normal read;
+-- part: the halves of a store taken first
+ruleset upset : 0..2; dep : boolean; part : Part do
 rule "accept request"
   phase = RUN & c0_req < NACC & c0_req < c0_ret + NOUT &
+  part != P_W &
+  (part != P_BOTH -> is_write(prog[c0_req].kind) &
+     forall j : Acc do (g_st[j] = HELD & !complete(j)) -> g_part[j] = part endforall) &
   (is_held(prog[c0_req].kind) -> hold_count() < HOLD) &
+  (is_read(prog[c0_req].kind) -> (LOAD_BEHIND_ST -> !entry_incomplete())) &
+  (prog[c0_req].kind = NRD & r_left = 0 -> !older_same_id_held(c0_req)) &
   (upset > 0 -> may_upset()) &
   (upset = 2 -> prog[c0_req].kind = DRD & logged_for_replay(c0_req)) &
   (dep -> departs < MAXDEP & is_held(prog[c0_req].kind) & logged_for_replay(c0_req))
@@ -516,16 +543,17 @@ begin
   g_dep[s]  := dep;
   g_cmp[s]  := false;
   g_err[s]  := false;
+  if is_write(prog[s].kind) then g_part[s] := part; endif;
 
   if g_kind[s] = NRD then
-    if replay_seq_is(s) then
+    if r_left > 0 then
       if FIX_NRD_HOLD then
         g_st[s] := HELD;
-      else
+      elsif replay_seq_is(s) then
         go_failsafe();
+      else
+        issue_normal(s);
       endif;
-    elsif older_same_id_held(s) then
-      g_st[s] := HELD;
     else
       issue_normal(s);
     endif;
@@ -533,23 +561,45 @@ begin
     g_st[s] := HELD;
   endif;
 
-  -- posted write response
-  if is_write(prog[s].kind) then c0_have[s] := true; endif;
-
-  push_event(E_REQ, s, upset > 0, false);
+  -- posted write response and compare once both halves are in
+  if part = P_BOTH then
+    if is_write(prog[s].kind) then c0_have[s] := true; endif;
+    push_event(E_REQ, s, upset > 0, false);
+  endif;
   g_next := g_next + 1;
   c0_req := c0_req + 1;
+endrule;
+endruleset;
+
+-- The second half of a taken store is always taken.
+ruleset s : Acc do
+rule "accept second store half"
+  phase = RUN & s < c0_req & is_write(prog[s].kind) & !c0_have[s] &
+  !exists j : Acc do j < s & g_st[j] = HELD & !complete(j) endexists
+==>
+begin
+  if g_st[s] != HELD | complete(s) then
+    error "store half without an incomplete entry";
+  endif;
+  g_part[s] := P_BOTH;
+  c0_have[s] := true;
+  push_event(E_REQ, s, g_bad[s], false);
 endrule;
 endruleset;
 
 -- An upset of a record is modelled on core 1, at the compare.
 rule "retire record"
   phase = RUN & c0_ret <= NACC & c0_ret <= c0_req &
-  (c0_ret < NACC -> (is_read(prog[c0_ret].kind) -> c0_have[c0_ret]))
+  (c0_ret < NACC -> c0_ret < c0_req &
+     (is_write(prog[c0_ret].kind) -> c0_have[c0_ret]) &
+     (is_read(prog[c0_ret].kind) -> c0_have[c0_ret]))
 ==>
 var tr : boolean;
 begin
-  tr := c0_ret < NACC & is_read(prog[c0_ret].kind) & c0_sts[c0_ret] = SLVERR;
+  tr := false;
+  if c0_ret < NACC then
+    if is_read(prog[c0_ret].kind) then tr := c0_sts[c0_ret] = SLVERR; endif;
+  endif;
   push_event(E_RET, c0_ret, false, tr);
   c0_ret := c0_ret + 1;
 endrule;
@@ -598,8 +648,8 @@ endruleset;
 rule "commit record"
   phase = RUN & !cdiff & cpc <= NACC & chk[cpc] &
   (cpc < NACC & !trap[cpc] -> chk[cpc + 1] &
-     (is_write(prog[cpc].kind) -> cpc < g_next &
-        (FIX_COMMIT_RP -> !replay_blocks(cpc))))
+     (is_write(prog[cpc].kind) -> cpc < g_next) &
+     (FIX_COMMIT_RP -> !replay_blocks(cpc)))
 ==>
 begin
   if cpc < NACC then
@@ -625,8 +675,8 @@ rule "release held access"
   g_st[s] = HELD & is_held(g_kind[s]) & g_kind[s] != BRD &
   !older_held(s) & !replay_blocks(s) &
   (s < cmc
-    -> phase != FAILSAFE & is_write(g_kind[s]) & g_ret[s]
-    & (g_kind[s] = DWR -> !older_write_open(s))) &
+    -> phase != FAILSAFE & is_write(g_kind[s])
+    & (g_kind[s] != NWR -> !older_write_open(s))) &
   (s >= cmc
     -> phase = RUN & g_cmp[s]
     & (FIX_WRITE_CMC & is_write(g_kind[s]) -> s = cmc)
@@ -649,9 +699,9 @@ begin
   g_ans_dat[s] := 0;
 endrule;
 
-rule "issue held normal read"
-  phase = RUN & g_st[s] = HELD & g_kind[s] = NRD &
-  !replay_seq_is(s) & !older_same_id_held(s)
+rule "release held normal read"
+  phase = RUN & g_st[s] = HELD & g_kind[s] = NRD & g_cmp[s] &
+  !older_held(s) & !replay_blocks(s) & !older_same_id_held(s)
 ==>
 begin
   issue_normal(s);
@@ -682,12 +732,11 @@ begin
   endif;
 endrule;
 
--- answers made inside the gate wait for older same-ID reads
-rule "deliver gate answer"
-  phase = RUN & g_st[s] = ANSWER & !older_same_id_open(s)
+rule "deliver answer"
+  phase = RUN & g_st[s] = ANSWER & (FIX_ANS_ORDER -> !older_read_open(s))
 ==>
 begin
-  to_core(s, g_ans_sts[s], g_ans_dat[s]);
+  to_core(s);
 endrule;
 endruleset;
 
@@ -751,10 +800,15 @@ begin
     d := g_fwd[s];
   endif;
 
+  -- a beat for the head of the tracker goes to the core at once
   if phase = RUN then
-    to_core(s, st, d);
+    g_st[s] := ANSWER;
+    g_ans_sts[s] := st;
+    g_ans_dat[s] := d;
+    if !FIX_ANS_ORDER | !older_read_open(s) then to_core(s); endif;
   else
     g_st[s] := DONE;
+    undefine g_fwd[s];
   endif;
 endrule;
 endruleset;

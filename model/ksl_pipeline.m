@@ -8,9 +8,14 @@
 -- ---------------------------------------------------------------------------
 
 -- Left out: core 0 request upsets and departures (in the message model), a
--- second AXI ID, the fetch port, interrupts, write errors, a full hold buffer
--- and the third rollback. Restore is cut to two cycles. Held normal reads and
--- device reads may leave in one cycle.
+-- second AXI ID, fetches outside the windows or of an illegal shape, the
+-- fetch response throttle, interrupts, write errors, the sequence window, a
+-- second upset and a W presented before its AW. Restore is cut to two
+-- cycles and the fetch-ahead bound to two records. Every write overlaps the
+-- fetch, and the core fetches before it must only while a write entry is
+-- open. Only a device load retires before its data, and the W of a store
+-- behind a load waits for the load's data. Held reads leave in the cycle of
+-- their release decision.
 
 const
   NACC     : 3;      -- data accesses before the closing WFI
@@ -18,15 +23,21 @@ const
   LOGN     : 3;      -- I/O-log entries
   LOG_BP   : true;   -- release waits while the log is full
   NOUT     : 4;      -- outstanding data requests per core
-  MAXF     : 2;      -- upsets, the second one in restore or replay
+  MAXF     : 1;      -- upsets
   RESET_CY : 2;      -- cores held in reset
   RESTO_CY : 2;      -- restore read-out, shortened
+  AHEAD    : 2;      -- records retired after the last fetch beat
+  FETCH_AGE: 5;      -- cycle after acceptance from which only checked stores hold a fetch
 
   -- Rule switches, true is the corrected rule set.
-  FIX_ANS_ORDER  : true;   -- no read issued behind an undelivered gate answer
+  FIX_ANS_ORDER  : true;   -- read answers reach the core in acceptance order
   FIX_WRITE_CMC  : true;   -- uncommitted write leaves only as the oldest uncommitted access
-  FIX_COMMIT_RP  : true;   -- a store at a replay entry commits after its match
+  FIX_COMMIT_RP  : true;   -- an access at a replay entry commits after its match
   KEEP_COMMITTED : true;   -- committed held stores survive a freeze
+  KEEP_HELD_READ : true;   -- committed held reads survive a freeze and drain
+  LOAD_BEHIND_ST : true;   -- no load while an older store half waits or an entry is incomplete
+  STORE_BEHIND_LD: true;   -- no store half while an older load waits
+  FETCH_CHECKED  : true;   -- from FETCH_AGE on only checked stores hold a fetch
 
 type
   Acc   : 0..NACC-1;
@@ -36,16 +47,19 @@ type
   Kind  : enum { NRD, NWR, DRD, DWR, BRD };
   Sts   : enum { OKAY, SLVERR };
   Gst   : enum { IDLE, HELD, SENT, ANSWER, DONE };
+  Half  : enum { H_OFF, H_WAIT, H_TAKEN };
+  Fst   : enum { F_NONE, F_PRES, F_HELD, F_SENT };
   Phase : enum { RUN, RESET, RESTORE, WAIT };
   SIx   : 0..NACC-1;
   SCnt  : 0..NACC;
   LIx   : 0..LOGN-1;
   LCnt  : 0..LOGN;
 
-  -- one request and one record per cycle from each core
+  -- one completed request and one record per cycle from each core
   Slot : record
-    req : Cnt;       -- NACC+1 when empty
-    ret : Cnt;
+    req  : Cnt;       -- NACC+1 when empty
+    ret  : Cnt;
+    trap : boolean;
   end;
 
   Result : record
@@ -76,10 +90,13 @@ var
   prog      : array [Acc] of Kind;
 
   -- core 0; core 1 is the realignment pipe two cycles behind
-  c0_req    : Cnt;
+  c0_pres   : Cnt;                     -- accesses with a valid raised
   c0_ret    : Cnt;
   c0_have   : array [Acc] of boolean;
   c0_sts    : array [Acc] of Sts;
+  h_a       : array [Acc] of Half;     -- AR of a load, AW of a store
+  h_w       : array [Acc] of Half;     -- W of a store
+  ahead     : 0..AHEAD;
 
   -- compare: realignment stages, registered result, mismatch event
   stage     : array [0..1] of Slot;
@@ -92,11 +109,17 @@ var
   g_st      : array [Acc] of Gst;
   g_cmp     : array [Acc] of boolean;
   g_ret     : array [Acc] of boolean;
+  ck_pipe   : array [0..1] of Cnt;     -- store check pulse, credit, entry flag
   g_fwd     : array [Acc] of Val;
   g_ans_sts : array [Acc] of Sts;
   g_ans_dat : array [Acc] of Val;
   g_lix     : array [Acc] of LIx;
   g_err     : array [Acc] of boolean;
+
+  -- instruction port, one fetch at a time
+  f_st      : Fst;
+  f_age     : 0..FETCH_AGE;
+  f_need    : Val;
 
   -- I/O log
   lg        : array [LIx] of LogEntry;
@@ -108,13 +131,14 @@ var
   -- shadow state
   chk       : array [Rec] of boolean;
   trap      : array [Rec] of boolean;
+  trap_wait : boolean;
   cpc       : Cnt;
   cmc       : SCnt;
 
   -- sequencer
   phase     : Phase;
   timer     : 0..3;
-  rollbacks : 0..2;
+  rollbacks : 0..MAXF;
   faults    : 0..MAXF;
 
   -- memory and device
@@ -141,22 +165,13 @@ begin
   return k = NRD | k = DRD | k = BRD;
 end;
 
-function expect_mem(s : Acc) : Val;
+-- memory value after every normal write older than s
+function expect_mem(s : Cnt) : Val;
 var v : Val;
 begin
   v := 0;
   for j : Acc do
     if j < s & prog[j] = NWR then v := j + 1; endif;
-  endfor;
-  return v;
-end;
-
-function expect_final() : Val;
-var v : Val;
-begin
-  v := 0;
-  for j : Acc do
-    if prog[j] = NWR then v := j + 1; endif;
   endfor;
   return v;
 end;
@@ -171,6 +186,11 @@ begin
   return r_left > 0 & lg[r_ptr].seq = s;
 end;
 
+function complete(s : Acc) : boolean;
+begin
+  return h_a[s] = H_TAKEN & (is_write(prog[s]) -> h_w[s] = H_TAKEN);
+end;
+
 function hold_count() : 0..NACC;
 var n : 0..NACC;
 begin
@@ -183,7 +203,7 @@ end;
 
 function older_held(s : Acc) : boolean;
 begin
-  return exists j : Acc do j < s & g_st[j] = HELD & prog[j] != NRD endexists;
+  return exists j : Acc do j < s & g_st[j] = HELD endexists;
 end;
 
 function older_write_open(s : Acc) : boolean;
@@ -193,18 +213,62 @@ begin
   endexists;
 end;
 
--- one AXI ID: a read waits for older held reads and undelivered gate answers
-function older_read_waiting(s : Acc) : boolean;
+-- one AXI ID: a read is not sent while an older read is held
+function older_read_held(s : Cnt) : boolean;
+begin
+  return exists j : Acc do j < s & g_st[j] = HELD & is_read(prog[j]) endexists;
+end;
+
+-- the oldest read whose answer has not reached the core
+function head_read() : Cnt;
+var h : Cnt;
+begin
+  h := NACC + 1;
+  for j : Acc do
+    if h > NACC & (g_st[j] = HELD | g_st[j] = SENT | g_st[j] = ANSWER) &
+       is_read(prog[j]) then
+      h := j;
+    endif;
+  endfor;
+  return h;
+end;
+
+-- data-port order from registered state
+function store_half_waits(s : Acc) : boolean;
 begin
   return exists j : Acc do
-    j < s & (g_st[j] = HELD | (FIX_ANS_ORDER & g_st[j] = ANSWER)) & is_read(prog[j])
+    j < s & is_write(prog[j]) & (h_a[j] = H_WAIT | h_w[j] = H_WAIT)
   endexists;
 end;
 
-function older_read_open(s : Acc) : boolean;
+function entry_incomplete() : boolean;
 begin
   return exists j : Acc do
-    j < s & (g_st[j] = HELD | g_st[j] = SENT | g_st[j] = ANSWER) & is_read(prog[j])
+    is_write(prog[j]) & g_st[j] = HELD & !complete(j)
+  endexists;
+end;
+
+function started_before(s : Acc) : boolean;
+begin
+  return forall j : Acc do j < s -> (h_a[j] = H_TAKEN | h_w[j] = H_TAKEN) endforall;
+end;
+
+function load_waits(s : Acc) : boolean;
+begin
+  return exists j : Acc do j < s & is_read(prog[j]) & h_a[j] = H_WAIT endexists;
+end;
+
+function first_half_ok(s : Acc; hc : 0..NACC) : boolean;
+begin
+  return (STORE_BEHIND_LD -> !load_waits(s)) & hc < HOLD;
+end;
+
+-- a write without its system response holds the fetch
+function fetch_blocked() : boolean;
+begin
+  return exists j : Acc do
+    is_write(prog[j]) & (g_st[j] = HELD | g_st[j] = SENT) &
+    (f_age < FETCH_AGE | !FETCH_CHECKED | g_ret[j])
   endexists;
 end;
 
@@ -224,22 +288,27 @@ begin
   undefine f.item[f.count];
 end;
 
-procedure to_core(s : Acc; st : Sts; d : Val);
+procedure to_core(s : Acc);
 begin
   assert !exists j : Acc do
-    j < s & j < c0_req & is_read(prog[j]) & !c0_have[j]
+    j < s & j < c0_pres & is_read(prog[j]) & !c0_have[j]
   endexists "same-ID response order broken";
+  assert !c0_have[s] "read answered twice";
   c0_have[s] := true;
-  c0_sts[s]  := st;
-  g_err[s]   := st = SLVERR;
+  c0_sts[s]  := g_ans_sts[s];
+  g_err[s]   := g_ans_sts[s] = SLVERR;
   g_st[s]    := DONE;
   if prog[s] = NRD then
-    assert d = expect_mem(s) "normal read returned wrong data";
+    assert g_ans_dat[s] = expect_mem(s) "normal read returned wrong data";
   elsif prog[s] = BRD then
-    assert st = SLVERR "illegal read not answered with SLVERR";
+    assert g_ans_sts[s] = SLVERR "illegal read not answered with SLVERR";
   else
-    assert st = dev_sts[s] & d = dev_dat[s] "device read answer differs from the device";
+    assert g_ans_sts[s] = dev_sts[s] & g_ans_dat[s] = dev_dat[s]
+      "device read answer differs from the device";
   endif;
+  undefine g_ans_sts[s];
+  undefine g_ans_dat[s];
+  undefine g_fwd[s];
 end;
 
 procedure clear_access(s : Acc);
@@ -253,22 +322,10 @@ begin
   undefine g_lix[s];
 end;
 
-procedure issue_normal(s : Acc);
-begin
-  g_st[s] := SENT;
-  undefine g_fwd[s];
-  for j : Acc do
-    if j < s & (g_st[j] = HELD | g_st[j] = SENT) & prog[j] = NWR then
-      g_fwd[s] := j + 1;
-    endif;
-  endfor;
-  fifo_push(sys_r, s);
-end;
-
-procedure release(s : Acc);
+procedure release(s : Acc; cm : SCnt);
 var t : LIx;
 begin
-  assert g_cmp[s] "access left before both copies agreed";
+  assert s < cm | g_cmp[s] "access left before both copies agreed";
   assert sent[s] = 0 "access released twice";
   if prog[s] = DRD | prog[s] = DWR then
     assert forall j : Acc do (j < s & is_write(prog[j])) -> wdone[j] endforall
@@ -277,7 +334,7 @@ begin
 
   sent[s] := sent[s] + 1;
   g_st[s] := SENT;
-  if s >= cmc then
+  if s >= cm & prog[s] != NRD then
     if l_count = LOGN then error "I/O log overflow"; endif;
     t := (l_head + l_count) % LOGN;
     lg[t].seq  := s;
@@ -292,28 +349,30 @@ begin
   if is_write(prog[s]) then fifo_push(sys_w, s); else fifo_push(sys_r, s); endif;
 end;
 
-function can_release(s : Acc) : boolean;
+-- release rules of the hold buffer, with the registered commit count cm
+function can_release(s : Acc; cm : SCnt; frozen : boolean) : boolean;
 begin
-  return g_st[s] = HELD & prog[s] != NRD & prog[s] != BRD &
-    !older_held(s) & !replay_blocks(s) &
-    (s < cmc
-      -> is_write(prog[s]) & g_ret[s] & (prog[s] = DWR -> !older_write_open(s))) &
-    (s >= cmc
-      -> phase = RUN & g_cmp[s] & (LOG_BP -> l_count < LOGN)
-       & (is_write(prog[s]) -> g_ret[s] & (FIX_WRITE_CMC -> s = cmc))
-       & (prog[s] != NWR -> !older_write_open(s))
-       & (prog[s] = DRD -> !older_read_waiting(s)));
+  return g_st[s] = HELD & prog[s] != BRD & !older_held(s) &
+    (s < cm
+      -> (is_write(prog[s]) | KEEP_HELD_READ) &
+         (prog[s] != NWR -> !older_write_open(s))) &
+    (s >= cm
+      -> !frozen & g_cmp[s] & !replay_blocks(s)
+       & (prog[s] != NRD -> (LOG_BP -> l_count < LOGN))
+       & (is_write(prog[s]) -> g_ret[s] & (FIX_WRITE_CMC -> s = cm))
+       & (prog[s] = DRD | prog[s] = DWR -> !older_write_open(s))
+       & (is_read(prog[s]) -> !older_read_held(s)));
 end;
 
 function drained() : boolean;
 begin
-  return sys_w.count = 0 & sys_r.count = 0 &
+  return sys_w.count = 0 & sys_r.count = 0 & f_st = F_NONE &
     forall s : Acc do !(g_st[s] = HELD & s < cmc) endforall;
 end;
 
 function finished() : boolean;
 begin
-  return phase = RUN & cpc = NACC + 1 & l_count = 0 &
+  return phase = RUN & cpc = NACC + 1 & l_count = 0 & f_st = F_NONE &
     forall s : Acc do g_st[s] = IDLE | g_st[s] = DONE endforall;
 end;
 
@@ -327,11 +386,14 @@ startstate "program"
   prog[1] := k1;
   prog[2] := k2;
 
-  c0_req := 0;
+  c0_pres := 0;
   c0_ret := 0;
+  ahead := 0;
   for a : Acc do
     c0_have[a] := false;
     undefine c0_sts[a];
+    h_a[a] := H_OFF;
+    h_w[a] := H_OFF;
     clear_access(a);
     g_err[a] := false;
     sent[a]  := 0;
@@ -343,6 +405,8 @@ startstate "program"
   for i : 0..1 do
     stage[i].req := NACC + 1;
     stage[i].ret := NACC + 1;
+    stage[i].trap := false;
+    ck_pipe[i] := NACC + 1;
   endfor;
   res.req := NACC + 1;
   res.ret := NACC + 1;
@@ -352,6 +416,10 @@ startstate "program"
   cdiff := false;
 
   g_next := 0;
+  f_st := F_NONE;
+  f_age := 0;
+  undefine f_need;
+
   for l : LIx do undefine lg[l]; endfor;
   l_head := 0;
   l_count := 0;
@@ -362,6 +430,7 @@ startstate "program"
     chk[r] := false;
     undefine trap[r];
   endfor;
+  trap_wait := false;
   cpc := 0;
   cmc := 0;
 
@@ -385,29 +454,134 @@ endruleset;
 -- One clock cycle
 -- ---------------------------------------------------------------------------
 
--- pres/ret: core 0 presents a request or a record; rdy: core 0 RREADY;
--- wr/rr: system responds; up: core 1 differs now, or in restore
-ruleset pres : boolean; ret : boolean; rdy : boolean; wr : boolean;
-        rr : boolean; rsts : Sts; up : boolean do
+-- pa: core 0 raises 0 nothing, 1 AR or AW of the next access, 3 its AW
+--     and W, 4 the W of a waiting store;
+-- ret: core 0 retires a record; rdy: core 0 RREADY; fch: core 0 fetches;
+-- wr/rr/fr: the system answers a write, a read or the fetch;
+-- up: core 1 differs now, or in restore
+ruleset pa : 0..4; ret : boolean; rdy : boolean; fch : boolean; wr : boolean;
+        rr : boolean; rsts : Sts; fr : boolean; up : boolean do
 rule "cycle"
-  !finished() &
   (wr -> sys_w.count > 0) &
-  (rr -> sys_r.count > 0 & (rdy | phase != RUN | mm_event)) &
-  (!rdy -> phase = RUN) &
+  (rr -> sys_r.count > 0) &
+  (fr -> f_st = F_SENT) &
   (rsts = SLVERR -> rr & prog[sys_r.item[0]] = DRD) &
+  (!rdy -> phase = RUN & exists j : Acc do g_st[j] = ANSWER endexists) &
+  (fch -> phase = RUN & !mm_event & f_st = F_NONE & c0_ret <= NACC &
+     (ahead = AHEAD |
+      (ahead + 1 = AHEAD &
+       exists j : Acc do is_write(prog[j]) & (g_st[j] = HELD | g_st[j] = SENT) endexists))) &
+  (ret -> phase = RUN & !mm_event & c0_ret <= NACC & ahead < AHEAD &
+     (c0_ret < NACC -> c0_ret < c0_pres & complete(c0_ret) &
+        (is_read(prog[c0_ret]) -> c0_have[c0_ret] | prog[c0_ret] = DRD)) &
+     (c0_ret = NACC -> c0_pres = NACC)) &
   (up -> (phase = RUN & !mm_event & (stage[1].req <= NACC | stage[1].ret <= NACC) &
           (cdiff | (faults < MAXF & (faults = 0 | r_left > 0)))) |
          (phase = RESTORE & faults < MAXF)) &
-  (pres -> phase = RUN & !mm_event & c0_req < NACC & c0_req < c0_ret + NOUT &
-     (prog[c0_req] != NRD -> hold_count() < HOLD)) &
-  (ret -> phase = RUN & !mm_event & c0_ret <= NACC & c0_ret <= c0_req &
-     (c0_ret < NACC -> (is_read(prog[c0_ret]) -> c0_have[c0_ret])))
+  (pa > 0 -> phase = RUN & !mm_event) &
+  pa != 2 &
+  (pa >= 1 & pa <= 3 ->
+     c0_pres < NACC & c0_pres < c0_ret + NOUT &
+     (is_read(prog[c0_pres]) ->
+        pa = 1 & !exists j : Acc do is_read(prog[j]) & h_a[j] = H_WAIT endexists) &
+     (is_write(prog[c0_pres]) & pa != 2 ->
+        !exists j : Acc do is_write(prog[j]) & j < c0_pres & h_a[j] != H_TAKEN endexists) &
+     (is_write(prog[c0_pres]) & pa >= 2 ->
+        !exists j : Acc do is_write(prog[j]) & j < c0_pres & h_w[j] != H_TAKEN endexists &
+        (c0_pres > 0 -> (is_read(prog[c0_pres - 1]) -> c0_have[c0_pres - 1])))) &
+  (pa = 4 ->
+     exists j : Acc do
+       j < c0_pres & is_write(prog[j]) & h_w[j] = H_OFF &
+       !exists i : Acc do is_write(prog[i]) & i < j & h_w[i] != H_TAKEN endexists &
+       (j > 0 -> (is_read(prog[j - 1]) -> c0_have[j - 1]))
+     endexists) &
+  !finished()
 ==>
 var s : Acc; d : Val; e : Result; nres : Result; freeze_now : boolean;
-    wsel : Cnt; rsel : Cnt; tr : boolean;
+    frozen : boolean; cm : SCnt; n0 : Cnt; sel : Cnt; done : boolean;
+    beat : boolean; hc : 0..NACC; replay0 : boolean; took_a : Cnt; took_w : Cnt; took_ar : Cnt; fin : Cnt;
 begin
   e := res;
+  cm := cmc;
+  n0 := g_next;
   freeze_now := mm_event & phase = RUN;
+  frozen := phase != RUN | freeze_now;
+  beat := false;
+
+  -- ---------------------------------------------------- data-port readies
+  -- Decided from the valids and entries of the cycle before.
+  hc := hold_count();
+  replay0 := r_left > 0;
+  took_a := NACC + 1;
+  took_w := NACC + 1;
+  took_ar := NACC + 1;
+  if !frozen then
+    for a : Acc do
+      if h_a[a] = H_WAIT & is_read(prog[a]) & started_before(a) &
+         (LOAD_BEHIND_ST -> !store_half_waits(a) & !entry_incomplete()) &
+         (prog[a] = NRD & r_left = 0 -> !older_read_held(a) & sys_r.count < NACC) &
+         (prog[a] != NRD | r_left > 0 -> hc < HOLD) then
+        took_ar := a;
+      endif;
+      if took_a > NACC & h_a[a] = H_WAIT & is_write(prog[a]) &
+         (h_w[a] = H_TAKEN | first_half_ok(a, hc)) then
+        took_a := a;
+      endif;
+      if took_w > NACC & h_w[a] = H_WAIT &
+         (h_a[a] = H_TAKEN | first_half_ok(a, hc)) then
+        took_w := a;
+      endif;
+    endfor;
+  endif;
+
+  -- ------------------------------------------------- store check flags
+  -- the check pulse in t+3 is credited in t+4 and flags the entry in t+5
+  if ck_pipe[1] <= NACC then
+    if phase = RUN & !freeze_now & ck_pipe[1] < NACC then
+      if g_st[ck_pipe[1]] != IDLE then g_ret[ck_pipe[1]] := true; endif;
+    endif;
+  endif;
+  ck_pipe[1] := ck_pipe[0];
+  ck_pipe[0] := NACC + 1;
+
+  -- ------------------------------------------------------- compare results
+  -- results registered last cycle are seen by the gate and the shadow now
+  if phase = RUN then
+    if e.diff then
+      cdiff := true;
+    else
+      if e.req <= NACC then g_cmp[e.req] := true; endif;
+      if e.ret <= NACC then
+        chk[e.ret]  := true;
+        trap[e.ret] := e.trap;
+        if e.ret < NACC then
+          if is_write(prog[e.ret]) & !e.trap then ck_pipe[0] := e.ret; endif;
+        endif;
+      endif;
+    endif;
+  endif;
+
+  -- ---------------------------------------------------------- shadow seal
+  -- The gate and the log see the count one cycle after the seal.
+  if phase = RUN & !cdiff & !freeze_now & cpc <= NACC then
+    if chk[cpc] then
+      if cpc = NACC then
+        cpc := cpc + 1;
+      elsif trap[cpc] then
+        if trap_wait then
+          trap_wait := false;
+          if g_err[cmc] then cmc := cmc + 1; endif;
+          cpc := cpc + 1;
+        else
+          trap_wait := true;
+        endif;
+      elsif chk[cpc + 1] & (is_write(prog[cpc]) -> cpc < n0) &
+            (FIX_COMMIT_RP -> !replay_blocks(cpc)) then
+        cmc := cmc + 1;
+        cpc := cpc + 1;
+      endif;
+    endif;
+  endif;
 
   -- ------------------------------------------------------------ system side
   if wr then
@@ -436,61 +610,31 @@ begin
     else
       d := g_fwd[s];
     endif;
-    if phase = RUN & !freeze_now then to_core(s, rsts, d); else g_st[s] := DONE; endif;
-  endif;
-
-  -- ------------------------------------------------------- compare results
-  -- results registered last cycle are seen by the gate and the shadow now
-  if phase = RUN then
-    if e.diff then
-      cdiff := true;
+    if frozen then
+      g_st[s] := DONE;
+      undefine g_fwd[s];
     else
-      if e.req <= NACC then g_cmp[e.req] := true; endif;
-      if e.ret <= NACC then
-        chk[e.ret]  := true;
-        trap[e.ret] := e.trap;
-        if e.ret < NACC then
-          if is_write(prog[e.ret]) & !e.trap then g_ret[e.ret] := true; endif;
-        endif;
-      endif;
+      g_st[s] := ANSWER;
+      g_ans_sts[s] := rsts;
+      g_ans_dat[s] := d;
+      -- without the tracker order a system beat goes straight to the core
+      if !FIX_ANS_ORDER & rdy then to_core(s); endif;
     endif;
   endif;
 
-  -- ---------------------------------------------------------- shadow commit
-  if phase = RUN & !cdiff & !freeze_now & cpc <= NACC then
-    if chk[cpc] then
-      if cpc = NACC then
-        cpc := cpc + 1;
-      elsif trap[cpc] then
-        if g_err[cmc] then cmc := cmc + 1; endif;
-        cpc := cpc + 1;
-      elsif chk[cpc + 1] &
-            (is_write(prog[cpc]) -> cpc < g_next &
-               (FIX_COMMIT_RP -> !replay_blocks(cpc))) then
-        cmc := cmc + 1;
-        cpc := cpc + 1;
-      endif;
+  if fr then
+    if !frozen then
+      assert mem >= f_need "fetch missed a retired store";
+      beat := true;
     endif;
+    f_st := F_NONE;
+    f_age := 0;
+    undefine f_need;
   endif;
-
-  -- -------------------------------------------------- compare stage 2 now
-  nres.req := NACC + 1;
-  nres.ret := NACC + 1;
-  nres.trap := false;
-  nres.diff := false;
-  if phase = RUN & !freeze_now then
-    nres.req := stage[1].req;
-    nres.ret := stage[1].ret;
-    if stage[1].ret < NACC then
-      nres.trap := is_read(prog[stage[1].ret]) & c0_sts[stage[1].ret] = SLVERR;
-    endif;
-    nres.diff := up;
-  endif;
-  if up & !cdiff then faults := faults + 1; endif;
 
   -- ------------------------------------------------------------- log pop
   if l_count > 0 then
-    if lg[l_head].seq < cmc then
+    if lg[l_head].seq < cm then
       if r_left > 0 & r_ptr = l_head then error "committed entry not yet replayed"; endif;
       undefine lg[l_head];
       l_head  := (l_head + 1) % LOGN;
@@ -499,10 +643,13 @@ begin
   endif;
 
   -- ------------------------------------------------------------ gate
-  if phase = RUN & !freeze_now then
-    -- replay match, one per cycle
+  if !frozen then
+    -- replay match of the oldest held request, one per cycle
+    done := false;
     for a : Acc do
-      if r_left > 0 & g_st[a] = HELD & g_cmp[a] & replay_seq_is(a) then
+      if !done & r_left > 0 & g_st[a] = HELD & g_cmp[a] & replay_seq_is(a) &
+         !older_held(a) then
+        done := true;
         if lg[r_ptr].kind != prog[a] then
           error "departure without a departure upset";
         elsif prog[a] = DRD then
@@ -532,67 +679,159 @@ begin
       endif;
     endfor;
 
-    -- one gate answer per free R beat, behind older reads
-    tr := false;
+    -- one answer per cycle toward the core
+    if rdy then
+      if FIX_ANS_ORDER then
+        sel := head_read();
+        if sel <= NACC then
+          if g_st[sel] = ANSWER then to_core(sel); endif;
+        endif;
+      elsif !rr then
+        done := false;
+        for a : Acc do
+          if !done & g_st[a] = ANSWER then to_core(a); done := true; endif;
+        endfor;
+      endif;
+    endif;
+  endif;
+
+  -- one write and one read leave per cycle, oldest first
+  sel := NACC + 1;
+  for a : Acc do
+    if sel > NACC & is_write(prog[a]) & can_release(a, cm, frozen) then sel := a; endif;
+  endfor;
+  if sel <= NACC then release(sel, cm); endif;
+  sel := NACC + 1;
+  for a : Acc do
+    if sel > NACC & is_read(prog[a]) & can_release(a, cm, frozen) then sel := a; endif;
+  endfor;
+  if sel <= NACC then release(sel, cm); endif;
+
+  -- ---------------------------------------------------- data-port handshakes
+  fin := NACC + 1;
+  if !frozen then
+    if took_ar <= NACC then
+      -- forwarding from complete entries of the cycle before
+      s := took_ar;
+      h_a[s] := H_TAKEN;
+      g_err[s] := false;
+      undefine g_fwd[s];
+      for j : Acc do
+        if j < s & (g_st[j] = HELD | g_st[j] = SENT) & prog[j] = NWR & complete(j) then
+          g_fwd[s] := j + 1;
+        endif;
+      endfor;
+      if prog[s] = NRD & !replay0 then
+        g_st[s] := SENT;
+        fifo_push(sys_r, s);
+      else
+        g_st[s] := HELD;
+      endif;
+      g_next := g_next + 1;
+      fin := s;
+    else
+      -- the first half of a store allocates its entry, the second completes it
+      if took_a <= NACC then
+        s := took_a;
+        if h_w[s] = H_TAKEN | took_w = s then
+          fin := s;
+        endif;
+        if h_w[s] != H_TAKEN then
+          g_st[s] := HELD;
+          g_next := g_next + 1;
+        endif;
+        h_a[s] := H_TAKEN;
+      endif;
+      if took_w <= NACC & took_w != took_a then
+        s := took_w;
+        if h_a[s] = H_TAKEN then
+          fin := s;
+        else
+          g_st[s] := HELD;
+          g_next := g_next + 1;
+        endif;
+      endif;
+      if took_w <= NACC then h_w[took_w] := H_TAKEN; endif;
+    endif;
+
+    -- posted write response
+    if fin <= NACC then
+      if is_write(prog[fin]) then c0_have[fin] := true; endif;
+    endif;
+  endif;
+
+  -- ------------------------------------------------------ instruction port
+  if !frozen then
+    if f_st = F_PRES then
+      f_st := F_HELD;
+      f_age := 0;
+      f_need := expect_mem(c0_ret + (ret ? 1 : 0));
+    elsif f_st = F_HELD & f_age < FETCH_AGE then
+      f_age := f_age + 1;
+    endif;
+    if f_st = F_HELD & !fetch_blocked() then
+      f_st := F_SENT;
+      f_age := 0;
+    endif;
+  elsif f_st = F_PRES | f_st = F_HELD then
+    f_st := F_NONE;
+    f_age := 0;
+    undefine f_need;
+  endif;
+
+  -- ---------------------------------------------------------- core 0
+  stage[1] := stage[0];
+  stage[0].req := fin;
+  stage[0].ret := NACC + 1;
+  stage[0].trap := false;
+
+  if ret then
+    stage[0].ret := c0_ret;
+    if c0_ret < NACC then
+      if is_read(prog[c0_ret]) & c0_have[c0_ret] then
+        stage[0].trap := c0_sts[c0_ret] = SLVERR;
+      endif;
+    endif;
+    c0_ret := c0_ret + 1;
+  endif;
+  if beat then
+    ahead := 0;
+  elsif ret then
+    ahead := ahead + 1;
+  endif;
+
+  if fch then f_st := F_PRES; endif;
+
+  if pa >= 1 & pa <= 3 then
+    s := c0_pres;
+    if pa != 2 then h_a[s] := H_WAIT; endif;
+    if pa >= 2 then h_w[s] := H_WAIT; endif;
+    c0_pres := c0_pres + 1;
+  elsif pa = 4 then
+    done := false;
     for a : Acc do
-      if !tr & rdy & !rr & g_st[a] = ANSWER & !older_read_open(a) then
-        to_core(a, g_ans_sts[a], g_ans_dat[a]);
-        tr := true;
+      if !done & a < c0_pres & is_write(prog[a]) then
+        if h_w[a] = H_OFF &
+              (a > 0 -> (is_read(prog[a - 1]) -> c0_have[a - 1])) then
+          h_w[a] := H_WAIT;
+          done := true;
+        endif;
       endif;
     endfor;
   endif;
 
-  -- one write and one read leave per cycle, oldest first
-  wsel := NACC + 1;
-  rsel := NACC + 1;
-  for a : Acc do
-    if !freeze_now then
-      if wsel > NACC & is_write(prog[a]) & can_release(a) then wsel := a; endif;
-      if rsel > NACC & prog[a] = DRD & can_release(a) then rsel := a; endif;
-    endif;
-  endfor;
-  if wsel <= NACC then release(wsel); endif;
-  if rsel <= NACC then release(rsel); endif;
-
-  -- ---------------------------------------------------------- core 0
-  stage[1] := stage[0];
-  stage[0].req := NACC + 1;
-  stage[0].ret := NACC + 1;
-
-  if ret then
-    stage[0].ret := c0_ret;
-    c0_ret := c0_ret + 1;
+  -- -------------------------------------------------- compare stage 2 now
+  nres.req := NACC + 1;
+  nres.ret := NACC + 1;
+  nres.trap := false;
+  nres.diff := false;
+  if phase = RUN & !freeze_now then
+    nres.req := stage[1].req;
+    nres.ret := stage[1].ret;
+    nres.trap := stage[1].trap;
+    nres.diff := up;
   endif;
-
-  if pres then
-    s := g_next;
-    assert s = c0_req "sequence number out of step with program order";
-    g_err[s] := false;
-    if prog[s] = NRD then
-      if replay_seq_is(s) then
-        error "normal read at a replay entry without an upset";
-      elsif older_read_waiting(s) then
-        g_st[s] := HELD;
-      else
-        issue_normal(s);
-      endif;
-    else
-      g_st[s] := HELD;
-    endif;
-    if is_write(prog[s]) then c0_have[s] := true; endif;
-    stage[0].req := s;
-    g_next := g_next + 1;
-    c0_req := c0_req + 1;
-  endif;
-
-  -- held normal reads behind an older read
-  for a : Acc do
-    if phase = RUN & g_st[a] = HELD & prog[a] = NRD & !older_read_waiting(a) &
-       !replay_seq_is(a) then
-      issue_normal(a);
-    endif;
-  endfor;
-
+  if up & !cdiff then faults := faults + 1; endif;
   res := nres;
 
   -- ------------------------------------------------------------ sequencer
@@ -602,13 +841,12 @@ begin
   if freeze_now then
     rollbacks := rollbacks + 1;
     for a : Acc do
-      if (g_st[a] = HELD & (a >= cmc | !KEEP_COMMITTED)) | g_st[a] = ANSWER then
-        clear_access(a);
-      endif;
+      if g_st[a] = ANSWER then clear_access(a); endif;
     endfor;
     for i : 0..1 do
       stage[i].req := NACC + 1;
       stage[i].ret := NACC + 1;
+      stage[i].trap := false;
     endfor;
     res.req := NACC + 1;
     res.ret := NACC + 1;
@@ -618,16 +856,36 @@ begin
     phase := RESET;
     timer := RESET_CY;
   elsif phase = RESET then
+    -- the second frozen cycle discards what has not committed
+    if timer = RESET_CY then
+      for a : Acc do
+        if (g_st[a] = HELD &
+            (a >= cmc | (is_write(prog[a]) & !KEEP_COMMITTED) |
+             (is_read(prog[a]) & !KEEP_HELD_READ))) |
+           g_st[a] = ANSWER then
+          clear_access(a);
+        endif;
+      endfor;
+    endif;
     timer := timer - 1;
     if timer = 0 then
       phase := RESTORE;
       timer := RESTO_CY;
       cdiff := false;
-      undefine c0_req;
+      trap_wait := false;
+      undefine c0_pres;
       undefine c0_ret;
+      ahead := 0;
       for a : Acc do
         c0_have[a] := a < cpc;
         undefine c0_sts[a];
+        if a < cpc then
+          h_a[a] := H_TAKEN;
+          h_w[a] := (is_write(prog[a]) ? H_TAKEN : H_OFF);
+        else
+          h_a[a] := H_OFF;
+          h_w[a] := H_OFF;
+        endif;
       endfor;
       for r : Rec do
         chk[r] := false;
@@ -646,7 +904,7 @@ begin
     endif;
   elsif phase = WAIT then
     if drained() & (l_count > 0 -> lg[l_head].seq >= cmc) then
-      assert cpc = cmc "resume pc and sequence restart disagree";
+      assert cmc = (cpc > NACC ? NACC : cpc) "resume pc and sequence restart disagree";
       for a : Acc do
         if a >= cmc then
           if g_st[a] != IDLE & g_st[a] != DONE then error "live access at resume"; endif;
@@ -654,7 +912,7 @@ begin
         endif;
       endfor;
       g_next := cmc;
-      c0_req := cpc;
+      c0_pres := cpc;
       c0_ret := cpc;
       r_left := l_count;
       if l_count > 0 then r_ptr := l_head; else undefine r_ptr; endif;
@@ -679,7 +937,7 @@ invariant "committed memory count matches committed records"
 
 invariant "exactly once at the end"
   finished() ->
-    (mem = expect_final() &
+    (mem = expect_mem(NACC) &
      forall a : Acc do (prog[a] = NWR | prog[a] = DWR | prog[a] = DRD) -> sent[a] = 1 endforall);
 
 -- At most one illegal-shape read.
@@ -695,13 +953,20 @@ liveness "program completes"
   finished();
 
 cover "replay under way"          r_left > 0;
-cover "second rollback"           rollbacks = 2;
 cover "log full"                  l_count = LOGN;
 cover "committed store held at a freeze"
-  phase != RUN & exists s : Acc do g_st[s] = HELD & s < cmc endexists;
+  phase != RUN & exists s : Acc do g_st[s] = HELD & s < cmc & is_write(prog[s]) endexists;
+cover "committed read held at a freeze"
+  phase != RUN & exists s : Acc do g_st[s] = HELD & s < cmc & is_read(prog[s]) endexists;
 cover "logged device read open at a freeze"
   phase != RUN & exists s : Acc do
     g_st[s] = SENT & prog[s] = DRD & !isundefined(g_lix[s])
   endexists;
 cover "gate answer waiting for RREADY"
   exists s : Acc do g_st[s] = ANSWER endexists;
+cover "store entry incomplete"
+  exists s : Acc do is_write(prog[s]) & g_st[s] = HELD & !complete(s) endexists;
+cover "fetch held past the check age"
+  f_st = F_HELD & f_age = FETCH_AGE;
+cover "fetch held for a checked store"
+  f_st = F_HELD & f_age = FETCH_AGE & fetch_blocked();
