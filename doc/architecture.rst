@@ -3200,7 +3200,8 @@ leaves open.
 * A load at or after the replay entry commits only after its match, as a
   store does. The seal rules of section Commit name only the store, but a
   load may retire before its answer, and without the rule the log frees
-  the entry and the gate sends the device read a second time.
+  the entry and the gate sends the device read a second time. The message
+  model found this case while it still let a device load retire early.
 
 The models leave out the items listed below. Each is covered elsewhere, as
 the last column says.
@@ -3242,10 +3243,8 @@ Variant                     Counterexample                              Test
 ``answer_order_cycle``      overtaken by a younger same-ID read
 ``write_commit``            A store is released before an older load    ``top_model_store_after_load``
                             commits, and the load re-executes
-``commit_replay``           A replayed access commits before its        ``top_model_replay_store``
-                            match, and the log frees its entry. The     (store), not yet written
-                            first one found is a device load that       (load)
-                            retires before its answer.
+``commit_replay``           A replayed store commits before its         ``top_model_replay_store``
+                            match, and the log frees its entry
 ``normal_read_hold``        An upset normal read at a replay entry      ``top_model_replay_upset``
                             fails safe on one copy
 ``committed_store``,        A committed held store is discarded at a    ``top_r6_store_commit``
@@ -3268,7 +3267,23 @@ Variant                     Counterexample                              Test
 The runs measured by ``make model`` on a shared machine with two threads
 are listed in the table below.
 
-RESULTS_TABLE
+==================================  ==========  ======  ===========================
+Run                                 States      Time    Result
+==================================  ==========  ======  ===========================
+``ksl_messages``                    2,125,254   76 s    No error
+``ksl_pipeline``                    1,010,000   300 s   Time-out in the liveness
+                                    (explored)          proof after 219 s of search
+``fail_answer_order``               27,292      0 s     Counterexample
+``fail_answer_order_cycle``         24,151      3 s     Counterexample
+``fail_write_commit``               595,004     15 s    Counterexample
+``fail_commit_replay``              855,099     24 s    Counterexample
+``fail_normal_read_hold``           179,855     5 s     Counterexample
+``fail_committed_store``            512,712     14 s    Counterexample
+==================================  ==========  ======  ===========================
+
+The pipeline model does not yet finish within the limit, so ``make model``
+fails. Its search ends, but rumur's liveness proof then converges too
+slowly, and the pipeline variants were not all run to their end.
 
 Test Plan
 =========
