@@ -34,7 +34,7 @@ const
   FIX_WRITE_CMC  : true;   -- uncommitted write leaves only as the oldest uncommitted access
   FIX_COMMIT_RP  : true;   -- an access at a replay entry commits after its match
   KEEP_COMMITTED : true;   -- committed held stores survive a freeze
-  KEEP_HELD_READ : true;   -- committed held reads survive a freeze and drain
+  KEEP_HELD_READ : true;   -- committed held reads survive a freeze
   LOAD_BEHIND_ST : true;   -- no load while an older store half waits or an entry is incomplete
   STORE_BEHIND_LD: true;   -- no store half while an older load waits
   FETCH_CHECKED  : true;   -- from FETCH_AGE on only checked stores hold a fetch
@@ -150,6 +150,7 @@ var
   wdone     : array [Acc] of boolean;
   dev_sts   : array [Acc] of Sts;
   dev_dat   : array [Acc] of Val;
+  idle      : boolean;
 
 -- ---------------------------------------------------------------------------
 -- Helpers
@@ -353,15 +354,41 @@ end;
 function can_release(s : Acc; cm : SCnt; frozen : boolean) : boolean;
 begin
   return g_st[s] = HELD & prog[s] != BRD & !older_held(s) &
-    (s < cm
-      -> (is_write(prog[s]) | KEEP_HELD_READ) &
-         (prog[s] != NWR -> !older_write_open(s))) &
+    (s < cm -> (prog[s] != NWR -> !older_write_open(s))) &
     (s >= cm
       -> !frozen & g_cmp[s] & !replay_blocks(s)
        & (prog[s] != NRD -> (LOG_BP -> l_count < LOGN))
        & (is_write(prog[s]) -> g_ret[s] & (FIX_WRITE_CMC -> s = cm))
        & (prog[s] = DRD | prog[s] = DWR -> !older_write_open(s))
        & (is_read(prog[s]) -> !older_read_held(s)));
+end;
+
+-- Fields that no later cycle reads are cleared, so that states with the
+-- same future are stored once.
+procedure tidy();
+begin
+  for a : Acc do
+    if g_st[a] != HELD then g_cmp[a] := false; endif;
+    if g_st[a] != HELD & g_st[a] != SENT then g_ret[a] := false; endif;
+    if g_st[a] != SENT then undefine g_lix[a]; endif;
+    if g_st[a] = IDLE | g_st[a] = DONE then undefine g_fwd[a]; endif;
+    if a < cmc then
+      g_err[a] := false;
+      if g_st[a] = DONE then
+        undefine dev_sts[a];
+        undefine dev_dat[a];
+      endif;
+    endif;
+    if phase = RUN then
+      if a < c0_ret then undefine c0_sts[a]; endif;
+    endif;
+  endfor;
+  for r : Rec do
+    if r < cpc then
+      chk[r] := false;
+      undefine trap[r];
+    endif;
+  endfor;
 end;
 
 function drained() : boolean;
@@ -447,6 +474,7 @@ startstate "program"
   sys_r.count := 0;
   mem := 0;
   dev_ops := 0;
+  idle := false;
 endstartstate;
 endruleset;
 
@@ -454,20 +482,21 @@ endruleset;
 -- One clock cycle
 -- ---------------------------------------------------------------------------
 
--- pa: core 0 raises 0 nothing, 1 AR or AW of the next access, 3 its AW
---     and W, 4 the W of a waiting store;
--- ret: core 0 retires a record; rdy: core 0 RREADY; fch: core 0 fetches;
--- wr/rr/fr: the system answers a write, a read or the fetch;
+-- pa: core 0 raises 0 nothing, 1 AR or AW of the next access, 2 its AW
+--     and W, 3 the W of a waiting store;
+-- ret: core 0 retires a record; rdy: core 0 RREADY;
+-- fp: 1 core 0 fetches, 2 the system answers the fetch;
+-- wr: the system answers a write; rr: 1 it answers a read, 2 with SLVERR;
 -- up: core 1 differs now, or in restore
-ruleset pa : 0..4; ret : boolean; rdy : boolean; fch : boolean; wr : boolean;
-        rr : boolean; rsts : Sts; fr : boolean; up : boolean do
+ruleset pa : 0..3; ret : boolean; rdy : boolean; fp : 0..2; wr : boolean;
+        rr : 0..2; up : boolean do
 rule "cycle"
   (wr -> sys_w.count > 0) &
-  (rr -> sys_r.count > 0) &
-  (fr -> f_st = F_SENT) &
-  (rsts = SLVERR -> rr & prog[sys_r.item[0]] = DRD) &
+  (rr > 0 -> sys_r.count > 0) &
+  (fp = 2 -> f_st = F_SENT) &
+  (rr = 2 -> prog[sys_r.item[0]] = DRD) &
   (!rdy -> phase = RUN & exists j : Acc do g_st[j] = ANSWER endexists) &
-  (fch -> phase = RUN & !mm_event & f_st = F_NONE & c0_ret <= NACC &
+  (fp = 1 -> phase = RUN & !mm_event & f_st = F_NONE & c0_ret <= NACC &
      (ahead = AHEAD |
       (ahead + 1 = AHEAD &
        exists j : Acc do is_write(prog[j]) & (g_st[j] = HELD | g_st[j] = SENT) endexists))) &
@@ -479,17 +508,16 @@ rule "cycle"
           (cdiff | (faults < MAXF & (faults = 0 | r_left > 0)))) |
          (phase = RESTORE & faults < MAXF)) &
   (pa > 0 -> phase = RUN & !mm_event) &
-  pa != 2 &
-  (pa >= 1 & pa <= 3 ->
+  (pa = 1 | pa = 2 ->
      c0_pres < NACC & c0_pres < c0_ret + NOUT &
      (is_read(prog[c0_pres]) ->
         pa = 1 & !exists j : Acc do is_read(prog[j]) & h_a[j] = H_WAIT endexists) &
-     (is_write(prog[c0_pres]) & pa != 2 ->
+     (is_write(prog[c0_pres]) ->
         !exists j : Acc do is_write(prog[j]) & j < c0_pres & h_a[j] != H_TAKEN endexists) &
-     (is_write(prog[c0_pres]) & pa >= 2 ->
+     (is_write(prog[c0_pres]) & pa = 2 ->
         !exists j : Acc do is_write(prog[j]) & j < c0_pres & h_w[j] != H_TAKEN endexists &
         (c0_pres > 0 -> (is_read(prog[c0_pres - 1]) -> c0_have[c0_pres - 1])))) &
-  (pa = 4 ->
+  (pa = 3 ->
      exists j : Acc do
        j < c0_pres & is_write(prog[j]) & h_w[j] = H_OFF &
        !exists i : Acc do is_write(prog[i]) & i < j & h_w[i] != H_TAKEN endexists &
@@ -499,8 +527,10 @@ rule "cycle"
 ==>
 var s : Acc; d : Val; e : Result; nres : Result; freeze_now : boolean;
     frozen : boolean; cm : SCnt; n0 : Cnt; sel : Cnt; done : boolean;
-    beat : boolean; hc : 0..NACC; replay0 : boolean; took_a : Cnt; took_w : Cnt; took_ar : Cnt; fin : Cnt;
+    beat : boolean; hc : 0..NACC; replay0 : boolean; rsts : Sts;
+    took_a : Cnt; took_w : Cnt; took_ar : Cnt; fin : Cnt; credit : Cnt;
 begin
+  rsts := (rr = 2 ? SLVERR : OKAY);
   e := res;
   cm := cmc;
   n0 := g_next;
@@ -535,12 +565,10 @@ begin
   endif;
 
   -- ------------------------------------------------- store check flags
-  -- the check pulse in t+3 is credited in t+4 and flags the entry in t+5
-  if ck_pipe[1] <= NACC then
-    if phase = RUN & !freeze_now & ck_pipe[1] < NACC then
-      if g_st[ck_pipe[1]] != IDLE then g_ret[ck_pipe[1]] := true; endif;
-    endif;
-  endif;
+  -- The check pulse in t+3 is credited in t+4 and flags the entry in t+5,
+  -- so the flag is set at the end of this cycle and read from the next.
+  credit := NACC + 1;
+  if phase = RUN & !freeze_now then credit := ck_pipe[1]; endif;
   ck_pipe[1] := ck_pipe[0];
   ck_pipe[0] := NACC + 1;
 
@@ -550,7 +578,10 @@ begin
     if e.diff then
       cdiff := true;
     else
-      if e.req <= NACC then g_cmp[e.req] := true; endif;
+      if e.req <= NACC then
+        if g_st[e.req] = IDLE then error "compare result for an unknown request"; endif;
+        g_cmp[e.req] := true;
+      endif;
       if e.ret <= NACC then
         chk[e.ret]  := true;
         trap[e.ret] := e.trap;
@@ -592,7 +623,7 @@ begin
     g_st[s]  := DONE;
   endif;
 
-  if rr then
+  if rr > 0 then
     s := sys_r.item[0];
     fifo_pop(sys_r);
     if prog[s] = DRD then
@@ -622,7 +653,7 @@ begin
     endif;
   endif;
 
-  if fr then
+  if fp = 2 then
     if !frozen then
       assert mem >= f_need "fetch missed a retired store";
       beat := true;
@@ -686,7 +717,7 @@ begin
         if sel <= NACC then
           if g_st[sel] = ANSWER then to_core(sel); endif;
         endif;
-      elsif !rr then
+      elsif rr = 0 then
         done := false;
         for a : Acc do
           if !done & g_st[a] = ANSWER then to_core(a); done := true; endif;
@@ -800,14 +831,14 @@ begin
     ahead := ahead + 1;
   endif;
 
-  if fch then f_st := F_PRES; endif;
+  if fp = 1 then f_st := F_PRES; endif;
 
-  if pa >= 1 & pa <= 3 then
+  if pa = 1 | pa = 2 then
     s := c0_pres;
-    if pa != 2 then h_a[s] := H_WAIT; endif;
-    if pa >= 2 then h_w[s] := H_WAIT; endif;
+    h_a[s] := H_WAIT;
+    if pa = 2 then h_w[s] := H_WAIT; endif;
     c0_pres := c0_pres + 1;
-  elsif pa = 4 then
+  elsif pa = 3 then
     done := false;
     for a : Acc do
       if !done & a < c0_pres & is_write(prog[a]) then
@@ -919,13 +950,23 @@ begin
       phase := RUN;
     endif;
   endif;
+
+  if credit < NACC then
+    if g_st[credit] = HELD | g_st[credit] = SENT then g_ret[credit] := true; endif;
+  endif;
+
+  tidy();
 endrule;
 endruleset;
 
+-- A finished program toggles a spare bit. Completion is checked by counting
+-- every state that no cycle changes as a deadlock, and a finished program
+-- must not count as one.
 rule "idle after the program"
   finished()
 ==>
 begin
+  idle := !idle;
 end;
 
 -- ---------------------------------------------------------------------------
@@ -948,9 +989,6 @@ assume "one illegal read"
 
 invariant "rollbacks bounded by upsets"
   rollbacks <= faults;
-
-liveness "program completes"
-  finished();
 
 cover "replay under way"          r_left > 0;
 cover "log full"                  l_count = LOGN;
