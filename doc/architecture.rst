@@ -3293,42 +3293,52 @@ Three tests are owed, as listed below.
   the top level, so it is listed as a known failure.
 
 Two edits of the pipeline model find no error and are therefore not run as
-variants. With the replay commit rule turned off, a replayed access still
+variants. They were run by hand on one thread and are listed in the table
+below.
+
+==============================  ==========  ======  ==========
+Edit                            States      Time    Result
+==============================  ==========  ======  ==========
+Replay commit rule turned off   796,799     186 s   No error
+Log of one entry                637,996     135 s   No error
+==============================  ==========  ======  ==========
+
+With the replay commit rule turned off, a replayed access still
 commits after its match, because the logged answer is in the log before the
 cores resume and the request's compare result reaches the gate at least two
 cycles before its record can seal. The rule is kept for the message model,
-where it is needed. With a log of one entry (``LOGN`` set to 1) every
-program still completes, so the model gives no lower bound on the log depth
+where it is needed. With a log of one entry every program still completes, so the model gives no lower bound on the log depth
 for progress.
 
-The runs of ``make model`` on a shared machine, with two threads for the two
-models and one for each variant, are listed in the table below.
+The runs of one clean ``make model`` on a shared machine, with two threads
+for the two models and one for each variant, are listed in the table below.
+The whole target took 15 minutes.
 
 ==================================  ==========  ======  ================================
 Run                                 States      Time    Result
 ==================================  ==========  ======  ================================
-``ksl_messages``                    2,125,254   74 s    No error
+``ksl_messages``                    2,125,254   70 s    No error
 ``ksl_pipeline``                    796,799     88 s    No error
 ``fail_answer_order``               27,292      1 s     Same-ID response order broken
-``fail_answer_order_cycle``         24,095      2 s     Same-ID response order broken
-``fail_write_commit``               595,004     18 s    Normal read returned wrong data
-``fail_commit_replay``              855,099     24 s    Committed entry not yet replayed
+``fail_answer_order_cycle``         24,095      1 s     Same-ID response order broken
+``fail_write_commit``               595,004     17 s    Normal read returned wrong data
+``fail_commit_replay``              855,099     25 s    Committed entry not yet replayed
 ``fail_normal_read_hold``           179,855     5 s     Fail-safe without departure or
                                                         escalation
-``fail_committed_store``            512,712     13 s    Normal read returned wrong data
-``fail_committed_store_cycle``      758,337     175 s   Exactly once at the end
-``fail_committed_read_cycle``       758,147     170 s   Exactly once at the end
+``fail_committed_store``            512,712     15 s    Normal read returned wrong data
+``fail_committed_store_cycle``      758,337     151 s   Exactly once at the end
+``fail_committed_read_cycle``       758,147     156 s   Exactly once at the end
 ``fail_load_behind_store``          4,107       0 s     Normal read returned wrong data
 ``fail_load_behind_store_cycle``    1,953       1 s     Normal read returned wrong data
-``fail_store_behind_load_cycle``    417,627     96 s    Deadlock
-``fail_fetch_wait_all``             291,004     49 s    Deadlock
-``fail_fetch_age``                  234,487     38 s    Fetch missed a retired store
-``fail_log_depth``                  124,711     19 s    I/O log overflow
+``fail_store_behind_load_cycle``    417,627     79 s    Deadlock
+``fail_fetch_wait_all``             291,004     47 s    Deadlock
+``fail_fetch_age``                  234,487     35 s    Fetch missed a retired store
+``fail_log_depth``                  124,711     14 s    I/O log overflow
 ==================================  ==========  ======  ================================
 
 The two committed-entry variants of the pipeline model find their
-counterexample late in the search and take close to three minutes on one
-thread, which is the smallest margin to the limit.
+counterexample late in the search and take about two and a half minutes on
+one thread, which is the smallest margin to the limit.
 
 Test Plan
 =========
