@@ -31,15 +31,14 @@ bool TrafficCore::room() const { return unretired_ < LIMIT && owed_ < LIMIT; }
 void TrafficCore::clock(const CoreInputs& in, uint64_t cycle) {
   if (!in.rst_n) {
     if (out_of_reset_ && retired_ < static_cast<int>(script_.size())) error("was reset in mid-script");
+    // The outputs of reset show in the first cycle after it, where the contract's readies already hold
     out_ = CoreOutputs();
+    out_.irready = out_.rready = out_.bready = true;
     out_of_reset_ = false;
     fetched_ = false;
     return;
   }
-  if (!out_of_reset_) {
-    out_of_reset_ = true;
-    out_.irready = out_.rready = out_.bready = true;
-  }
+  out_of_reset_ = true;
   if (in.halt_req && errors_.empty()) error("got a halt request in cycle " + std::to_string(cycle));
 
   // fetch
