@@ -949,7 +949,10 @@ rresp     2       Response code of the logged response
 The AXI ID is not stored, because a replayed read is answered with the ID of
 its re-executed request. A write has no response data and a read has no write
 data, so one data field serves both. ``resp_valid_i`` must therefore name a
-read entry. Each entry loads through two clock gates, one for the request
+read entry that is still in the log. A logged read whose load commits before
+its response, as a load that retires before its data can, has left the log,
+and the gate must drop its response, because a newer entry may already hold
+the same index. Each entry loads through two clock gates, one for the request
 fields and one for the data field and response code. A push loads an unused
 response code, which a read's response replaces before the entry is marked
 arrived, and a write never reads it.
@@ -964,97 +967,107 @@ every entry that is pushed by cycle *c* and sealed in *c* or later. The
 latencies that the count rests on are given below, for a data request
 accepted, or a record retired, by core 0 in cycle *t*.
 
-=========================================  =================  =======================
-Event                                      Cycle              Source
-=========================================  =================  =======================
-Earliest push of a write or device read    *t+4*              Compare result
-                                                              registered in *t+4*
-Record seen by the shadow state            *t+3*              Data Path Timing
-Record sealed, at the earliest             Arrival of the     Seal point
-                                           next record
-Trap entry sealed, at the earliest         Two cycles after   Seal point
-                                           it reaches the
-                                           seal point
-Count passes the sequence number           Seal plus 1        Registered count
-=========================================  =================  =======================
+=========================================  ====================  ===================
+Event                                      Cycle                 Source
+=========================================  ====================  ===================
+Earliest push of a write or device read    *t+4*                 Compare result
+                                                                 registered in *t+4*
+Record seen by the shadow state            *t+3*                 Data Path Timing
+Instruction, load or store sealed          Arrival of the next   Commit
+                                           record
+Trap entry or ``wfi`` sealed, halt passed  One cycle after its   Commit
+                                           arrival
+Replayed store sealed, at the earliest     Two cycles after the  Commit
+                                           log takes its write
+Count passes the sequence number           Seal plus 1           Registered count
+=========================================  ====================  ===================
 
-A write is pushed only as the next memory instruction to commit, and a device
-read only after every older write has its response, so at most one write is
-in the log and no logged access waits behind an unpushed one. The entries in
-the log in cycle *c* fall into the two disjoint groups below.
+A record is sealed by its own rule as long as no replayed store holds the
+seal point. Each rule gives a later record a later cycle, and the seal point
+takes one record per cycle, so it never falls behind the arriving records.
+A trap entry is sealed in the cycle after it arrives, which is no later than
+an instruction whose successor arrives in the next cycle, so trap entries
+retired among logged accesses hold no record open.
 
-* Group A holds the device reads accepted by cycle *c-4* whose records retire
-  after cycle *c-3*, so that the shadow state has not seen them in *c*. The
-  core contract allows four data requests accepted and not retired at the end
-  of a cycle, so A is at most 4.
-* Group B holds the logged accesses whose records have reached the seal point
-  by *c* and are not sealed before *c*.
+Without a replay hold, the entries in the log in cycle *c* fall into the two
+disjoint groups below.
 
-The seal point takes one record per cycle while records keep arriving, so
-without a trap entry only the record that waits for its successor and a
-record that arrives in *c* are open, and B is at most 2. Each trap entry
-sealed since the seal point last waited for a record delays it by one cycle,
-so with *j* such trap entries the seal point reaches a record at most *j+1*
-cycles after the record arrives, and B is at most *j+2*. The lag ends when
-the seal point catches up, and until then the record queue stays at or above
-its watermark. The throttle therefore lets at most 9 records arrive in one
-such period (Queue depths), the trap entries and the open records included,
-so B is at most min(*j+2*, *9-j*), which is 5 for *j* of 3 or 4.
+* Group A holds the accesses accepted by cycle *c-4* whose records retire
+  after *c-4*. The core contract allows four data requests accepted and not
+  retired at the end of a cycle, so A is at most 4.
+* Group B holds the accesses whose records retired by *c-4*, and so arrived
+  by *c-1*, and are not sealed before *c*. Every record retired by *c-4*
+  except the last has its successor arrived by *c-1* and is sealed by then.
+  The last one is open in *c* if its successor retires after *c-4*, or if it
+  is a trap entry retired in *c-4*, which is a logged access only as the load
+  access fault of a logged read. B is therefore at most 1.
 
-A and B are not independent. The data port takes at most one request every
-second cycle, so the device reads of group A were accepted in the cycles
-*c-4*, *c-6* and so on, and at the end of the cycle in which the oldest of
-them was accepted the contract's limit of four was already held by it and the
-older accesses of group B. An access of group B that retired that early
-arrived at the seal point at least six cycles before *c* and is still open,
-which takes more trap entries than the 9 records of the period leave room
-for. The cases are counted in the table below.
+Outside a replay the log holds at most 5 entries. A device read or a write
+whose record retires by *c-4* while the next record retires after *c-4*,
+together with four younger device reads accepted in *c-7* to *c-4*, reaches
+that count.
 
-=====  =====  ==========================================================
-B      A      Limit on A
-=====  =====  ==========================================================
-5      2      A third read would have been accepted by *c-8*, so two
-              accesses of B retired by *c-8* and the oldest by *c-9*. It
-              arrived by *c-6* and is open in *c*, which needs at least 5
-              trap entries ahead of it, and 5 + 5 exceeds 9 records.
-4      3      A fourth read would have been accepted by *c-10*, so one
-              access of B retired by *c-10*. It arrived by *c-7* and is
-              open in *c*, which needs at least 6 trap entries, and 6 + 4
-              exceeds 9 records.
-3      4      The contract's limit.
-=====  =====  ==========================================================
+During a replay the shadow state holds a re-executed store at the seal point
+until two cycles after the log takes its write, and the records behind it
+wait. That store is the only write in the log and its oldest entry, because
+a write is pushed only as the next memory instruction to commit. Let the take
+be in cycle *T* and *c* be *T+m*. The gate holds every access younger than
+the store until the take, the log takes the younger replay entries at most
+one per cycle after it, and no new entry is pushed before the last take. The
+replay entries still open and the new entries therefore number at most *m*
+in cycle *c*. A log that still holds more replay entries than that has taken
+no entry since the resume and holds no more than at the rollback.
+
+The seal point seals the store in *T+2* at the earliest and the record *p*
+places behind it in *T+2+p*, so only the records at *m-2* places or more
+behind it are open in *c*. The record queue stays at or above its watermark
+while the seal point lags, so the store and at most 8 records behind it reach
+the queue before the lag ends (Queue depths), at places 1 to 8. Group B is then at most *11-m*, group A is at most 4 as
+before, and the log holds at most the smaller of *m* and *15-m* entries. The
+terms are listed in the table below for the two cycles in which they meet.
+
+=====  ===============  =================  ==========================================
+*m*    Group A          Group B            Entries
+=====  ===============  =================  ==========================================
+7      4                4 (places 5 to 8)  7, the entries pushed in *T+1* to *T+7*
+8      4                3 (places 6 to 8)  7
+=====  ===============  =================  ==========================================
 
 The bound is therefore 7 entries, and ``KSL_LOG_DEPTH`` is 7, with no spare
-entry. Each row is reached by a conforming core. For the first, four trap
-entries retire back to back in cycles *r* to *r+3* (an NMI that ends a loop
-of environment calls at ``mtvec`` gives such a run), five device reads, four
-of them accepted before *r* and the fifth in *r+4*, retire in *r+4* to *r+8*,
-and two younger device reads are accepted in *r+6* and *r+8*. In cycle *r+12* the first of the five
-is sealed and all seven are in the log. Such a core issues data requests of
-the handler before the trap entries ahead of them retire, which the contract
-allows.
+entry. A conforming core reaches it as follows. The log holds a write at its
+head when a rollback starts, and that write is the last replay entry. After
+the resume the store retires in cycle *r*, five instructions without a data
+access retire in *r+1* to *r+5*, and three device loads D1 to D3, whose
+requests were accepted before the store's take in *T* = *r+5*, retire before
+their data in *r+6* to *r+8*. These are the 9 records of the throttle, so
+retirement stops there. Four more device reads D4 to D7 are accepted in *T+1*
+to *T+4*, as soon as the store's hold-buffer entry is free and the older loads
+have retired. D1 to D3 are pushed in *T+1* to *T+3* and D4 to D7 in *T+5* to
+*T+8*, and D1, at place 6, is sealed in *T+8*, so all seven are in the log in
+*T+8*. The sequence needs a data port that takes a request in every cycle,
+and the count must be made again when the record queue's bound, the two cycles
+from the take to the seal, or the first push after the take changes.
 
-A replayed store waits at the seal point until the log has taken its
-re-executed write, which holds the records behind it as a trap entry does.
-The gate takes those writes in order and releases no younger device read
-before them, so the accesses held open by that wait are not yet in the log
-and add no entry. A store that waits for acceptance adds no entry, because
-the contract places its retire after both of its handshakes. The bound rests
-on the record queue's bound of 9 records, and it must be counted again when
-that bound changes.
+A store that waits for acceptance adds no entry, because the contract places
+its retire after both of its handshakes. A freeze adds none either, because
+no uncommitted access is released while the gate is frozen.
 
 The unit bench fills the log to the depth and pushes one entry past it
-(``log_fifo``). The testbench stand-ins issue no data request past a trap
-entry and the test programs have no run of four trap entries, so the
-top-level tests do not reach the depth (``top_model_log_full``, listed in
-the known failures).
+(``log_fifo``), and ``log_replay_hold`` drives the pushes and the committed
+count of the sequence above and checks that the log takes every push. The
+top-level test ``top_model_log_full`` expects the 5 entries outside a replay
+in one case, and the depth in a replayed device store followed by device
+loads to x0, with the stand-ins holding the first record after the resume
+(``resume_hold``) so that fetch and data requests run ahead of it.
 
-The bound holds when the cores keep the core contract. The checker asserts it (``a_depth_bound``): a push request
-never meets a full log unless the head leaves in the same cycle. A core
-outside the contract can fill the log, and the release then waits for
-``ready_o``. That wait cannot deadlock, because every entry older than the
-waiting access commits without it, except the youngest, whose record may need
-the waiting access as its next pc.
+The bound holds when the cores keep the core contract. The checker asserts
+it (``a_depth_bound``): a push request never meets a full log unless the
+head leaves in the same cycle. ``ready_o`` follows the count alone, so such
+a push waits one cycle for the place that the head frees. A core outside the
+contract can fill the log,
+and the release then waits for ``ready_o``. That wait cannot deadlock,
+because every entry older than the waiting access commits without it, except
+the youngest, whose record may need the waiting access as its next pc.
 
 Replay
 ------
@@ -1436,8 +1449,8 @@ hold at once are counted in the I/O log's Depth section, from the seal timing
 given here. A store that waits for acceptance adds no entry, because a device
 read is released only after every older hold-buffer entry is released, so no
 logged access is younger than an unaccepted store. The replay wait of a store
-adds no entry either, because the accesses at or after the replay entry are
-already in the log. A trap entry is sealed in the first cycle in which it is
+is counted there, because the records held behind it stay open after the
+wait while new entries are pushed. A trap entry is sealed in the first cycle in which it is
 at the seal point, so it keeps no younger record waiting.
 
 Scrub

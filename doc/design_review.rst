@@ -255,12 +255,12 @@ The findings are listed in the table below.
        retired, whatever the answer order. A retired record is sealed once
        its next pc is confirmed, whatever the shadow state's SRAM port is
        doing, and the log frees its entry at the seal. The resulting bound
-       is six entries, the log holds eight, and the checker asserts that a
+       is seven entries, the log holds seven, and the checker asserts that a
        push request never meets a full log. The release still waits for a
        free entry, for a core outside the contract.
-     - ``log_fifo`` (fills the log to its eight entries and pushes one past
-       them) and ``a_depth_bound`` in ``ksl_io_log_sva`` in every run.
-       ``top_model_log_full`` reaches 5 of 8 entries.
+     - ``log_fifo`` (fills the log to its seven entries and pushes one past
+       them), ``log_replay_hold`` and ``a_depth_bound`` in ``ksl_io_log_sva``
+       in every run. ``top_model_log_full`` reaches 4 of 7 entries.
    * - R23
      - A store is accepted ahead of its retirement, and the core then fetches
        the block that holds the stored word. The fetch waits for the write's

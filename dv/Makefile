@@ -30,7 +30,7 @@ SPIKE_FLAGS = --isa=rv32imc_xkslirqen --priv=m -m$(RAM_BASE):$(RAM_SIZE) \
               --extlib=$(abspath $(BUILD))/progs/ksl_spike_device.so --device=ksl_device
 SPIKE_LOG_FLAGS = -l --log-commits --instructions=2000000
 
-PROGRAMS   := arith ldst device trap irq smc protocol irqlines stream fetch_store replay_x0 fetch_age
+PROGRAMS   := arith ldst device trap irq smc protocol irqlines stream fetch_store replay_x0 fetch_age log_depth
 PROG_OUT   := $(BUILD)/progs
 PROG_ELFS  := $(foreach p,$(PROGRAMS),$(PROG_OUT)/$(p).elf)
 

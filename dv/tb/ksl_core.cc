@@ -106,6 +106,7 @@ void CoreStandIn::reset_state() {
   pos_ = 0;
   phase_ = Phase::START;
   delay_ = 0;
+  resume_delay_ = 0;
   record_pending_ = false;
   pc_count_.clear();
   fetch_buffer_.clear();
@@ -895,7 +896,8 @@ void CoreStandIn::start_entry() {
   if (upset_state_ == UpsetState::ARMED && upset_.at_pc != 0 && upset_.at_pc == entry.pc && seen == upset_.occurrence)
     activate_upset();
   checked_fetch_ = false;
-  delay_ = random_below(config_.max_delay + 1);
+  delay_ = random_below(config_.max_delay + 1) + resume_delay_;
+  resume_delay_ = 0;
   if (is_multiply(entry.insn)) delay_ += 2;
   phase_ = Phase::DELAY;
 }
@@ -1030,6 +1032,7 @@ void CoreStandIn::resume(const CoreInputs&) {
     if (difference.empty()) {
       pos_ = index;
       rewinds_.push_back(index);
+      resume_delay_ = resume_hold;
       for (auto it = errors_.begin(); it != errors_.end();)
         it = it->position >= index ? errors_.erase(it) : std::next(it);
       pc_count_.clear();

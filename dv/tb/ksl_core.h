@@ -240,6 +240,10 @@ class CoreStandIn {
   // Both copies retire a load to x0 in the cycle after its AR handshake, before its data arrives
   bool early_x0_loads = false;
 
+  // Both copies hold the first record after each resume for this many cycles, while fetch and data requests run
+  // ahead of it
+  int resume_hold = 0;
+
   // Both copies keep fetched words coherent with their own stores. A store record drops the word that it writes
   // from the fetch buffer and from accepted fetches, and fence.i discards nothing. The dropped word is fetched
   // again from the record's cycle on.
@@ -353,6 +357,7 @@ class CoreStandIn {
   int furthest_ = 0;
   Phase phase_ = Phase::START;
   int delay_ = 0;
+  int resume_delay_ = 0;
   uint32_t load_value_ = 0;
   bool load_error_ = false;
   bool record_pending_ = false;

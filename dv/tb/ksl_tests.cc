@@ -916,22 +916,56 @@ void top_model_replay_upset(const std::string& dir, TestResult& result) {
   }
 }
 
+// Entries that cores keeping the contract can hold outside a replay (Depth section of the I/O log)
+const int LOG_DEPTH_NO_REPLAY = 5;
+
 void top_model_log_full(const std::string& dir, TestResult& result) {
-  const struct {
-    const char* label;
-    bool upset;
-  } cases[] = {{"clean", false}, {"rollback", true}};
-  for (const auto& item : cases) {
-    Scenario scenario{item.label, base_config(dir, "protocol", 39)};
+  // Outside a replay: a device store whose next record waits for the device loads behind it
+  {
+    Scenario scenario{"no_replay", base_config(dir, "protocol", 39)};
     scenario.config.system.latency_rules = {slow_range(DEVICE_RANGE.low, DEVICE_RANGE.high, 32, 32)};
     scenario.config.core.store_retire = CoreConfig::STORE_EARLY;
     scenario.config.core.max_delay = 0;
     pipeline(scenario.config.core, 24);
     scenario.config.poll_occupancy = true;
-    scenario.rollbacks = item.upset ? 1 : 0;
-    bool upset = item.upset;
-    scenario.prepare = [upset](KslHarness& harness) {
-      if (upset) harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_PC, 2, symbol(harness, "log_fill_end")));
+    scenario.rollbacks = 0;
+    scenario.verify = [](KslHarness& harness, TestResult& part) {
+      report_occupancy(part.name, harness);
+      part.expect(harness.max_log_occupancy() == LOG_DEPTH_NO_REPLAY,
+                  "I/O log occupancy reached " + std::to_string(harness.max_log_occupancy()) + " entries outside a "
+                  "replay, where the derived count is " + std::to_string(LOG_DEPTH_NO_REPLAY));
+      uint32_t sticky = read_register(harness, ksl_reg::SRC_INT, part);
+      part.expect(sticky == 0 || sticky == 1, "fault sources raised (SRC_INT " + std::to_string(sticky) + ")");
+    };
+    run_scenario(dir, result, scenario);
+  }
+
+  // In a replay: the logged device store holds the seal point while the records behind it queue, and device
+  // loads to x0 retire before their data
+  const struct {
+    const char* label;
+    uint32_t seed;
+  } cases[] = {{"replay_hold_seed39", 39}, {"replay_hold_seed40", 40}};
+  for (const auto& item : cases) {
+    Scenario scenario{item.label, base_config(dir, "log_depth", item.seed)};
+    scenario.config.system.latency_rules = {slow_range(DEVICE_RANGE.low, DEVICE_RANGE.high, 32, 32)};
+    scenario.config.system.read_min = scenario.config.system.read_max = 1;
+    scenario.config.system.ready_percent = 100;
+    scenario.config.system.valid_percent = 100;
+    scenario.config.core.store_retire = CoreConfig::STORE_EARLY;
+    scenario.config.core.max_delay = 0;
+    scenario.config.core.ready_percent = 100;
+    scenario.config.core.split_write_percent = 0;
+    pipeline(scenario.config.core, 24);
+    scenario.config.poll_occupancy = true;
+    scenario.rollbacks = 1;
+    scenario.prepare = [](KslHarness& harness) {
+      // The resume hold lets fetch and the loads' requests run ahead of the replayed store
+      for (int index = 0; index < 2; index++) {
+        harness.core(index).early_x0_loads = true;
+        harness.core(index).resume_hold = 24;
+      }
+      harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_RD_DATA, 0, symbol(harness, "depth_gap")));
     };
     scenario.verify = [](KslHarness& harness, TestResult& part) {
       report_occupancy(part.name, harness);

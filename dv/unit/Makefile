@@ -36,7 +36,7 @@ TESTS_compare    := compare_basic compare_r9_inject compare_flush
 TESTS_gate       := gate_release_rules gate_r4_w_after_aw gate_ld_st_order gate_forwarding \
                     gate_same_id_order gate_device_order gate_freeze_drain gate_fetch_window \
                     gate_fetch_overlap gate_random gate_seq_window gate_committed_held_read
-TESTS_log        := log_fifo log_replay log_second_rollback
+TESTS_log        := log_fifo log_replay log_second_rollback log_replay_hold
 TESTS_shadow     := shadow_commit shadow_restore shadow_r2_scrub_race \
                     shadow_r2_scrub_test_words shadow_wq_watermark shadow_st_ecc \
                     shadow_flop_upset shadow_r18_retire_ahead shadow_r18_overflow \

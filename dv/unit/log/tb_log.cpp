@@ -515,6 +515,63 @@ KSL_TEST(log_replay, 100000) {
     }
 }
 
+// The sequence that reaches the depth (Depth section of the I/O log). The
+// log's only write is the last replay entry and is taken in cycle T. Device
+// reads are pushed in T+1 to T+3 and T+5 to T+8, the store is sealed in T+2
+// and the first read in T+8, and the count passes each one cycle later.
+KSL_TEST(log_replay_hold, 20000) {
+    LogBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.reset();
+    bench.idle(2);
+
+    static const unsigned kPushAt[] = {1, 2, 3, 5, 6, 7, 8};
+    for (unsigned round = 0; round < 40; round++) {
+        LogInput store;
+        bench.push_next(store);
+        store.record.write = true;
+        bench.step(store);
+        unsigned store_seq = bench.next_seq;
+        bench.idle(rng.below(3));
+
+        LogInput arm;
+        arm.arm = true;
+        bench.step(arm);
+        bench.idle(rng.below(4));
+        check.eq("store is the replay entry", bench.replay_entry() != nullptr, 1);
+
+        unsigned loads = 0;
+        for (unsigned cycle = 0; cycle <= 10; cycle++) {
+            LogInput in;
+            if (cycle == 0) {
+                in.rq   = bench.request_of(*bench.replay_entry());
+                in.take = true;
+            }
+            if (cycle == 3) bench.commit_count = (store_seq + 1) & 0xFF;
+            if (cycle == 9) bench.commit_count = (store_seq + 2) & 0xFF;
+            if (cycle == 10) bench.commit_count = (store_seq + 3) & 0xFF;
+            bool push = false;
+            for (unsigned at : kPushAt) push = push || at == cycle;
+            size_t before = bench.entries().size();
+            if (push) {
+                loads++;
+                bench.next_seq     = (store_seq + loads) & 0xFF;
+                in.push            = true;
+                in.record          = bench.random_record(bench.next_seq);
+                in.record.write    = false;
+            }
+            bench.step(in);
+            if (push) check.eq("push taken", bench.entries().size() + (cycle == 3 ? 1 : 0), before + 1);
+            if (cycle == 8) check.eq("log holds the depth", bench.entries().size(), kDepth);
+        }
+        check.eq("two reads committed", bench.entries().size(), kDepth - 2);
+        check.eq("replay ended", bench.replay_active(), 0);
+
+        commit_through(bench, bench.entries().back().seq);
+        bench.idle(rng.below(3));
+    }
+}
+
 KSL_TEST(log_second_rollback, 100000) {
     LogBench bench(context, check, seed);
     Rng& rng = bench.rng();
