@@ -75,9 +75,9 @@ bool SystemModel::address_error(uint32_t address) const {
   return false;
 }
 
-bool SystemModel::beat_held(const ReadTxn& txn) const {
+bool SystemModel::beat_held(const ReadTxn& txn, bool instruction) const {
   uint32_t address = beat_address(txn, txn.beat);
-  for (const auto& range : held_fetches)
+  for (const auto& range : instruction ? held_fetches : held_reads)
     if (range.contains(address)) return true;
   return false;
 }
@@ -153,14 +153,14 @@ void SystemModel::drive_read(ReadPort& port, ReadResponse& response, uint64_t cy
       bool oldest_of_id = true;
       for (size_t older = 0; older < index; older++)
         if (port.pending[older].id == txn.id) oldest_of_id = false;
-      bool held = instruction && beat_held(txn);
+      bool held = beat_held(txn, instruction);
       if (oldest_of_id && txn.due <= cycle && !held) eligible.push_back(static_cast<int>(index));
       if (!config_.reorder) break;
     }
     if (eligible.empty()) return;
     port.current = eligible[random() % eligible.size()];
   }
-  if (instruction && beat_held(port.pending[port.current])) return;
+  if (beat_held(port.pending[port.current], instruction)) return;
   if (!chance(config_.valid_percent)) return;
   ReadTxn& txn = port.pending[port.current];
   uint32_t address = beat_address(txn, txn.beat);
@@ -335,6 +335,7 @@ void SystemModel::clock(const SystemInputs& in, uint64_t cycle) {
     out_.instr_arready = refuse_left_ == 0 && instr_.pending.size() < 8;
     if (refuse_left_ > 0) refuse_left_--;
   }
+  if (refuse_fetches) out_.instr_arready = false;
   out_.data_arready = chance(config_.ready_percent) && data_.pending.size() < 8;
   out_.awready = chance(config_.ready_percent) && aw_queue_.size() < 4;
   out_.wready = chance(config_.ready_percent) && w_queue_.size() < 4;

@@ -122,6 +122,8 @@ class SystemModel {
   std::vector<DeviceAccess> fetch_outside;  // fetches that left normal memory
   // Instruction-read beats at these addresses are not driven while listed, as a memory may keep them
   std::vector<AddressRange> held_fetches;
+  std::vector<AddressRange> held_reads;     // the same for data reads
+  bool refuse_fetches = false;              // instruction ARREADY low while set
   uint64_t tohost_cycle = 0;
   uint32_t tohost_address = 0;
   int outstanding() const;
@@ -165,7 +167,7 @@ class SystemModel {
   bool chance(int percent) { return static_cast<int>(random() % 100) < percent; }
   int latency(uint32_t address, bool write);
   bool address_error(uint32_t address) const;
-  bool beat_held(const ReadTxn& txn) const;
+  bool beat_held(const ReadTxn& txn, bool instruction) const;
   uint32_t read_word(uint32_t address);
   void accept_read(ReadPort& port, const ReadRequest& request, bool instruction, uint64_t cycle);
   void drive_read(ReadPort& port, ReadResponse& response, uint64_t cycle, bool instruction);

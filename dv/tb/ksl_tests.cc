@@ -800,9 +800,19 @@ void top_model_store_after_load(const std::string& dir, TestResult& result) {
     scenario.prepare = [store_shown](KslHarness& harness) {
       harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_RD_DATA, 4, symbol(harness, "store_after_load")));
       uint32_t word = symbol(harness, "slots") + 8;
-      harness.on_cycle = [store_shown, word](KslHarness& h) {
+
+      // Memory keeps the load's answer until core 0 shows the store, so the load's record, which differs,
+      // cannot be compared before it. The hold ends 256 cycles after the load is sent otherwise, which fails
+      // the test below.
+      harness.system().held_reads = {{word, word + 4}};
+      auto load_sent = std::make_shared<uint64_t>(0);
+      harness.on_cycle = [store_shown, word, load_sent](KslHarness& h) {
+        Vksl_dual_top* top = h.dut();
+        if (!*load_sent && top->m_data_arvalid && top->m_data_araddr == word) *load_sent = h.cycle();
         const CoreOutputs& out = h.core(0).outputs();
         if (!*store_shown && out.awvalid && out.awaddr == word) *store_shown = h.cycle();
+        bool late = *load_sent && h.cycle() > *load_sent + 256;
+        if ((*store_shown || late) && !h.system().held_reads.empty()) h.system().held_reads.clear();
       };
     };
     scenario.verify = [store_shown](KslHarness& harness, TestResult& part) {
@@ -813,6 +823,10 @@ void top_model_store_after_load(const std::string& dir, TestResult& result) {
       part.expect(writes == 1, "the store to the loaded word reached memory " + std::to_string(writes) + " times");
       part.expect(!harness.mismatches().empty() && *store_shown && *store_shown < harness.mismatches().front().cycle,
                   "the store was not presented before the mismatch, so the case was not exercised");
+      if (!harness.mismatches().empty())
+        std::printf("NOTE %s: store presented at cycle %llu, mismatch at cycle %llu\n", part.name.c_str(),
+                    static_cast<unsigned long long>(*store_shown),
+                    static_cast<unsigned long long>(harness.mismatches().front().cycle));
       // The record before the load is confirmed by the differing record, so it may be restored as well
       const auto& rewinds = harness.core(0).rewinds();
       uint32_t load = harness.trace().symbol("store_after_load");

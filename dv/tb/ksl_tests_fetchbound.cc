@@ -202,7 +202,14 @@ struct BoundCase {
   uint64_t from = 100;
   Upset upset = ready_upset();
   bool at_pc = false;        // upset armed before the run on its own pc, without a trigger
+  bool starve = false;       // memory refuses fetches in turns from cycle from until the trigger fires
 };
+
+// Memory refuses fetch addresses for STARVE_ON cycles, long enough for every fetch it holds to be answered
+// and for both cores to use up their beats, then takes them again for STARVE_OFF cycles, in turn. Core 0
+// then stops at the bound with the fetches of the gate's queue owed and the next one waiting.
+constexpr uint64_t STARVE_ON = 160, STARVE_OFF = 40;
+constexpr int STARVE_TURNS = 25;
 
 void run_bound_case(const std::string& dir, TestResult& result, BoundCase item) {
   item.config.program_dir = dir;
@@ -220,6 +227,8 @@ void run_bound_case(const std::string& dir, TestResult& result, BoundCase item) 
   first_upset.core = item.upset_core;
   Trigger trigger = item.trigger, second = item.second;
   uint64_t from = item.from;
+  bool starve = item.starve;
+  auto turns = std::make_shared<int>(0);
   auto carrier = std::make_shared<std::pair<uint32_t, int>>(0, -1);
 
   harness.reset();
@@ -244,6 +253,13 @@ void run_bound_case(const std::string& dir, TestResult& result, BoundCase item) 
           seen += h.trace().entries[position].pc == out.retire_pc;
         *carrier = {out.retire_pc, seen};
       }
+    if (starve) {
+      uint64_t since = h.cycle() >= from ? h.cycle() - from : 0;
+      bool refuse = *armed == 0 && h.cycle() >= from && since % (STARVE_ON + STARVE_OFF) < STARVE_ON &&
+                    since / (STARVE_ON + STARVE_OFF) < STARVE_TURNS;
+      if (refuse && !h.system().refuse_fetches) (*turns)++;
+      h.system().refuse_fetches = refuse;
+    }
     bool fire = false;
     if (*armed == 0 && h.cycle() >= from && trigger(h, *watch)) fire = true;
     if (*armed == 1 && second && !h.rollbacks().empty() && h.rollbacks().front().resume && second(h, *watch)) fire = true;
@@ -301,6 +317,7 @@ void run_bound_case(const std::string& dir, TestResult& result, BoundCase item) 
                 shot.records[1], shot.fetch_waiting, shot.bursts, shot.wraps, shot.incrs, shot.reads,
                 static_cast<unsigned long long>(shot.writes_held), shot.throttled, shot.late);
   }
+  if (starve) std::printf("NOTE %s: memory refused fetches in %d turns before the trigger\n", part.name.c_str(), *turns);
   if (carrier->second >= 0)
     std::printf("NOTE %s: the upset record has pc 0x%08x, log entries with that pc before it %d\n", part.name.c_str(),
                 carrier->first, carrier->second);
@@ -363,6 +380,7 @@ void top_fb_bursts_outstanding(const std::string& dir, TestResult& result) {
     item.config = bound_config(dir, "arith", 70, CoreConfig::FETCH_RANDOM, 32, 32);
     item.config.system.ready_percent = 5;
     item.from = 400;
+    item.starve = true;
     item.trigger = [](KslHarness&, const PortWatch& watch) { return watch.at_bound() && watch.core[0].owed_of(1, 2) > 0; };
     item.check = [](KslHarness&, const std::vector<Snapshot>& shots, TestResult& part) {
       expect_bound(shots.front(), part);
@@ -376,6 +394,7 @@ void top_fb_bursts_outstanding(const std::string& dir, TestResult& result) {
     item.label = "wrap";
     item.config = bound_config(dir, "arith", 70, CoreConfig::FETCH_WRAP, 32, 32);
     item.config.system.ready_percent = 5;
+    item.starve = true;
     item.trigger = [](KslHarness&, const PortWatch& watch) { return watch.at_bound() && watch.core[0].owed_of(2, 4) > 0; };
     item.check = [](KslHarness&, const std::vector<Snapshot>& shots, TestResult& part) {
       expect_bound(shots.front(), part);

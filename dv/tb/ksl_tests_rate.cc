@@ -3,6 +3,7 @@
 // ============================================================================
 #include <algorithm>
 #include <cstdio>
+#include <deque>
 #include <memory>
 #include <type_traits>
 
@@ -133,20 +134,47 @@ std::vector<uint32_t> predict_loads(const std::vector<TrafficOp>& script, const 
 // ----------------------------------------------------------------------------
 // Port watch of core 0's data port
 // ----------------------------------------------------------------------------
+// Every refusal is put down to the first refusal of the Port timing table that
+// a model of the gate, built from the handshakes at the ports alone, shows
+// holding in that cycle. A refusal that none of them explains is a cycle lost
+// to the ready registers.
+enum Cause { OLDER_STORE, OLDER_LOAD, READ_HELD, HOLD_FULL, READS_OWED, SYSTEM_QUEUE, RESPONSES_OWED, WINDOW, CAUSES };
+const char* const CAUSE_NAMES[CAUSES] = {"older store half or incomplete entry", "older load waiting", "read held",
+                                         "hold buffer full", "four reads owed", "two reads wait for the system",
+                                         "four posted responses owed", "sequence window closed"};
+
+constexpr int HOLD_ENTRIES    = 4;     // hold buffer (architecture, Hold buffer)
+constexpr int SYSTEM_WAITING  = 2;     // normal reads waiting for the system's ARREADY
+constexpr int RESPONSES       = 4;     // posted write responses not taken
+constexpr unsigned WINDOW_GAP = 127;   // sequence numbers behind the next one
+constexpr uint64_t FREE_DELAY = 2;     // cycles from a system write response to the ready
+
+bool normal_memory(uint32_t address) { return address - ksl::RAM_BASE < ksl::RAM_SIZE; }
+
 struct RateWatch {
-  // state after the previous cycle
-  int loads_out = 0;              // taken, not answered at core 0
-  int stores_held = 0;            // first half taken, system write response not yet seen
-  int aw_taken = 0, w_taken = 0;  // halves taken, in order
-  bool store_waiting = false;     // an AW or W shown and not taken in the previous cycle
+  // gate model after the previous cycle
+  int loads_out = 0;                  // taken, last beat not taken by core 0
+  int reads_unsent = 0;               // normal reads taken, not yet taken on m_data
+  int reads_held = 0;                 // reads outside normal memory, taken and not answered
+  std::deque<bool> held_by_id[16];
+  bool system_refused = false;        // m_data ARVALID refused in the previous cycle
+  std::deque<unsigned> hold;          // sequence numbers of stores in the hold buffer
+  std::deque<uint64_t> frees;         // cycle from which each system write response frees its entry
+  int responses_owed = 0;             // complete stores whose posted response core 0 has not taken
+  unsigned next_seq = 0;
+  int aw_taken = 0, w_taken = 0;      // halves taken, in order
+  bool store_waiting = false;         // an AW or W shown and not taken in the previous cycle
   bool load_waiting = false;
+  uint64_t store_rise = 0, load_rise = 0;
 
   // results
   uint64_t first = 0, last = 0;
   int loads = 0, stores = 0;
-  int lost = 0, full = 0, ready_paths = 0, lone_waits = 0;
+  int lost = 0, ready_paths = 0, lone_waits = 0;
+  int refused[CAUSES] = {};
+  int store_offers = 0, store_offers_taken = 0;   // new stores with AW and W together while the hold buffer had room
   int load_behind_store = 0;      // cycles a load was shown behind an older store half still open
-  bool early = false;              // a request before the window setup had finished
+  bool early = false;             // a request before the window setup had finished
   std::vector<std::string> lost_text;
   std::vector<uint64_t> load_taken;        // cycle each load was taken, in order
   std::vector<uint64_t> store_done;        // cycle each store's second half was taken
@@ -194,47 +222,106 @@ void watch_cycle(KslHarness& h, const CoreInputs* in, RateWatch& watch, bool pat
   if (paths) check_registered(h, watch);
   const CoreOutputs& out = h.driven(0);
   uint64_t cycle = h.cycle();
-  int in_flight = watch.loads_out + watch.stores_held;
-  bool entry_open = watch.aw_taken != watch.w_taken;
 
-  // A request refused while the rules say it is taken is a cycle lost to the ready registers
-  auto lose = [&](const char* what) {
-    watch.lost++;
-    if (watch.lost_text.size() < 8)
-      watch.lost_text.push_back(std::string(what) + " refused in cycle " + std::to_string(cycle) + " with " +
-                                std::to_string(in_flight) + " in flight");
+  // Entries whose system write response came two cycles ago are free now
+  while (!watch.frees.empty() && watch.frees.front() <= cycle) {
+    watch.frees.pop_front();
+    if (!watch.hold.empty()) watch.hold.pop_front();
+  }
+
+  // Valids that rise in this cycle
+  bool store_open = watch.aw_taken != watch.w_taken;
+  if (out.arvalid && !watch.load_waiting) watch.load_rise = cycle;
+  if ((out.awvalid || out.wvalid) && !watch.store_waiting && !store_open) watch.store_rise = cycle;
+
+  // Refusals of the Port timing table that the model shows holding
+  int hold_used = static_cast<int>(watch.hold.size()) + watch.reads_held;
+  bool hold_full = hold_used >= HOLD_ENTRIES;
+  bool window_closed = !watch.hold.empty() && watch.next_seq - watch.hold.front() >= WINDOW_GAP;
+  auto load_cause = [&]() {
+    if ((watch.store_waiting && watch.store_rise < watch.load_rise) || store_open) return OLDER_STORE;
+    if (watch.reads_held) return READ_HELD;
+    if (hold_full) return HOLD_FULL;
+    if (watch.loads_out >= IN_FLIGHT) return READS_OWED;
+    if (watch.reads_unsent >= SYSTEM_WAITING && watch.system_refused) return SYSTEM_QUEUE;
+    if (window_closed) return WINDOW;
+    return CAUSES;
   };
-  bool load_free = in_flight < IN_FLIGHT && !entry_open && !watch.store_waiting;
-  if (out.arvalid && !in[0].arready && load_free) lose("load");
-  // A lone first half may wait for its partner, but AW and W together, and the second half, are taken
-  bool store_room = in_flight < IN_FLIGHT && !watch.load_waiting;
-  bool aw_second = watch.w_taken > watch.aw_taken, w_second = watch.aw_taken > watch.w_taken;
-  bool together = out.awvalid && out.wvalid && !aw_second && !w_second;
-  if (out.awvalid && !in[0].awready && (aw_second || (together && store_room))) lose("store AW");
-  if (out.wvalid && !in[0].wready && (w_second || (together && store_room))) lose("store W");
-  if ((out.awvalid != out.wvalid) && !aw_second && !w_second && !(in[0].awready && out.awvalid) &&
-      !(in[0].wready && out.wvalid))
-    watch.lone_waits++;
-  if ((out.arvalid || out.awvalid || out.wvalid) && in_flight >= IN_FLIGHT) watch.full++;
-  if (out.arvalid && (entry_open || watch.store_waiting)) watch.load_behind_store++;
+  auto store_cause = [&]() {
+    if (watch.load_waiting && watch.load_rise < watch.store_rise) return OLDER_LOAD;
+    if (hold_full) return HOLD_FULL;
+    if (watch.responses_owed >= RESPONSES) return RESPONSES_OWED;
+    if (window_closed) return WINDOW;
+    return CAUSES;
+  };
+  auto refuse = [&](const char* what, Cause cause) {
+    if (cause != CAUSES) {
+      watch.refused[cause]++;
+      return;
+    }
+    watch.lost++;
+    if (watch.lost_text.size() < 8) {
+      char text[256];
+      std::snprintf(text, sizeof text,
+                    "%s refused in cycle %llu with no listed refusal holding (hold buffer %d of %d, reads owed %d, "
+                    "reads not sent %d, posted responses owed %d)",
+                    what, static_cast<unsigned long long>(cycle), hold_used, HOLD_ENTRIES, watch.loads_out,
+                    watch.reads_unsent, watch.responses_owed);
+      watch.lost_text.push_back(text);
+    }
+  };
 
-  // handshakes of this cycle, seen by the registered state from the next cycle
+  if (out.arvalid && !in[0].arready) refuse("load", load_cause());
+  bool aw_second = watch.w_taken > watch.aw_taken, w_second = watch.aw_taken > watch.w_taken;
+  // The second half of a store is refused only in reset, freeze and core reset, none of which the run has
+  if (out.awvalid && !in[0].awready && aw_second) refuse("second store half AW", CAUSES);
+  if (out.wvalid && !in[0].wready && w_second) refuse("second store half W", CAUSES);
+  bool fresh = !aw_second && !w_second && (out.awvalid || out.wvalid);
+  bool together = fresh && out.awvalid && out.wvalid;
+  bool fresh_refused = fresh && ((out.awvalid && !in[0].awready) || (out.wvalid && !in[0].wready));
+  if (fresh_refused) refuse(together ? "store with AW and W together" : "first store half", store_cause());
+  if (fresh && !together && fresh_refused) watch.lone_waits++;
+  if (together && !hold_full) {
+    watch.store_offers++;
+    watch.store_offers_taken += in[0].awready && in[0].wready;
+  }
+  if (out.arvalid && (store_open || watch.store_waiting)) watch.load_behind_store++;
+
+  // Handshakes of this cycle, seen by the registered state from the next cycle
   bool ar = out.arvalid && in[0].arready, aw = out.awvalid && in[0].awready, w = out.wvalid && in[0].wready;
   if (ar) {
+    bool held = !normal_memory(out.araddr);
     watch.loads_out++;
     watch.loads++;
+    watch.next_seq++;
     watch.load_taken.push_back(cycle);
+    watch.held_by_id[out.arid & 15].push_back(held);
+    if (held) watch.reads_held++;
+    else watch.reads_unsent++;
   }
-  if (aw && !w_second) watch.stores_held++;
-  else if (w && !aw && !aw_second) watch.stores_held++;
+  if ((aw && !aw_second) || (w && !aw && !w_second)) {
+    watch.hold.push_back(watch.next_seq);
+    watch.next_seq++;
+  }
   if (aw) watch.aw_taken++;
   if (w) watch.w_taken++;
   if ((aw || w) && watch.aw_taken == watch.w_taken) {
     watch.stores++;
+    watch.responses_owed++;
     watch.store_done.push_back(cycle);
   }
-  if (in[0].rvalid && out.rready) watch.loads_out--;
-  if (top->m_data_bvalid && top->m_data_bready) watch.stores_held--;
+  if (in[0].rvalid && out.rready) {
+    watch.loads_out--;
+    auto& queue = watch.held_by_id[in[0].rid & 15];
+    if (!queue.empty()) {
+      if (queue.front()) watch.reads_held--;
+      queue.pop_front();
+    }
+  }
+  if (in[0].bvalid && out.bready) watch.responses_owed--;
+  if (top->m_data_arvalid && top->m_data_arready) watch.reads_unsent--;
+  watch.system_refused = top->m_data_arvalid && !top->m_data_arready;
+  if (top->m_data_bvalid && top->m_data_bready) watch.frees.push_back(cycle + FREE_DELAY);
   watch.store_waiting = (out.awvalid && !aw) || (out.wvalid && !w);
   watch.load_waiting = out.arvalid && !ar;
   if ((ar || aw || w) && !watch.first && !h.apb_idle()) watch.early = true;
@@ -307,6 +394,9 @@ TrafficResult run_traffic(const std::string& dir, TestResult& result, const Traf
                                     std::to_string(run.script.size()) + " records retired (hang)");
   part.expect(harness.mismatches().empty() && harness.rollbacks().empty(), "a mismatch or rollback in a fault-free run");
   part.expect(!harness.fail_safe_seen(), "fail-safe entered in a fault-free run");
+  if (!harness.mismatches().empty())
+    std::printf("NOTE %s: first mismatch code 0x%02x in cycle %llu\n", part.name.c_str(), harness.mismatches().front().code,
+                static_cast<unsigned long long>(harness.mismatches().front().cycle));
   part.expect(!watch->early, "a data request was taken before the normal-memory window was set");
   part.expect(!run.needs_load_behind_store || watch->load_behind_store > 0,
               "no load was shown behind an open store half, so the order case was not exercised");
@@ -355,8 +445,9 @@ TrafficResult run_traffic(const std::string& dir, TestResult& result, const Traf
 // ----------------------------------------------------------------------------
 // Rate
 // ----------------------------------------------------------------------------
-// Figures of one stream, printed for the README, and checked against the rules: no cycle lost to the ready
-// registers, no ready that follows an input of its cycle, loads back to back up to four in flight.
+// Figures of one stream, printed for the README, and checked against the rules: no refusal that the Port
+// timing table leaves unexplained, no ready that follows an input of its cycle, loads back to back up to four
+// in flight, and a store with AW and W together taken in the cycle it comes while the hold buffer has room.
 void top_rate_data_port(const std::string& dir, TestResult& result) {
   const struct {
     const char* label;
@@ -415,6 +506,12 @@ void top_rate_data_port(const std::string& dir, TestResult& result) {
                " read round trips took fewer loads than the rule (one per cycle up to four in flight)");
         if (!windows) fail("no complete read round trip in the load stream");
       }
+      // Without loads no listed refusal but a full hold buffer applies to a store with AW and W together
+      bool stores_only = std::string(stream.label) == "stores" || std::string(stream.label) == "store_bursts";
+      if (stores_only && watch.store_offers_taken != watch.store_offers)
+        fail(std::to_string(watch.store_offers - watch.store_offers_taken) + " of " + std::to_string(watch.store_offers) +
+             " stores with AW and W together shown while the hold buffer had room were refused (rule: taken in that cycle)");
+      if (stores_only && !watch.store_offers) fail("no store with AW and W together was shown while the hold buffer had room");
       if (std::string(stream.label) == "store_bursts") {
         // Each burst of four starts with an empty hold buffer, so its stores are taken in consecutive cycles
         for (size_t index = 0; index + IN_FLIGHT <= watch.store_done.size(); index += IN_FLIGHT)
@@ -423,12 +520,18 @@ void top_rate_data_port(const std::string& dir, TestResult& result) {
                  std::to_string(watch.store_done[index + IN_FLIGHT - 1] - watch.store_done[index] + 1) +
                  " cycles (rule: one per cycle)");
       }
-      std::printf("RATE %s: loads %d, stores %d over %.0f cycles, stores per cycle %s, read round trip %s cycles, "
-                  "loads per read round trip %s, cycles lost to the ready registers %d, cycles with four in flight %d, "
-                  "same-cycle ready paths %d, cycles a lone first store half waited %d\n",
-                  name.c_str(), watch.loads, watch.stores, span, number(stores_per_cycle).c_str(),
-                  counted ? number(round_trip).c_str() : "n/a", windows ? number(loads_per_trip).c_str() : "n/a", watch.lost, watch.full,
-                  watch.ready_paths, watch.lone_waits);
+      std::string causes;
+      for (int cause = 0; cause < CAUSES; cause++)
+        causes += std::string(cause ? ", " : "") + CAUSE_NAMES[cause] + " " + std::to_string(watch.refused[cause]);
+      std::string offered = watch.store_offers ? number(static_cast<double>(watch.store_offers_taken) / watch.store_offers) : "n/a";
+      std::printf("RATE %s: loads %d, stores %d over %.0f cycles, stores per cycle %s, stores with AW and W together "
+                  "taken per cycle shown with room in the hold buffer %s (%d of %d), read round trip %s cycles, loads per "
+                  "read round trip %s, refusals by cause: %s, cycles lost to the ready registers %d, same-cycle ready "
+                  "paths %d, cycles a lone first store half was refused %d\n",
+                  name.c_str(), watch.loads, watch.stores, span, number(stores_per_cycle).c_str(), offered.c_str(),
+                  watch.store_offers_taken, watch.store_offers, counted ? number(round_trip).c_str() : "n/a",
+                  windows ? number(loads_per_trip).c_str() : "n/a", causes.c_str(), watch.lost, watch.ready_paths,
+                  watch.lone_waits);
     }
   }
 }

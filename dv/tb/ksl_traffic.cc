@@ -17,7 +17,10 @@ uint32_t store_word() { return (5u << 20) | (DATA_BASE_REGISTER << 15) | (2u << 
 }  // namespace
 
 TrafficCore::TrafficCore(int id, const std::vector<TrafficOp>& script, uint32_t code_base)
-    : id_(id), script_(script), ops_(script.size()), code_base_(code_base) {}
+    : id_(id), script_(script), ops_(script.size()), code_base_(code_base) {
+  // A core may first be clocked after its reset has ended, so the readies start high as well
+  out_.irready = out_.rready = out_.bready = true;
+}
 
 void TrafficCore::error(const std::string& text) {
   if (errors_.size() < 8) errors_.push_back("traffic core " + std::to_string(id_) + " " + text);
