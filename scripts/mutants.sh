@@ -7,6 +7,8 @@
 #        scripts/mutants.sh --relocate [UNIT...] (follow rows whose line moved, text unchanged and unique)
 #        scripts/mutants.sh --prune [UNIT...]    (drop rows whose line is gone)
 #        scripts/mutants.sh --update UNIT...     (relocate, prune, then draw those units)
+#        scripts/mutants.sh --lines COUNT RANGE... (draw COUNT more rows over FILE or FILE:FIRST-LAST)
+#        scripts/mutants.sh --changed REV        (print the RANGEs of rtl/ changed since REV)
 # Rows are only added, up to each unit's share; existing rows are never changed.
 # Survivor entries follow their row when a pruned row renumbers the table.
 set -euo pipefail
@@ -30,30 +32,36 @@ declare -A FILES=(
     [alarm]="rtl/ksl_alarm_leaf.v rtl/ksl_alarm_router.v rtl/ksl_alarm_tree.v"
     [selftest]="rtl/ksl_selftest.v"
     [voter]="rtl/ksl_voter.v"
+    [skid]="rtl/ksl_gate_skid.v"
 )
-declare -A TESTS=(
-    [gate]="gate_release_rules;gate_r4_w_after_aw;gate_ld_st_order;gate_forwarding;gate_same_id_order;gate_device_order;gate_freeze_drain;gate_fetch_window;gate_fetch_overlap;gate_random"
-    [log]="log_fifo;log_replay;log_second_rollback"
-    [shadow]="shadow_commit;shadow_restore;shadow_r2_scrub_race;shadow_r2_scrub_test_words;shadow_wq_watermark;shadow_st_ecc;shadow_flop_upset"
-    [compare]="compare_basic;compare_r9_inject;compare_flush"
-    [fanout]="fanout_delay"
-    [rollback]="rollback_sequence;rollback_restart;rollback_escalation;rollback_restore_timeout"
-    [collector]="collector_reactions;collector_capture;collector_disabled_and_repeat;collector_watchdog;collector_failsafe"
-    [config]="config_regs;config_key;config_integrity;config_injection;config_map_changes"
-    [alarm]="router_level1_saturate;router_level1_random;router_level1_reset;router_level1_heartbeat;router_through_saturate;router_through_random;router_through_reset;router_buffered_saturate;router_buffered_random;router_buffered_reset;router_root_saturate;router_root_random;router_root_reset"
-    [selftest]="selftest_round;selftest_period;selftest_faults;selftest_abort;selftest_idle;selftest_reset"
-    [voter]="voter_vote;voter_nomajority;voter_record;voter_selftest;voter_once;voter_restore;voter_reset"
+# Unit benches that reach each unit. A new row names every test of them that
+# the unit Makefile lists when it is drawn.
+declare -A BENCHES=(
+    [gate]=gate [log]=log [shadow]=shadow [compare]=compare [fanout]=fanout
+    [rollback]=rollback [collector]=collector [config]=config
+    [alarm]="router_level1 router_through router_buffered router_root"
+    [selftest]="selftest selftest3" [voter]=voter [skid]=skid
 )
+bench_tests() {
+    local bench list=""
+    for bench in $1; do
+        list+=" $(make -s --no-print-directory -C "$ROOT/dv/unit" \
+                  --eval="print-tests: ; @echo \$(TESTS_$bench)" print-tests)"
+    done
+    echo $list | tr ' ' ';'
+}
 # Files whose lines only another bench reaches
-declare -A FILE_TESTS=(
-    [rtl/ksl_alarm_leaf.v]="tree_alarm_sources;tree_heartbeat;tree_loopback"
-    [rtl/ksl_alarm_tree.v]="tree_alarm_sources;tree_heartbeat;tree_loopback"
+declare -A FILE_BENCHES=(
+    [rtl/ksl_alarm_leaf.v]=tree
+    [rtl/ksl_alarm_tree.v]=tree
 )
 declare -A TOP=(
     [gate]=ksl_commit_gate [log]=ksl_io_log [shadow]=ksl_shadow [compare]=ksl_compare
     [fanout]=ksl_fanout [rollback]=ksl_rollback [collector]=ksl_fault_collector [config]=ksl_config
-    [alarm]=ksl_alarm_tree [selftest]=ksl_selftest [voter]=ksl_voter
+    [alarm]=ksl_alarm_tree [selftest]=ksl_selftest [voter]=ksl_voter [skid]=ksl_gate_skid
 )
+# Units of the 30-row draw by unit. The triple build's input queues came
+# later and are drawn only over given lines.
 ORDER="gate log shadow compare fanout rollback collector config alarm selftest voter"
 # Parameter sets a drawn fault must elaborate with, one per line (the tested builds).
 declare -A ELAB_PARAMS=(
@@ -405,6 +413,94 @@ case "${1:-}" in
         prune "$(unit_files "$@")" ;;
 esac
 
+# -----------------------------------------------------------------------------
+# Draw over given lines
+# -----------------------------------------------------------------------------
+# Unit of a file in scope, or nothing.
+unit_of() {
+    local unit f
+    for unit in "${!FILES[@]}"; do
+        for f in ${FILES[$unit]}; do [ "$f" = "$1" ] && { echo "$unit"; return; }; done
+    done
+}
+
+# Ranges of the files in scope that changed since a revision, one a line.
+changed_ranges() {
+    git -C "$ROOT" rev-parse --verify -q "$1^{commit}" > /dev/null || { echo "unknown revision $1" >&2; exit 2; }
+    local files
+    files=$(printf '%s\n' ${FILES[@]} | sort -u)
+    # shellcheck disable=SC2086
+    git -C "$ROOT" diff -U0 "$1" HEAD -- $files | awk '
+        /^\+\+\+ / { file = substr($2, 3); next }
+        /^@@ / {
+            split($3, part, ",")
+            first = substr(part[1], 2); count = (2 in part) ? part[2] : 1
+            if (count > 0) printf "%s:%d-%d\n", file, first, first + count - 1
+        }'
+}
+
+# COUNT rows over the candidate lines of the ranges, the control half rounded
+# up. The same candidate filter, operators and random source as a draw by
+# unit are used, and a kind that runs short is made up from the other.
+draw_lines() {
+    local count=$1 spec pool="" range file first last unit kind want got class line old order result new
+    shift
+    spec="$*"
+    for range in "$@"; do
+        file=${range%%:*}
+        first=1; last=1000000
+        if [[ "$range" == *:* ]]; then
+            first=${range#*:}; first=${first%-*}
+            last=${range##*-}
+        fi
+        unit=$(unit_of "$file")
+        [ -n "$unit" ] || { echo "$file is in no unit" >&2; exit 2; }
+        [[ "$first" =~ ^[0-9]+$ && "$last" =~ ^[0-9]+$ ]] || { echo "bad range $range" >&2; exit 2; }
+        pool+=$(candidates "$file" | awk -F'\t' -v u="$unit" -v a="$first" -v b="$last" \
+                '$2 >= a && $2 <= b { print u "\t" $0 }')$'\n'
+    done
+    pool=$(printf '%s' "$pool" | sort -u -t$'\t' -k2,2 -k3,3n)
+    local -A drawn=([control]=0 [other]=0)
+    local -A wanted=([control]=$(((count + 1) / 2)) [other]=$((count / 2)))
+    for pass in 1 2; do
+        for kind in control other; do
+            want=${wanted[$kind]}
+            # the second pass fills what the other kind could not draw
+            if [ "$pass" = 2 ]; then
+                [ "$kind" = control ] && other=other || other=control
+                want=$((want + wanted[$other] - drawn[$other]))
+                [ "${drawn[$other]}" -lt "${wanted[$other]}" ] || continue
+            fi
+            got=${drawn[$kind]}
+            while IFS=$'\t' read -r unit file line class; do
+                [ -n "$file" ] || continue
+                [ "$got" -ge "$want" ] && break
+                grep -q "^$file,$line," "$TABLE" && continue
+                old=$(sed -n "${line}p" "$ROOT/$file")
+                order=$(printf '%s\n' $OPERATORS | shuf --random-source=<(random_source "$unit $file $line"))
+                result=$(mutate "$old" "$(echo $order)") || continue
+                new=$(printf '%s\n' "$result" | tail -n +2)
+                elaborates "$unit" "$file" "$line" "$new" || continue
+                echo "$file,$line,$(csv_quote "$old"),$(csv_quote "$new"),$(bench_tests "${FILE_BENCHES[$file]:-${BENCHES[$unit]}}")" >> "$TABLE"
+                echo "drew $file:$line ($kind)"
+                got=$((got + 1))
+            done < <(printf '%s\n' "$pool" | awk -F'\t' -v k="$kind" '$4 == k' |
+                     shuf --random-source=<(random_source "lines $kind $spec"))
+            drawn[$kind]=$got
+        done
+    done
+    echo "lines: ${drawn[control]} control and ${drawn[other]} other lines drawn of $count"
+}
+
+case "${1:-}" in
+    --changed)
+        [ $# -eq 2 ] || { echo "--changed needs one revision" >&2; exit 2; }
+        changed_ranges "$2"; exit 0 ;;
+    --lines)
+        [ $# -ge 3 ] && [[ "$2" =~ ^[0-9]+$ ]] || { echo "--lines needs a count and ranges" >&2; exit 2; }
+        draw_lines "${@:2}"; exit 0 ;;
+esac
+
 if [ $# -eq 0 ]; then
     for unit in $ORDER; do
         echo "$unit: ${LINES[$unit]} lines, share ${SHARE[$unit]}, control ${CONTROL[$unit]}$(unit_drawn "$unit" && echo ", drawn")"
@@ -413,7 +509,7 @@ if [ $# -eq 0 ]; then
 fi
 
 for unit in "$@"; do
-    [ -n "${FILES[$unit]:-}" ] || { echo "unknown unit $unit" >&2; exit 2; }
+    [[ " $ORDER " == *" $unit "* ]] || { echo "unit $unit is not drawn by unit" >&2; exit 2; }
     pool=$(for f in ${FILES[$unit]}; do candidates "$f"; done)
     existing=$(unit_rows "$unit")
     # a unit that holds its share already draws nothing, whatever the kinds
@@ -440,7 +536,7 @@ for unit in "$@"; do
             result=$(mutate "$old" "$(echo $order)") || continue
             new=$(printf '%s\n' "$result" | tail -n +2)
             elaborates "$unit" "$file" "$line" "$new" || continue
-            echo "$file,$line,$(csv_quote "$old"),$(csv_quote "$new"),${FILE_TESTS[$file]:-${TESTS[$unit]}}" >> "$TABLE"
+            echo "$file,$line,$(csv_quote "$old"),$(csv_quote "$new"),$(bench_tests "${FILE_BENCHES[$file]:-${BENCHES[$unit]}}")" >> "$TABLE"
             got=$((got + 1))
         done < <(printf '%s\n' "$pool" | awk -F'\t' -v k="$kind" '$3 == k' |
                  shuf --random-source=<(random_source "$unit $kind"))
