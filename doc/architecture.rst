@@ -3576,3 +3576,24 @@ transaction outstanding                ``ksl_triple_top_cover.c_reset_mid_traffi
 Core reset of a rollback or restore    ``ksl_dual_top_cover.c_core_reset_mid_traffic``,
 with a system transaction outstanding  ``ksl_triple_top_cover.c_core_reset_mid_traffic``
 =====================================  =======================================
+
+Mutants
+-------
+
+The mutants are deliberate one-line faults in the RTL, listed in
+``dv/mutants/table.csv`` with the file, the line, the old and new text and
+the tests that must catch each one. ``scripts/mutants.sh`` draws them with
+``shuf`` from a fixed random source and picks each fault from a fixed list of
+operators. The first 30 rows were drawn across the units in proportion to
+their lines, half of them on control lines (a condition, a selection or a
+register update). Further rows are drawn over given line ranges, or over the
+lines changed since a revision, with the same filter, operators and random
+source. The table is committed before a run, rows are only added, and a row
+leaves only when it no longer builds or its line is gone.
+
+``make mutants`` applies each row to a copy of ``rtl/`` and runs its tests.
+A row is killed when a test reports a failure, which includes the bench's
+cycle watchdog and the bound checkers. A build error or a time-out is never a
+kill. A surviving row must get a new test or an equivalence proof, and at
+most two rows may be waived with a reason. Survivors are listed in
+``dv/mutants/survivors.txt``, and each run repeats every listed proof.
