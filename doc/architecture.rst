@@ -830,8 +830,8 @@ While frozen:
 * only committed hold entries are released, in order, under the normal rules,
   and device writes still wait for older write responses;
 * requests already in a system queue are sent and complete;
-* data of a logged device read still goes to the I/O log by entry index, and
-  any other read data is dropped;
+* data of a logged device read that has not committed still goes to the I/O
+  log by entry index, and any other read data is dropped;
 * a held fetch is dropped.
 
 From the second frozen cycle on, every unreleased hold entry that is not
@@ -866,6 +866,18 @@ and the request is released in a cycle in which ``log_ready_i`` is also high. A 
 read tracker keeps the index that ``log_push_idx_i`` gave in that cycle. For a
 logged read, the returning beat is passed to ``log_resp_valid_o`` one cycle
 after the system handshake, with that index, also while frozen.
+
+The beat of a logged read whose sequence number has committed is not passed
+to the log, because the log has freed the entry and a newer access may hold
+its index. Its data still reaches the core when the core is owed it. A load
+that retires before its data, as a load to x0 can, commits this way. Each
+tracker slot keeps the full sequence number, and the commit test uses
+``commit_mem_count_i`` in the handshake cycle. An entry that is current in
+that cycle leaves the log no earlier than the edge at which the delayed write
+lands, and no push can take its index in that cycle, because the log is not
+ready while a response is written. A committed flag per slot, set from the
+same test, keeps the slot committed once the count has moved half the
+sequence range past a read that the system holds that long.
 
 While ``replay_active_i`` is high, every data read is held like a device read,
 and ``replay_seq_i`` carries the sequence number of the log's replay entry. The
@@ -936,9 +948,15 @@ release while frozen, on device releases behind older write responses, on a
 write leaving only in its commit turn, on every read being held during replay,
 on no request at or after the replay entry being sent during replay, on the
 response order toward the core, on the hold buffer's head lying less than 128
-numbers behind the next sequence number (``a_seq_window``), and on no system
+numbers behind the next sequence number (``a_seq_window``), on no system
 read being open once a frozen gate reports its drain done
-(``a_drain_reads_closed``). A reset check starts at the first edge
+(``a_drain_reads_closed``), and on the log response path. For the last, the
+checker follows every system data read from the request queue to its
+response, with the sequence number and index of a logged one. A log write
+must belong to a logged read that had not committed at its system handshake
+(``a_log_resp_uncommitted``) and name the entry that still holds that read
+(``a_log_resp_entry``), and every such read's data must be written
+(``a_log_resp_kept``). A reset check starts at the first edge
 that samples ``rst_n`` low, never before it.
 
 I/O log

@@ -311,7 +311,9 @@ Response readies   RREADY of the instruction port is high in every cycle
 A load may retire before its read data arrives, for example a load to x0.
 The contract leaves this open, because the gate handles it at no cost to the
 core. A held read that has committed is still released during a rollback's
-freeze, and the drain waits for its system response, which is dropped.
+freeze, and the drain waits for its system response, which is dropped. A
+logged read whose load commits before its response has left the I/O log, so
+the gate does not pass that response to the log.
 
 Retire Records
 ==============
@@ -1389,6 +1391,9 @@ loads run                                 requests are accepted, and the data po
 Load retired before its read data, then   The read is committed, so it is still released during
 a mismatch while its read is held         the freeze. Its system response is taken and dropped,
                                           and the drain completes only after it.
+Load retired before the data of its       The log entry is freed at the commit and its index may
+logged device read                        be reused. The response is dropped at the log and
+                                          reaches the core as any other read data.
 Alarm and loopback at one leaf            Both are delivered as separate packets. An alarm
                                           that already waits goes first, and a pin edge
                                           during the test follows the loopback.

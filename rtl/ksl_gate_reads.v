@@ -2,6 +2,7 @@
 // ksl_gate_reads.v : data read tracker, merge and response order
 // =============================================================================
 `include "ksl_defs.vh"
+`include "ksl_seq.vh"
 
 module ksl_gate_reads (
     input  wire                        clk,
@@ -9,12 +10,13 @@ module ksl_gate_reads (
     input  wire                        enable_i,
     input  wire                        frozen_i,
     input  wire [`KSL_OUTSTANDING-1:0] drop_slots_i,
+    input  wire [      `KSL_SEQ_W-1:0] commit_mem_count_i,
     // allocation at acceptance
     input  wire                        alloc_i,
     input  wire                        alloc_issue_i,
     input  wire                        alloc_local_i,
     input  wire [       `KSL_ID_W-1:0] alloc_id_i,
-    input  wire [                 3:0] alloc_seq_i,
+    input  wire [      `KSL_SEQ_W-1:0] alloc_seq_i,
     input  wire [      `KSL_LEN_W-1:0] alloc_len_i,
     input  wire [     `KSL_ADDR_W-1:0] alloc_addr_i,
     input  wire [     `KSL_SIZE_W-1:0] alloc_size_i,
@@ -91,6 +93,8 @@ module ksl_gate_reads (
   localparam integer AR_W = `KSL_ADDR_W + `KSL_SIZE_W + `KSL_BURST_W + 1 + `KSL_CACHE_W +
       `KSL_PROT_W + `KSL_ID_W;
 
+  `KSL_SEQ_FUNCTIONS
+
   // ---------------------------------------------------------------------------
   // Slot state
   // ---------------------------------------------------------------------------
@@ -98,15 +102,16 @@ module ksl_gate_reads (
   reg  [         SLOTS-1:0] issued_reg;
   reg  [         SLOTS-1:0] arrived_reg;
   reg  [         SLOTS-1:0] logged_reg;
+  reg  [         SLOTS-1:0] committed_reg;
 
   // slot payload, no reset
-  wire [     `KSL_ID_W-1:0] slot_id     [0:SLOTS-1];
-  wire [               3:0] slot_seq    [0:SLOTS-1];
-  wire [    `KSL_LEN_W-1:0] slot_len    [0:SLOTS-1];
-  wire [   `KSL_STRB_W-1:0] slot_mask   [0:SLOTS-1];
-  wire [   `KSL_DATA_W-1:0] data_reg    [0:SLOTS-1];
-  wire [   `KSL_RESP_W-1:0] resp_reg    [0:SLOTS-1];
-  reg  [`KSL_LOG_PTR_W-1:0] log_idx_reg [0:SLOTS-1];
+  wire [     `KSL_ID_W-1:0] slot_id       [0:SLOTS-1];
+  wire [    `KSL_SEQ_W-1:0] slot_seq      [0:SLOTS-1];
+  wire [    `KSL_LEN_W-1:0] slot_len      [0:SLOTS-1];
+  wire [   `KSL_STRB_W-1:0] slot_mask     [0:SLOTS-1];
+  wire [   `KSL_DATA_W-1:0] data_reg      [0:SLOTS-1];
+  wire [   `KSL_RESP_W-1:0] resp_reg      [0:SLOTS-1];
+  reg  [`KSL_LOG_PTR_W-1:0] log_idx_reg   [0:SLOTS-1];
 
   reg  [         IDX_W-1:0] head_reg;
   reg  [         IDX_W-1:0] tail_reg;
@@ -213,26 +218,43 @@ module ksl_gate_reads (
   assign m_data_rready = enable_i && !answer_valid_i;
   assign r_handshake   = m_data_rvalid && m_data_rready;
 
+  // A slot counts as committed from the cycle in which the count passes its
+  // sequence number. The flag keeps it committed after the count has moved
+  // half the sequence range past it, as under a long system read latency.
+  reg [SLOTS-1:0] slot_committed;
+  always @(*) begin : slot_commit
+    integer k;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      slot_committed[k] = committed_reg[k] || ksl_seq_older(slot_seq[k], commit_mem_count_i);
+    end
+  end
+
   reg [`KSL_LOG_PTR_W-1:0] r_log_idx;
   reg                      r_logged;
+  reg                      r_committed;
   always @(*) begin : response_log_index
     integer k;
-    r_log_idx = {`KSL_LOG_PTR_W{1'b0}};
-    r_logged  = 1'b0;
+    r_log_idx   = {`KSL_LOG_PTR_W{1'b0}};
+    r_logged    = 1'b0;
+    r_committed = 1'b0;
     for (k = 0; k < SLOTS; k = k + 1) begin
       if (r_match[k]) begin
-        r_log_idx = r_log_idx | log_idx_reg[k];
-        r_logged  = r_logged | logged_reg[k];
+        r_log_idx   = r_log_idx | log_idx_reg[k];
+        r_logged    = r_logged | logged_reg[k];
+        r_committed = r_committed | slot_committed[k];
       end
     end
   end
 
-  // Device read data goes to the log even while frozen.
+  // Device read data goes to the log even while frozen. The response of a
+  // read that has committed is dropped, because the log has freed its entry
+  // and a newer access may hold the index. The log write lands one cycle
+  // later, and the entry cannot leave before that edge.
   always @(posedge clk) begin
     if (!rst_n) begin
       log_resp_valid_o <= 1'b0;
     end else begin
-      log_resp_valid_o <= r_handshake && r_found && r_logged;
+      log_resp_valid_o <= r_handshake && r_found && r_logged && !r_committed;
     end
   end
 
@@ -274,7 +296,7 @@ module ksl_gate_reads (
   assign s_data_rlast = head_last;
 
   assign err_set_o = resp_handshake && (resp_reg[head_reg] != `KSL_RESP_OKAY);
-  assign err_idx_o = slot_seq[head_reg];
+  assign err_idx_o = slot_seq[head_reg][3:0];
 
   // ---------------------------------------------------------------------------
   // Slot control
@@ -282,14 +304,15 @@ module ksl_gate_reads (
   always @(posedge clk) begin : slot_control
     integer k;
     if (!rst_n) begin
-      valid_reg   <= {SLOTS{1'b0}};
-      issued_reg  <= {SLOTS{1'b0}};
-      arrived_reg <= {SLOTS{1'b0}};
-      logged_reg  <= {SLOTS{1'b0}};
-      head_reg    <= {IDX_W{1'b0}};
-      tail_reg    <= {IDX_W{1'b0}};
-      count_reg   <= {(IDX_W + 1) {1'b0}};
-      beat_reg    <= {`KSL_LEN_W{1'b0}};
+      valid_reg     <= {SLOTS{1'b0}};
+      issued_reg    <= {SLOTS{1'b0}};
+      arrived_reg   <= {SLOTS{1'b0}};
+      logged_reg    <= {SLOTS{1'b0}};
+      committed_reg <= {SLOTS{1'b0}};
+      head_reg      <= {IDX_W{1'b0}};
+      tail_reg      <= {IDX_W{1'b0}};
+      count_reg     <= {(IDX_W + 1) {1'b0}};
+      beat_reg      <= {`KSL_LEN_W{1'b0}};
     end else begin
       // slots of discarded reads will never see a response
       for (k = 0; k < SLOTS; k = k + 1) begin
@@ -304,6 +327,12 @@ module ksl_gate_reads (
 
       if (ar_log_take) begin
         logged_reg[rel_ar_slot_i] <= 1'b1;
+      end
+
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        if (valid_reg[k] && slot_committed[k]) begin
+          committed_reg[k] <= 1'b1;
+        end
       end
 
       for (k = 0; k < SLOTS; k = k + 1) begin
@@ -328,11 +357,12 @@ module ksl_gate_reads (
       end
 
       if (alloc_i) begin
-        valid_reg[tail_reg]   <= 1'b1;
-        issued_reg[tail_reg]  <= alloc_issue_i;
-        arrived_reg[tail_reg] <= alloc_local_i;
-        logged_reg[tail_reg]  <= 1'b0;
-        tail_reg              <= tail_reg + 1'b1;
+        valid_reg[tail_reg]     <= 1'b1;
+        issued_reg[tail_reg]    <= alloc_issue_i;
+        arrived_reg[tail_reg]   <= alloc_local_i;
+        logged_reg[tail_reg]    <= 1'b0;
+        committed_reg[tail_reg] <= 1'b0;
+        tail_reg                <= tail_reg + 1'b1;
       end
 
       count_reg <= count_reg + {{IDX_W{1'b0}}, alloc_i} - {{IDX_W{1'b0}}, head_pop};
@@ -416,7 +446,7 @@ module ksl_gate_reads (
       );
 
       reg [  `KSL_ID_W-1:0] id_reg;
-      reg [            3:0] seq_reg;
+      reg [ `KSL_SEQ_W-1:0] seq_reg;
       reg [ `KSL_LEN_W-1:0] len_reg;
       reg [`KSL_STRB_W-1:0] mask_reg;
 

@@ -2,6 +2,7 @@
 // ksl_commit_gate_sva.sv : bound checker of the commit gate
 // =============================================================================
 `include "ksl_defs.vh"
+`include "ksl_seq.vh"
 
 module ksl_commit_gate_sva (
     input wire                          clk,
@@ -63,10 +64,16 @@ module ksl_commit_gate_sva (
     input wire [       `KSL_SIZE_W-1:0] m_data_arsize,
     input wire                          m_data_rvalid,
     input wire                          m_data_rready,
+    input wire [         `KSL_ID_W-1:0] m_data_rid,
     input wire                          m_data_rlast,
     input wire                          core_flush_i,
     input wire                          log_push_o,
     input wire                          log_ready_i,
+    input wire [    `KSL_LOG_PTR_W-1:0] log_push_idx_i,
+    input wire [       `KSL_KIND_W-1:0] log_kind_o,
+    input wire [        `KSL_SEQ_W-1:0] log_seq_o,
+    input wire                          log_resp_valid_o,
+    input wire [    `KSL_LOG_PTR_W-1:0] log_resp_idx_o,
     input wire                          replay_active_i,
     input wire [        `KSL_SEQ_W-1:0] replay_seq_i,
     input wire [        `KSL_SEQ_W-1:0] commit_mem_count_i,
@@ -137,6 +144,8 @@ module ksl_commit_gate_sva (
     input wire [   `KSL_HOLD_DEPTH-1:0] wr_block_valid,
     input wire [   `KSL_HOLD_DEPTH-1:0] wr_block_checked
 );
+
+  `KSL_SEQ_FUNCTIONS
 
   // a is older than b within the sequence window
   function automatic seq_older(input logic [`KSL_SEQ_W-1:0] a, input logic [`KSL_SEQ_W-1:0] b);
@@ -461,6 +470,193 @@ module ksl_commit_gate_sva (
   assert property (@(posedge clk) disable iff (!rst_n) frozen && $past(
       frozen
   ) && drain_done_o |-> data_reads_open_reg == 4'd0 && !m_data_arvalid);
+
+  // ---------------------------------------------------------------------------
+  // Log responses
+  // ---------------------------------------------------------------------------
+  // Every system data read is followed from the request queue to its
+  // response, with the sequence number and log index of a logged one, and
+  // the access last pushed at each log index is kept. A read counts as
+  // committed from the cycle in which the committed count passes it.
+  localparam integer LOG_N = `KSL_LOG_DEPTH;
+  localparam integer QUEUE_N = 4;
+  localparam integer OPEN_N = 8;
+
+  reg  [    `KSL_SEQ_W-1:0] log_entry_seq_reg   [  0:LOG_N-1];
+  reg  [         LOG_N-1:0] log_entry_read_reg;
+
+  reg  [               2:0] queue_count_reg;
+  reg  [       QUEUE_N-1:0] queue_logged_reg;
+  reg  [       QUEUE_N-1:0] queue_committed_reg;
+  reg  [    `KSL_SEQ_W-1:0] queue_seq_reg       [0:QUEUE_N-1];
+  reg  [`KSL_LOG_PTR_W-1:0] queue_idx_reg       [0:QUEUE_N-1];
+
+  reg  [               3:0] open_count_reg;
+  reg  [        OPEN_N-1:0] open_logged_reg;
+  reg  [        OPEN_N-1:0] open_committed_reg;
+  reg  [     `KSL_ID_W-1:0] open_id_reg         [ 0:OPEN_N-1];
+  reg  [    `KSL_SEQ_W-1:0] open_seq_reg        [ 0:OPEN_N-1];
+  reg  [`KSL_LOG_PTR_W-1:0] open_idx_reg        [ 0:OPEN_N-1];
+
+  reg                       resp_logged_reg;
+  reg                       resp_committed_reg;
+  reg  [    `KSL_SEQ_W-1:0] resp_seq_reg;
+  reg  [`KSL_LOG_PTR_W-1:0] resp_idx_reg;
+
+  wire                      log_push_hs;
+  wire                      queue_push;
+  wire                      queue_pop;
+  wire                      m_r_hs;
+
+  assign log_push_hs = log_push_o && log_ready_i;
+  assign queue_push  = rel_ar || direct_issue;
+  assign queue_pop   = m_data_arvalid && m_data_arready;
+  assign m_r_hs      = m_data_rvalid && m_data_rready;
+
+  always @(posedge clk) begin
+    if (log_push_hs) begin
+      log_entry_seq_reg[log_push_idx_i] <= log_seq_o;
+    end
+  end
+
+  always @(posedge clk) begin : read_follow
+    integer                      k;
+    integer                      found;
+    reg     [               2:0] queue_count;
+    reg     [       QUEUE_N-1:0] queue_logged;
+    reg     [       QUEUE_N-1:0] queue_committed;
+    reg     [    `KSL_SEQ_W-1:0] queue_seq       [0:QUEUE_N-1];
+    reg     [`KSL_LOG_PTR_W-1:0] queue_idx       [0:QUEUE_N-1];
+    reg     [               3:0] open_count;
+    reg     [        OPEN_N-1:0] open_logged;
+    reg     [        OPEN_N-1:0] open_committed;
+    reg     [     `KSL_ID_W-1:0] open_id         [ 0:OPEN_N-1];
+    reg     [    `KSL_SEQ_W-1:0] open_seq        [ 0:OPEN_N-1];
+    reg     [`KSL_LOG_PTR_W-1:0] open_idx        [ 0:OPEN_N-1];
+    if (!rst_n) begin
+      log_entry_read_reg <= {LOG_N{1'b0}};
+      queue_count_reg    <= 3'd0;
+      open_count_reg     <= 4'd0;
+      resp_logged_reg    <= 1'b0;
+      resp_committed_reg <= 1'b0;
+    end else begin
+      if (log_push_hs) begin
+        log_entry_read_reg[log_push_idx_i] <= (log_kind_o == `KSL_KIND_READ);
+      end
+
+      queue_count     = queue_count_reg;
+      queue_logged    = queue_logged_reg;
+      queue_committed = queue_committed_reg;
+      open_count      = open_count_reg;
+      open_logged     = open_logged_reg;
+      open_committed  = open_committed_reg;
+      for (k = 0; k < QUEUE_N; k = k + 1) begin
+        queue_seq[k] = queue_seq_reg[k];
+        queue_idx[k] = queue_idx_reg[k];
+        if (ksl_seq_older(queue_seq[k], commit_mem_count_i)) begin
+          queue_committed[k] = 1'b1;
+        end
+      end
+      for (k = 0; k < OPEN_N; k = k + 1) begin
+        open_id[k]  = open_id_reg[k];
+        open_seq[k] = open_seq_reg[k];
+        open_idx[k] = open_idx_reg[k];
+        if (ksl_seq_older(open_seq[k], commit_mem_count_i)) begin
+          open_committed[k] = 1'b1;
+        end
+      end
+
+      // response: the oldest open read with its ID
+      found = -1;
+      for (k = OPEN_N - 1; k >= 0; k = k - 1) begin
+        if (k < open_count && open_id[k] == m_data_rid) begin
+          found = k;
+        end
+      end
+      resp_logged_reg <= 1'b0;
+      if (m_r_hs && found >= 0) begin
+        resp_logged_reg    <= open_logged[found];
+        resp_committed_reg <= open_committed[found];
+        resp_seq_reg       <= open_seq[found];
+        resp_idx_reg       <= open_idx[found];
+        for (k = 0; k < OPEN_N - 1; k = k + 1) begin
+          if (k >= found) begin
+            open_logged[k]    = open_logged[k+1];
+            open_committed[k] = open_committed[k+1];
+            open_id[k]        = open_id[k+1];
+            open_seq[k]       = open_seq[k+1];
+            open_idx[k]       = open_idx[k+1];
+          end
+        end
+        open_count = open_count - 4'd1;
+      end
+
+      // request issued: queue head to the open reads
+      if (queue_pop && queue_count != 3'd0) begin
+        open_logged[open_count[2:0]]    = queue_logged[0];
+        open_committed[open_count[2:0]] = queue_committed[0];
+        open_id[open_count[2:0]]        = m_data_arid;
+        open_seq[open_count[2:0]]       = queue_seq[0];
+        open_idx[open_count[2:0]]       = queue_idx[0];
+        open_count                      = open_count + 4'd1;
+        for (k = 0; k < QUEUE_N - 1; k = k + 1) begin
+          queue_logged[k]    = queue_logged[k+1];
+          queue_committed[k] = queue_committed[k+1];
+          queue_seq[k]       = queue_seq[k+1];
+          queue_idx[k]       = queue_idx[k+1];
+        end
+        queue_count = queue_count - 3'd1;
+      end
+
+      // a logged read is pushed in the cycle of its log record
+      if (queue_push) begin
+        queue_logged[queue_count[1:0]]    = rel_ar && log_push_hs;
+        queue_committed[queue_count[1:0]] = 1'b0;
+        queue_seq[queue_count[1:0]]       = log_seq_o;
+        queue_idx[queue_count[1:0]]       = log_push_idx_i;
+        queue_count                       = queue_count + 3'd1;
+      end
+
+      queue_count_reg     <= queue_count;
+      queue_logged_reg    <= queue_logged;
+      queue_committed_reg <= queue_committed;
+      open_count_reg      <= open_count;
+      open_logged_reg     <= open_logged;
+      open_committed_reg  <= open_committed;
+      for (k = 0; k < QUEUE_N; k = k + 1) begin
+        queue_seq_reg[k] <= queue_seq[k];
+        queue_idx_reg[k] <= queue_idx[k];
+      end
+      for (k = 0; k < OPEN_N; k = k + 1) begin
+        open_id_reg[k]  <= open_id[k];
+        open_seq_reg[k] <= open_seq[k];
+        open_idx_reg[k] <= open_idx[k];
+      end
+    end
+  end
+
+  a_read_queue_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_push |-> !(rel_ar && direct_issue) && queue_count_reg < 3'(QUEUE_N));
+  a_read_queue_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count_reg != 3'd0);
+  a_read_open_room :
+  assert property (@(posedge clk) disable iff (!rst_n) open_count_reg <= 4'(OPEN_N));
+
+  // A log write belongs to a logged read that had not committed when its
+  // system response was taken, and names the entry that still holds it.
+  a_log_resp_uncommitted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_resp_valid_o |-> resp_logged_reg && !resp_committed_reg);
+  a_log_resp_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_resp_valid_o |-> log_resp_idx_o == resp_idx_reg && log_entry_read_reg[log_resp_idx_o] &&
+      log_entry_seq_reg[log_resp_idx_o] == resp_seq_reg);
+  a_log_resp_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resp_logged_reg && !resp_committed_reg |-> log_resp_valid_o);
+  c_log_resp_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) resp_logged_reg && resp_committed_reg);
 
   // ---------------------------------------------------------------------------
   // Cover points

@@ -16,7 +16,7 @@ static const uint32_t kCodeBase   = 0x80008000u;   // fetch area inside window 0
 static const uint32_t kDeviceBase = 0x40000000u;   // outside every window
 static const uint32_t kErrorPage  = 0x0000F000u;   // offset of the error page in each region
 static const unsigned kOkay = 0, kSlvErr = 2;
-static const unsigned kLogDepth   = 10;           // depth of the I/O log derivation
+static const unsigned kLogDepth   = 7;            // I/O log entries (KSL_LOG_DEPTH)
 
 static bool seq_older(unsigned a, unsigned b) {
     unsigned distance = (b - a) & 0xFF;
@@ -54,6 +54,8 @@ struct DataRequest {
     bool     error   = false;
     // presented in the same cycle as the store after it, outside the contract
     bool     with_next = false;
+    // a load that retires only with its data, also when early commits are enabled
+    bool     retire_with_data = false;
 };
 
 struct Memory {
@@ -127,6 +129,8 @@ struct ReadJob {
     unsigned id = 0, resp = kOkay;
     uint64_t due = 0;
     unsigned sent = 0;
+    bool     device = false;           // a device read of the program, with its sequence number
+    unsigned seq = 0;
 };
 
 struct WriteJob {
@@ -192,6 +196,9 @@ public:
     // statistics and observations
     uint64_t loads_checked = 0, fetch_beats_checked = 0, protocol_pulses = 0, buserr_pulses = 0;
     uint64_t system_writes = 0, system_device_reads = 0, replay_takes = 0, rollbacks = 0;
+    // log records taken, logged read responses after their commit, and those
+    // whose log index a newer access held
+    uint64_t log_pushes = 0, late_log_drops = 0, late_index_reused = 0;
     std::vector<uint32_t> protocol_info, buserr_info;
 
     // per program request: cycles of interest
@@ -292,6 +299,8 @@ public:
         w_queue_.clear();
         write_jobs_.clear();
         log_.clear();
+        log_resp_expected_ = log_resp_pending_ = false;
+        left_reads_.clear();
         replay_pos_ = replay_end_ = 0;
         pending_err_checks_.clear();
         expected_buserr_.clear();
@@ -457,6 +466,15 @@ private:
     size_t   replay_pos_ = 0, replay_end_ = 0;
     unsigned log_next_index_ = 0;
     bool     log_ready_ = true;
+
+    // Log write expected from a device read's system response, in the cycle
+    // after the response. The entry is found by sequence number in the model.
+    bool     log_resp_pending_ = false, log_resp_expected_ = false;
+    unsigned log_resp_seq_ = 0, log_resp_rresp_ = 0;
+    uint32_t log_resp_rdata_ = 0;
+    unsigned log_expect_seq_ = 0, log_expect_index_ = 0, log_expect_rresp_ = 0;
+    uint32_t log_expect_rdata_ = 0;
+    std::map<unsigned, unsigned> left_reads_;      // logged reads that left before their response, by seq
 };
 
 // -----------------------------------------------------------------------------
@@ -728,11 +746,12 @@ void GateBench::drive_sequencer_and_shadow() {
     wq_high_ = rng_.pct(options.wq_high_pct);
     d.wq_high_i = wq_high_;
 
-    // store records in program order: a store is checked once every older request has retired
+    // store records in program order: a store is checked once every older request has retired,
+    // and a committed load has retired also without its data
     store_checked_ = false;
     if (!stop_commit_ && !in_reset_ && checked_ptr_ < next_present_) {
         while (checked_ptr_ < next_present_ && !program_[checked_ptr_].write) {
-            if (!answered_[checked_ptr_]) break;
+            if (!answered_[checked_ptr_] && checked_ptr_ >= commit_ptr_) break;
             checked_ptr_++;
         }
         if (checked_ptr_ < next_present_ && program_[checked_ptr_].write) {
@@ -758,7 +777,8 @@ void GateBench::drive_sequencer_and_shadow() {
         bool eligible = !replay_hold && accept_cycle[commit_ptr_] >= 0 && seq_older(commit_count_, next_seq_) &&
                         (r.write ? checked_cycle[commit_ptr_] >= 0 && t >= checked_cycle[commit_ptr_] + 2
                                  : (answered_[commit_ptr_] && t >= answer_cycle[commit_ptr_] + 5) ||
-                                       (options.early_load_commit && t >= accept_cycle[commit_ptr_] + 5));
+                                       (options.early_load_commit && !r.retire_with_data &&
+                                        t >= accept_cycle[commit_ptr_] + 5));
         if (eligible && rng_.pct(options.commit_pct)) {
             commit_ptr_++;
             commit_count_ = (commit_count_ + 1) & 0xFF;
@@ -1057,7 +1077,6 @@ void GateBench::update_models() {
         job.beats.push_back(system_memory.word(address));
         job.resp = is_error_address(address) ? kSlvErr : kOkay;
         job.due = t + rng_.range(ds.latency_min, ds.latency_max);
-        sys_reads_.push_back(job);
         if (!is_normal(address)) {
             // device reads reach the system once each, in program order
             while (next_system_device_read_ < program_.size() &&
@@ -1070,6 +1089,8 @@ void GateBench::update_models() {
                 const DataRequest& r = program_[next_system_device_read_];
                 check_.eq("device read address in program order", address, r.addr);
                 system_cycle[next_system_device_read_] = static_cast<int64_t>(t);
+                job.device = true;
+                job.seq = (seq_base_ + next_system_device_read_) & 0xFF;
                 check_.expect(accept_cycle[next_system_device_read_] >= 0 &&
                                   t >= (uint64_t)accept_cycle[next_system_device_read_] + 3,
                               "device read sent only after its compare");
@@ -1082,9 +1103,18 @@ void GateBench::update_models() {
                 system_device_reads++;
             }
         }
+        sys_reads_.push_back(job);
     }
+    bool log_resp_seen = log_resp_pending_;
+    log_resp_pending_ = false;
     if (sys_r_job_ >= 0 && d.m_data_rready) {
         ReadJob& job = sys_reads_[sys_r_job_];
+        if (job.device) {
+            log_resp_pending_ = true;
+            log_resp_seq_ = job.seq;
+            log_resp_rdata_ = job.beats[job.sent];
+            log_resp_rresp_ = job.resp;
+        }
         job.sent++;
         if (job.sent == job.beats.size()) sys_reads_.erase(sys_reads_.begin() + sys_r_job_);
     }
@@ -1185,13 +1215,32 @@ void GateBench::update_models() {
         e.data = d.log_data_o;
         log_.push_back(e);
         log_next_index_ = (log_next_index_ + 1) % kLogDepth;
+        log_pushes++;
     }
-    if (d.log_resp_valid_o) {
+    // A device read's response is written to its own entry, and to none once
+    // the entry has left the log, because a newer access may hold the index.
+    bool log_resp_due = log_resp_seen && log_resp_expected_;
+    if (log_resp_seen) {
+        check_.eq("log response written", d.log_resp_valid_o, log_resp_expected_);
+    } else {
+        check_.expect(!d.log_resp_valid_o, "log response without a device read response");
+    }
+    if (d.log_resp_valid_o && log_resp_due) {
+        check_.eq("log response index", d.log_resp_idx_o, log_expect_index_);
+        check_.eq("log response data", d.log_resp_data_o, log_expect_rdata_);
+        check_.eq("log response code", d.log_resp_resp_o, log_expect_rresp_);
+    }
+    if (d.log_resp_valid_o && !log_resp_due) {
+        for (const auto& e : log_)
+            if (e.index == d.log_resp_idx_o)
+                check_.fail("log response to index %u overwrites the entry of sequence number %u", e.index, e.seq);
+    }
+    if (log_resp_due) {
         for (auto& e : log_)
-            if (e.index == d.log_resp_idx_o && !e.write) {
+            if (e.seq == log_expect_seq_ && !e.write) {
                 e.done = true;
-                e.rdata = d.log_resp_data_o;
-                e.rresp = d.log_resp_resp_o;
+                e.rdata = log_expect_rdata_;
+                e.rresp = log_expect_rresp_;
             }
     }
     if (d.rq_take_o) {
@@ -1208,9 +1257,29 @@ void GateBench::update_models() {
             check_.fail("normal read at or past a logged sequence number in a faithful replay");
     }
     while (!log_.empty() && seq_older(log_.front().seq, commit_count_)) {
+        if (!log_.front().write && !log_.front().done) left_reads_[log_.front().seq] = log_.front().index;
         log_.pop_front();
         if (replay_pos_ > 0) replay_pos_--;
         if (replay_end_ > 0) replay_end_--;
+    }
+    if (log_resp_pending_) {
+        // the entry of the read, if it is still in the log after this cycle's commits
+        log_resp_expected_ = false;
+        log_expect_seq_ = log_resp_seq_;
+        log_expect_rdata_ = log_resp_rdata_;
+        log_expect_rresp_ = log_resp_rresp_;
+        for (const auto& e : log_)
+            if (e.seq == log_resp_seq_ && !e.write) {
+                log_resp_expected_ = true;
+                log_expect_index_ = e.index;
+            }
+        auto left = left_reads_.find(log_resp_seq_);
+        if (!log_resp_expected_ && left != left_reads_.end()) {
+            late_log_drops++;
+            for (const auto& e : log_)
+                if (e.index == left->second) late_index_reused++;
+        }
+        if (left != left_reads_.end()) left_reads_.erase(left);
     }
     if (resume_) {
         if (trace_) {
@@ -1689,6 +1758,53 @@ KSL_TEST(gate_committed_held_read, 200000) {
         bench.rollback();
         bench.run_to_completion(5000);
         bench.final_checks();
+    }
+}
+
+// A device load that retires before its data commits while its read is out.
+// Newer logged accesses take the read's log index before the response
+// arrives, and the response must then reach no log entry. The shadow side
+// commits each access only after its log record, so that every one is logged.
+// The access on the read's index is a write held uncommitted in even rounds,
+// and a device read that retires with its data in odd rounds.
+KSL_TEST(gate_committed_read_log, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 200;
+    bench.options.data_sys.write_latency = 2;
+    bench.options.early_load_commit = true;
+    bench.options.checked_pct = 100;
+    bench.reset();
+    for (unsigned round = 0; round < 6; round++) {
+        bool read_on_index = round & 1;
+        std::vector<DataRequest> program;
+        program.push_back(make_access(rng, false, kDeviceBase + 0x20 + 4 * rng.below(4), 2));
+        for (unsigned n = 1; n <= 10; n++) {
+            if (read_on_index && n == kLogDepth) {
+                program.push_back(make_access(rng, false, kDeviceBase + 0x40 + 4 * rng.below(4), 2));
+                program.back().retire_with_data = true;
+            } else {
+                program.push_back(make_access(rng, true, kNormalBase + 4 * n, 2));
+            }
+        }
+        bench.load_program(program);
+        uint64_t drops = bench.late_log_drops, reused = bench.late_index_reused;
+        uint64_t pushes = bench.log_pushes, start = bench.now();
+        while ((bench.commit_point() < kLogDepth || bench.log_pushes - pushes <= kLogDepth) &&
+               bench.now() - start < 600) {
+            bool logged = bench.log_pushes - pushes > bench.commit_point();
+            bench.options.commit_pct = logged && bench.commit_point() < kLogDepth ? 100 : 0;
+            bench.cycle();
+        }
+        check.eq("accesses logged before the read's response", bench.log_pushes - pushes, uint64_t(kLogDepth + 1));
+        bench.options.commit_pct = 0;
+        while (bench.answer_cycle[0] < 0 && bench.now() - start < 600) bench.cycle();
+        check.expect(bench.answer_cycle[0] >= 0, "device read answered while the access on its log index is logged");
+        bench.options.commit_pct = 100;
+        bench.run_to_completion(5000);
+        bench.final_checks();
+        check.eq("logged read responses after their commit", bench.late_log_drops - drops, uint64_t(1));
+        check.eq("of those, with the index held by a newer access", bench.late_index_reused - reused, uint64_t(1));
     }
 }
 
