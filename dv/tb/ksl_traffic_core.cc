@@ -3,6 +3,7 @@
 // ============================================================================
 #include "ksl_traffic_core.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <map>
 
@@ -277,8 +278,9 @@ void TrafficCore::next_outputs(const CoreInputs& in, uint64_t cycle) {
 // Port timing of the triple build with every queue empty
 // ----------------------------------------------------------------------------
 IdealPorts::IdealPorts(int read_round_trip, int write_round_trip, int fetch_round_trip,
-                       const std::vector<uint32_t>* values, const std::vector<MemoryOp>* ops)
-    : read_(read_round_trip), write_(write_round_trip), fetch_(fetch_round_trip), values_(values), ops_(ops) {
+                       const std::vector<uint32_t>* values, const std::vector<MemoryOp>* ops, uint64_t first_beat)
+    : read_(read_round_trip), write_(write_round_trip), fetch_(fetch_round_trip), first_beat_(first_beat), values_(values),
+      ops_(ops) {
   for (size_t index = 0; index < ops->size(); index++)
     if (!(*ops)[index].store) load_index_.push_back(static_cast<int>(index));
 }
@@ -301,7 +303,7 @@ CoreInputs IdealPorts::inputs(const CoreOutputs& out, uint64_t cycle) {
     aw_taken_ = w_taken_ = false;
   }
   if (out.iarvalid) {
-    uint64_t first = cycle + static_cast<uint64_t>(fetch_);
+    uint64_t first = std::max(cycle + static_cast<uint64_t>(fetch_), first_beat_);
     if (!beats_.empty() && beats_.back().cycle + 1 > first) first = beats_.back().cycle + 1;
     for (int beat = 0; beat <= out.iarlen; beat++)
       beats_.push_back({first + static_cast<uint64_t>(beat), out.iarid, 0, beat == out.iarlen});

@@ -111,11 +111,12 @@ class TrafficCore {
 // Readies always high, a read answered READ_ROUND_TRIP cycles after its
 // handshake, a write answered WRITE_ROUND_TRIP cycles after its second half
 // and fetch beats one per cycle from FETCH_ROUND_TRIP on, as the
-// specification's latency tables give them.
+// specification's latency tables give them. No fetch beat is shown before
+// cycle first_beat, to stand for instruction data withheld after reset.
 class IdealPorts {
  public:
   IdealPorts(int read_round_trip, int write_round_trip, int fetch_round_trip, const std::vector<uint32_t>* values,
-             const std::vector<MemoryOp>* ops);
+             const std::vector<MemoryOp>* ops, uint64_t first_beat = 0);
   CoreInputs inputs(const CoreOutputs& out, uint64_t cycle);
 
  private:
@@ -126,6 +127,7 @@ class IdealPorts {
     bool last;
   };
   int read_, write_, fetch_;
+  uint64_t first_beat_;
   const std::vector<uint32_t>* values_;
   const std::vector<MemoryOp>* ops_;
   std::deque<Due> reads_, writes_, beats_;

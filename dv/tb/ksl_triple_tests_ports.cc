@@ -24,6 +24,13 @@ constexpr int POSTED_WRITE = 3;     // write response posted in T+1, T = t+2
 constexpr int MEMORY_LATENCY = 1;   // the system model's read latency in these tests
 constexpr int READ_ROUND_TRIP = VOTED_RELEASE + MEMORY_LATENCY + BEAT_TO_CORE;
 
+// After reset the shadow state writes its 64 SRAM words, one per cycle, and instruction data toward the cores is
+// withheld until the fill has finished. Counted from the first cycle with rst_n high, the fill ends in cycle 63
+// at the earliest, and core 0 leaves reset in cycle 1, so its first fetch beat falls 63 cycles after that.
+constexpr int RESET_FILL_WORDS = 64;
+constexpr int CORE0_OUT_OF_RESET = 1;
+constexpr uint64_t FIRST_FETCH_BEAT = RESET_FILL_WORDS - CORE0_OUT_OF_RESET;
+
 // Hold buffer: a write enters the gate in T+1, three cycles after core 0's handshake, and leaves on the system
 // port five cycles after that at the earliest, and once its record is checked and every older access has
 // committed (both two cycles after the record reaches the shadow state, three cycles after core 0 shows it). It
@@ -80,6 +87,7 @@ struct TrafficBench {
   // core 0's data port
   uint64_t request_cycles = 0;   // cycles with a data request presented
   uint64_t refused_cycles = 0;   // of those, cycles in which no half was taken
+  uint64_t first_fetch_beat = 0;
   std::vector<std::string> reset_takes;
 
   bool finished() const {
@@ -114,6 +122,7 @@ std::shared_ptr<TrafficBench> attach_traffic(KslTripleHarness& harness, std::vec
           bench->reset_takes.size() < 8)
         bench->reset_takes.push_back("core " + std::to_string(index) + " had a request taken in its reset in cycle " +
                                      std::to_string(h.cycle()));
+      if (index == 0 && inputs.rst_n && inputs.irvalid && !bench->first_fetch_beat) bench->first_fetch_beat = h.cycle();
       if (index == 0 && inputs.rst_n && (out.arvalid || out.awvalid || out.wvalid)) {
         bench->request_cycles++;
         bool taken = (out.arvalid && inputs.arready) || (out.awvalid && inputs.awready) || (out.wvalid && inputs.wready);
@@ -263,7 +272,8 @@ void rate_run(const std::string& dir, TestResult& result, const std::string& lab
   check_traffic(harness, *bench, part);
 
   TrafficCore ideal(&bench->ops, &bench->values, START_DELAY);
-  IdealPorts ports(READ_ROUND_TRIP, POSTED_WRITE, VOTED_RELEASE + MEMORY_LATENCY + BEAT_TO_CORE, &bench->values, &bench->ops);
+  IdealPorts ports(READ_ROUND_TRIP, POSTED_WRITE, VOTED_RELEASE + MEMORY_LATENCY + BEAT_TO_CORE, &bench->values, &bench->ops,
+                   FIRST_FETCH_BEAT);
   for (uint64_t cycle = 0; !ideal.finished() && cycle < config.watchdog; cycle++) ideal.clock(ports.inputs(ideal.outputs(), cycle), cycle);
   for (const auto& text : ideal.errors()) part.failures.push_back("ideal run: " + text);
 
@@ -292,6 +302,11 @@ void rate_run(const std::string& dir, TestResult& result, const std::string& lab
   part.expect(ideal_span != 0 && span != 0 && span <= ideal_span,
               "core 0's data port took " + std::to_string(span) + " cycles for the stream, the specification's latencies "
               "and hold buffer with no input-queue limit give " + std::to_string(ideal_span));
+  uint64_t out_of_reset = bench->cores[0]->first_cycle_out_of_reset();
+  std::printf("NOTE %s: core 0's first fetch beat %llu cycles after it left reset, %llu at the earliest after the "
+              "reset fill\n",
+              name.c_str(), static_cast<unsigned long long>(bench->first_fetch_beat - out_of_reset),
+              static_cast<unsigned long long>(FIRST_FETCH_BEAT));
   for (const auto& failure : part.failures) result.failures.push_back(name + ": " + failure);
 }
 
@@ -309,11 +324,10 @@ void triple_rate_mixed(const std::string& dir, TestResult& result) {
 // Requests at a core reset of a restore
 // ----------------------------------------------------------------------------
 // SW_CMD starts a restore while a stream runs. Every copy presents AR, AW and W at a junk address in every
-// cycle of its restore reset. Nothing of it may be taken or reach the system. After resume, core 0 presents its
-// next access and a fetch in its first cycle. The data readies stay low in every cycle after a frame whose
-// voted halt acknowledge is high. Core k drops the acknowledge k cycles after core 0, from the cycle after
-// its resume, so frame r+2 is the last with a voted acknowledge for a resume in r, and both requests are taken
-// in r+4 with the input queues empty.
+// cycle of its restore reset. Nothing of it may be taken or reach the system, and every ready toward core 0
+// stays low from its reset until the cycle before resume. The readies are high in the cycle r in which core 0
+// sees resume, with the input queues empty after the drain, so the access and the fetch that core 0 presents
+// in r+1 are taken in r+1.
 void triple_core_reset_requests(const std::string& dir, TestResult& result) {
   const struct {
     const char* label;
@@ -336,6 +350,7 @@ void triple_core_reset_requests(const std::string& dir, TestResult& result) {
       int resumed_at_op = -1;
       uint64_t fetch_presented = 0, fetch_taken = 0;
       uint64_t junk_cycles = 0;
+      bool in_reset = false;
       std::vector<std::string> early;
     };
     auto watch = std::make_shared<Watch>();
@@ -350,16 +365,21 @@ void triple_core_reset_requests(const std::string& dir, TestResult& result) {
     };
     bench->also_watch = [bench, watch](KslTripleHarness& h, const CoreInputs* in) {
       const CoreOutputs& out = bench->driven[0];
+      bool any_ready = in[0].arready || in[0].awready || in[0].wready || in[0].iarready;
+      bool all_ready = in[0].arready && in[0].awready && in[0].wready && in[0].iarready;
       if (!in[0].rst_n && out.arvalid && out.awvalid) watch->junk_cycles++;
+      if (!in[0].rst_n && h.dut()->rst_n && !h.restores().empty() && !watch->resume) watch->in_reset = true;
       if (in[0].resume && !watch->resume) {
         watch->resume = h.cycle();
         watch->resumed_at_op = bench->cores[0]->retired();
+        if (!all_ready) watch->early.push_back("a ready toward core 0 is low in cycle " + std::to_string(h.cycle()) +
+                                               ", in which it sees resume");
       }
+      if (watch->in_reset && !watch->resume && any_ready && watch->early.size() < 4)
+        watch->early.push_back("a ready toward core 0 is high in cycle " + std::to_string(h.cycle()) +
+                               ", after its restore reset and before resume");
       if (!watch->resume || h.cycle() <= watch->resume) return;
       uint64_t after = h.cycle() - watch->resume;
-      if (after < 4 && (in[0].arready || in[0].awready || in[0].wready || in[0].iarready) && watch->early.size() < 4)
-        watch->early.push_back("a ready toward core 0 is high in cycle r+" + std::to_string(after) +
-                               ", after a frame whose voted halt acknowledge is high");
       if (after == 1 && out.iarvalid) watch->fetch_presented = h.cycle();
       if (watch->fetch_presented && !watch->fetch_taken && out.iarvalid && in[0].iarready) watch->fetch_taken = h.cycle();
     };
@@ -376,6 +396,7 @@ void triple_core_reset_requests(const std::string& dir, TestResult& result) {
     part.expect(harness.restores().size() == 1 && harness.restores()[0].resume != 0 &&
                     harness.restores()[0].core_resets == 1,
                 "the software restore did not run once with one core reset");
+    part.expect(watch->in_reset, "core 0 was not seen in the restore's reset");
     part.expect(watch->junk_cycles >= 4, "core 0 presented requests in only " + std::to_string(watch->junk_cycles) +
                                              " cycles of its reset");
     for (const auto& access : harness.system().data_log)
@@ -388,7 +409,7 @@ void triple_core_reset_requests(const std::string& dir, TestResult& result) {
                                                            std::to_string(bench->cores[index]->resumes()) + " times");
     if (watch->resume && watch->resumed_at_op >= 0 && watch->resumed_at_op < static_cast<int>(bench->ops.size())) {
       const auto& first = bench->cores[0]->timing()[watch->resumed_at_op];
-      uint64_t expected = watch->resume + 4;
+      uint64_t expected = watch->resume + 1;
       std::printf("NOTE %s: resume in %llu; access %d presented in %llu, taken in %llu; fetch presented in %llu, "
                   "taken in %llu; expected both taken in %llu\n",
                   name.c_str(), static_cast<unsigned long long>(watch->resume), watch->resumed_at_op,
