@@ -130,7 +130,8 @@ if isinstance(final_sdc, str) and isinstance(netlist, str) and isinstance(source
     bits["input"].discard("clk")
     delays = {}
     for kind, corner, ports in re.findall(
-            r"^set_(input|output)_delay \S+ -clock \[get_clocks \{clk\}\] -(min|max) -add_delay \[get_ports \{([^}]*)\}\]$",
+            r"^set_(input|output)_delay \S+ -clock \[get_clocks \{neighbour_clk\}\] -(min|max) -add_delay "
+            r"\[get_ports \{([^}]*)\}\]$",
             final_sdc, re.M):
         for port in ports.split():
             delays.setdefault((kind, corner), set()).add(port)
@@ -139,6 +140,33 @@ if isinstance(final_sdc, str) and isinstance(netlist, str) and isinstance(source
         verdict(f"{kind} delays", bool(bits[kind]) and not lacking["min"] and not lacking["max"],
                 f"{len(bits[kind])} port bits, {len(lacking['min'])} without -min, "
                 f"{len(lacking['max'])} without -max")
+
+    # The neighbour clock is virtual and keeps its source latency window after
+    # the clock tree, and the worst port paths of each corner start or end on
+    # the edge of that window which the check calls for.
+    window = dict(re.findall(
+        r"^set_clock_latency -source -(min|max) (\S+) \[get_clocks \{neighbour_clk\}\]$", final_sdc, re.M))
+    virtual = re.search(r"^create_clock -name neighbour_clk -period (\S+)\s*$", final_sdc, re.M)
+    if virtual and set(window) == {"min", "max"} and abs(float(virtual[1]) - CLOCK_PERIOD) < 1e-6:
+        early, late = float(window["min"]), float(window["max"])
+        expected = {("input", "min"): early, ("input", "max"): late,
+                    ("output", "min"): late, ("output", "max"): early}
+        port_paths = re.findall(
+            r"^port path (\S+) (input|output) (min|max)\n(.*?)^end port path$",
+            signoff if isinstance(signoff, str) else "", re.M | re.S)
+        seen = {}
+        for corner, kind, delay, text in port_paths:
+            latency = re.search(
+                r"clock neighbour_clk \((?:rise|fall) edge\)\n\s*(-?[\d.]+)\s+\S+\s+clock network delay", text)
+            seen[(corner, kind, delay)] = float(latency[1]) if latency else None
+        wrong = [f"{corner} {kind} {delay}" for corner in CORNERS for (kind, delay), value in expected.items()
+                 if seen.get((corner, kind, delay)) is None
+                 or abs(seen[(corner, kind, delay)] - value) > 0.0015]
+        verdict("neighbour clock latency", not wrong,
+                f"window {early:.3f} to {late:.3f} ns, "
+                + (f"not shown on: {', '.join(wrong)}" if wrong else "applied on every port path checked"))
+    else:
+        missing("neighbour clock latency", "virtual clock or its -min/-max source latency not in 6_final.sdc")
 
     # Every exception in the source has a comment line directly above it, and
     # none other reaches the final constraints.
@@ -152,6 +180,21 @@ else:
     missing("constraints", "6_final.sdc, 6_final.v or ksl.sdc unreadable")
 
 # -----------------------------------------------------------------------------
+# Antenna
+# -----------------------------------------------------------------------------
+# Antenna repair may be left out of the flow, so the count is reported but
+# does not decide the verdict. A missing or unparsed report still fails.
+antenna = read(reports / "drt_antennas.log")
+antenna_log = route_log if isinstance(route_log, str) else ""
+net_count = re.findall(r"ANT-0002\] Found (\d+) net violations", antenna_log)
+pin_count = re.findall(r"ANT-0001\] Found (\d+) pin violations", antenna_log)
+if isinstance(antenna, str) and net_count and pin_count:
+    figure = f"{net_count[-1]} nets, {pin_count[-1]} pins in violation after routing"
+    print(f"{'INFO' if int(net_count[-1]) == 0 else 'WARN'}  {'antenna':<28} {figure}")
+else:
+    missing("antenna", "drt_antennas.log or the antenna count in 5_2_route.log")
+
+# -----------------------------------------------------------------------------
 # Run time
 # -----------------------------------------------------------------------------
 seconds = 0.0
@@ -159,7 +202,9 @@ stage_logs = sorted(log for log in logs.glob("[1-6]_*.log") if not log.name.ends
 for log in stage_logs:
     match = re.search(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec", log.read_text(errors="replace"))
     if match:
-        seconds += int(match[1] or 0) * 3600 + int(match[2]) * 60 + float(match[3])
+        stage_seconds = int(match[1] or 0) * 3600 + int(match[2]) * 60 + float(match[3])
+        seconds += stage_seconds
+        print(f"INFO  {'stage ' + log.stem:<28} {stage_seconds / 60:.1f} minutes")
 print(f"INFO  {'wall time':<28} {seconds / 60:.1f} minutes over {len(stage_logs)} stage logs")
 
 if failures:

@@ -69,3 +69,28 @@ foreach corner $::env(CORNERS) {
       -fields {slew cap fanout} -digits 3 >> $report_file
   }
 }
+
+# -----------------------------------------------------------------------------
+# Worst port paths per corner
+# -----------------------------------------------------------------------------
+# Each path shows the neighbour clock's edge with its source latency, so the
+# check can confirm that the latency window survives the clock tree.
+foreach corner $::env(CORNERS) {
+  foreach kind {input output} {
+    foreach delay {min max} {
+      if {$kind eq "input"} {
+        set ends [list -from [all_inputs -no_clocks]]
+      } else {
+        set ends [list -to [all_outputs]]
+      }
+      set out [open $report_file a]
+      puts $out "port path $corner $kind $delay"
+      close $out
+      report_checks {*}$ends -scenes $corner -path_delay $delay -format full_clock \
+        -digits 3 >> $report_file
+      set out [open $report_file a]
+      puts $out "end port path"
+      close $out
+    }
+  }
+}
