@@ -10,7 +10,7 @@ SVA3_F     := rtl/ksl_sva_triple.f
 SIM_F      := rtl/ksl_sim.f
 WAIVERS    := rtl/lint/ksl_waivers.vlt
 
-.PHONY: all lint elab test test-unit test-top coverage mutants model formal synth pnr pnr-check gls clean
+.PHONY: all lint elab test test-unit test-top coverage mutants model formal synth pnr pnr-check pnr-clean gls clean
 
 all: lint elab test
 
@@ -111,22 +111,32 @@ synth:
 # -----------------------------------------------------------------------------
 # Layout with the OpenROAD flow, outside CI
 # -----------------------------------------------------------------------------
-# The flow writes into a folder beside the clone, set by PNR_HOME.
-TOP       ?= ksl_dual_top
-PNR_HOME  ?= ../$(notdir $(CURDIR))-runs
-PNR_ABS   := $(abspath $(PNR_HOME))
-NUM_CORES ?= 4
-PNR_FLOW  := $(MAKE) -C $(PNR_ABS) -f $(FLOW_HOME)/Makefile \
-             DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_ABS) \
-             TOP=$(TOP) NUM_CORES=$(NUM_CORES)
+# The flow writes into a folder beside the clone, set by PNR_HOME, and keeps
+# the two builds apart by name. Each build can also have a folder of its own,
+# which pnr-check then takes from DUAL_PNR_HOME and TRIPLE_PNR_HOME. A run
+# that stopped is taken up again by the same command.
+TOP             ?= ksl_dual_top
+PNR_HOME        ?= ../$(notdir $(CURDIR))-runs
+PNR_ABS         := $(abspath $(PNR_HOME))
+DUAL_PNR_HOME   ?= $(PNR_HOME)
+TRIPLE_PNR_HOME ?= $(PNR_HOME)
+NUM_CORES       ?= 4
+PNR_FLOW        := $(MAKE) -C $(PNR_ABS) -f $(FLOW_HOME)/Makefile \
+                   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_ABS) \
+                   TOP=$(TOP) NUM_CORES=$(NUM_CORES)
 
 pnr:
 	mkdir -p $(PNR_ABS)
 	$(PNR_FLOW)
-	$(MAKE) pnr-check
+	scripts/check_pnr.py $(PNR_ABS) $(TOP)
 
 pnr-check:
-	scripts/check_pnr.py $(PNR_ABS) $(TOP)
+	scripts/check_pnr.py $(abspath $(DUAL_PNR_HOME)) ksl_dual_top; dual=$$?; \
+	scripts/check_pnr.py $(abspath $(TRIPLE_PNR_HOME)) ksl_triple_top; triple=$$?; \
+	test $$dual -eq 0 -a $$triple -eq 0
+
+pnr-clean:
+	$(PNR_FLOW) clean_all
 
 # -----------------------------------------------------------------------------
 # Gate-level checks of the routed netlist from PNR_HOME
