@@ -10,7 +10,7 @@ SVA3_F     := rtl/ksl_sva_triple.f
 SIM_F      := rtl/ksl_sim.f
 WAIVERS    := rtl/lint/ksl_waivers.vlt
 
-.PHONY: all lint elab test test-unit test-top coverage mutants model formal synth pnr pnr-check pnr-clean gls clean
+.PHONY: all lint elab test test-unit test-top coverage mutants model formal synth pnr pnr-check pnr-latency pnr-clean gls clean
 
 all: lint elab test
 
@@ -134,6 +134,11 @@ pnr-check:
 	scripts/check_pnr.py $(abspath $(DUAL_PNR_HOME)) ksl_dual_top; dual=$$?; \
 	scripts/check_pnr.py $(abspath $(TRIPLE_PNR_HOME)) ksl_triple_top; triple=$$?; \
 	test $$dual -eq 0 -a $$triple -eq 0
+
+# Mean clock latency at the registers per corner after the clock tree, for
+# the insertion delays in ksl.sdc.
+pnr-latency:
+	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/clock_latency.tcl) RUN_LOG_NAME_STEM=4_clock_latency
 
 pnr-clean:
 	$(PNR_FLOW) clean_all

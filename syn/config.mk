@@ -65,7 +65,7 @@ export POST_FLOORPLAN_TCL = $(KSL_ROOT)/syn/floorplan_post.tcl
 # The tree takes the clock gates and the SRAM as macro sinks and by default
 # clusters them in fours across the whole core, and the latency balancing then
 # delays every other branch to match. Tight clusters of gates shorten the
-# insertion delay, which every input's hold padding equals.
+# insertion delay.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
                   -macro_clustering_size 10 -macro_clustering_max_diameter 150
 
@@ -75,13 +75,10 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
 export HOLD_SLACK_MARGIN ?= 0.2
 export TNS_END_PERCENT    = 100
 
-# Timing is repaired once, in the hook after the clock tree, which pads the
-# inputs for hold. The incremental route after a second repair at global
-# routing stopped on congestion in the triple build although the first route
-# had no overflow, so that repair is skipped and the hold margin is meant to
-# cover the step from placement to routed parasitics.
-export SKIP_CTS_REPAIR_TIMING  = 1
-export POST_CTS_TCL            = $(KSL_ROOT)/syn/cts_post.tcl
+# Timing is repaired once, after the clock tree. The incremental route after
+# a second repair at global routing stopped on congestion in the triple build
+# although the first route had no overflow, so that repair is skipped and the
+# hold margin is meant to cover the step from placement to routed parasitics.
 export SKIP_INCREMENTAL_REPAIR = 1
 
 # -----------------------------------------------------------------------------

@@ -9,55 +9,57 @@ set clk_period 10.417
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # -----------------------------------------------------------------------------
-# Neighbour clock
+# Neighbour clock edge
 # -----------------------------------------------------------------------------
 # The neighbours' flops sit on the island's one balanced clock tree, so they
 # are clocked at about the block's own insertion delay Lb, within a skew
-# allowance s. Port delays are therefore taken against a virtual clock whose
-# source latency spans Lb - s to Lb + s, so that every port check takes its
-# worst edge. A minimum delay of 0 ns against the propagated clock would model
-# a neighbour clocked a whole insertion delay ahead of every flop in the block.
+# allowance s. Every port delay is therefore taken from the clock edge at a
+# register of the block's own tree and widened by s on both sides, so that
+# the neighbour's edge lies anywhere from Lb - s to Lb + s at each corner and
+# each check takes its worst edge. A minimum delay of 0 ns against the
+# propagated clock would model a neighbour clocked a whole insertion delay
+# ahead of every flop in the block.
 #
-# Lb is the mean clock latency at the block's registers in the clock tree
-# report of the layout flow (4_cts), per build and corner. The latency of a
-# clock cannot be set per corner in one SDC of this OpenSTA, so the window
-# runs from the fast corner's Lb - s to the slow corner's Lb + s. This covers
-# both corners' windows and is conservative for every check.
+# The window is placed by a reference pin and not by the latency of a
+# virtual clock, because one SDC of this OpenSTA cannot set a clock latency
+# per corner, and one window covering both corners costs about 1 ns of hold
+# padding on every port. Before the clock tree the reference arrival is 0 ns,
+# as for every register of the block.
+#
+# Lb at the reference register after the clock tree (4_cts, pnr-latency):
+#
+#   build            corner  Lb (ns)  block mean  block min  block max
+#   ksl_dual_top     slow    tbd
+#   ksl_dual_top     fast    tbd
+#   ksl_triple_top   slow    tbd
+#   ksl_triple_top   fast    tbd
 set skew_allowance 0.15
+set reference_name {u_collector.wdg_count_reg[0]}
 
-#                    build           slow   fast
-set insertion_delay {
-                     ksl_dual_top    1.55   0.72
-                     ksl_triple_top  1.55   0.72
-}
-set design ksl_dual_top
-if {[info exists ::env(DESIGN_NAME)]} {
-  set design $::env(DESIGN_NAME)
-}
-foreach {name slow fast} $insertion_delay {
-  if {$name eq $design} {
-    set lb_slow $slow
-    set lb_fast $fast
+set reference_pin {}
+foreach cell [get_cells "[string map {[ ? ] ?} $reference_name]*"] {
+  set clock_pin [get_pins -quiet -of_objects $cell -filter "is_clock"]
+  if {[string first $reference_name [get_full_name $cell]] == 0 && [llength $clock_pin] == 1} {
+    lappend reference_pin $clock_pin
   }
 }
-
-create_clock -name neighbour_clk -period $clk_period
-set_clock_latency -source -min [expr {$lb_fast - $skew_allowance}] [get_clocks neighbour_clk]
-set_clock_latency -source -max [expr {$lb_slow + $skew_allowance}] [get_clocks neighbour_clk]
+if {[llength $reference_pin] != 1} {
+  error "ksl.sdc: [llength $reference_pin] registers match $reference_name"
+}
 
 # -----------------------------------------------------------------------------
 # Ports
 # -----------------------------------------------------------------------------
 # Neighbouring logic takes a fifth of the period on either side of every
 # port, and the reset is timed like any other synchronous input.
-set io_delay_max [expr {0.2 * $clk_period}]
-set io_delay_min 0.0
+set io_delay_max [expr {0.2 * $clk_period + $skew_allowance}]
+set io_delay_min [expr {-$skew_allowance}]
 set data_inputs  [all_inputs -no_clocks]
 
-set_input_delay  -clock neighbour_clk -max $io_delay_max $data_inputs
-set_input_delay  -clock neighbour_clk -min $io_delay_min $data_inputs
-set_output_delay -clock neighbour_clk -max $io_delay_max [all_outputs]
-set_output_delay -clock neighbour_clk -min $io_delay_min [all_outputs]
+set_input_delay  -clock clk -reference_pin $reference_pin -max $io_delay_max $data_inputs
+set_input_delay  -clock clk -reference_pin $reference_pin -min $io_delay_min $data_inputs
+set_output_delay -clock clk -reference_pin $reference_pin -max $io_delay_max [all_outputs]
+set_output_delay -clock clk -reference_pin $reference_pin -min $io_delay_min [all_outputs]
 
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.01 [all_outputs]
