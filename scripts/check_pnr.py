@@ -128,11 +128,18 @@ if isinstance(final_sdc, str) and isinstance(netlist, str) and isinstance(source
         else:
             bits[kind].add(name)
     bits["input"].discard("clk")
-    delays = {}
-    for kind, corner, ports in re.findall(
-            r"^set_(input|output)_delay \S+ -clock \[get_clocks \{neighbour_clk\}\] -(min|max) -add_delay "
-            r"\[get_ports \{([^}]*)\}\]$",
+    # Every port has both delays against clk from the reference register's
+    # clock pin, at exactly -s and a fifth of the period plus s.
+    skew = re.search(r"^set skew_allowance (\S+)$", source, re.M)
+    allowed = {"min": -float(skew[1]), "max": 0.2 * CLOCK_PERIOD + float(skew[1])} if skew else {}
+    delays, references, off_values = {}, set(), set()
+    for kind, value, corner, reference, ports in re.findall(
+            r"^set_(input|output)_delay (\S+) -clock \[get_clocks \{clk\}\] -(min|max) -add_delay "
+            r"-reference_pin \[get_pins \{([^}]*)\}\] \[get_ports \{([^}]*)\}\]$",
             final_sdc, re.M):
+        references.add(reference)
+        if not allowed or abs(float(value) - allowed[corner]) > 0.0005:
+            off_values.add(f"{kind} -{corner} {value}")
         for port in ports.split():
             delays.setdefault((kind, corner), set()).add(port)
     for kind in ("input", "output"):
@@ -140,33 +147,35 @@ if isinstance(final_sdc, str) and isinstance(netlist, str) and isinstance(source
         verdict(f"{kind} delays", bool(bits[kind]) and not lacking["min"] and not lacking["max"],
                 f"{len(bits[kind])} port bits, {len(lacking['min'])} without -min, "
                 f"{len(lacking['max'])} without -max")
+    verdict("port delay values", bool(allowed) and len(references) == 1 and not off_values,
+            f"s {skew[1] if skew else 'not found'} ns, {len(references)} reference pin(s)"
+            + (f", other values: {', '.join(sorted(off_values))}" if off_values else ""))
 
-    # The neighbour clock is virtual and keeps its source latency window after
-    # the clock tree, and the worst port paths of each corner start or end on
-    # the edge of that window which the check calls for.
-    window = dict(re.findall(
-        r"^set_clock_latency -source -(min|max) (\S+) \[get_clocks \{neighbour_clk\}\]$", final_sdc, re.M))
-    virtual = re.search(r"^create_clock -name neighbour_clk -period (\S+)\s*$", final_sdc, re.M)
-    if virtual and set(window) == {"min", "max"} and abs(float(virtual[1]) - CLOCK_PERIOD) < 1e-6:
-        early, late = float(window["min"]), float(window["max"])
-        expected = {("input", "min"): early, ("input", "max"): late,
-                    ("output", "min"): late, ("output", "max"): early}
-        port_paths = re.findall(
-            r"^port path (\S+) (input|output) (min|max)\n(.*?)^end port path$",
-            signoff if isinstance(signoff, str) else "", re.M | re.S)
-        seen = {}
+    # The worst port paths of each corner must take the propagated clock at
+    # the reference pin, which is the block's insertion delay at that corner.
+    if len(references) == 1:
+        reference = references.pop()
+        port_paths = re.findall(r"^port path (\S+) (input|output) (min|max)\n(.*?)^end port path$",
+                                signoff if isinstance(signoff, str) else "", re.M | re.S)
+        latency = {}
         for corner, kind, delay, text in port_paths:
-            latency = re.search(
-                r"clock neighbour_clk \((?:rise|fall) edge\)\n\s*(-?[\d.]+)\s+\S+\s+clock network delay", text)
-            seen[(corner, kind, delay)] = float(latency[1]) if latency else None
-        wrong = [f"{corner} {kind} {delay}" for corner in CORNERS for (kind, delay), value in expected.items()
-                 if seen.get((corner, kind, delay)) is None
-                 or abs(seen[(corner, kind, delay)] - value) > 0.0015]
-        verdict("neighbour clock latency", not wrong,
-                f"window {early:.3f} to {late:.3f} ns, "
-                + (f"not shown on: {', '.join(wrong)}" if wrong else "applied on every port path checked"))
+            edge, arrival = None, None
+            for line in text.splitlines():
+                clock = re.match(r"^\s*-?[\d.]+\s+(-?[\d.]+)\s+clock clk \((?:rise|fall) edge\)$", line)
+                if clock:
+                    edge = float(clock[1])
+                pin = re.match(r"^\s*-?[\d.]+\s+(-?[\d.]+) [v^] " + re.escape(reference) + r" \(", line)
+                if pin and edge is not None:
+                    arrival = float(pin[1]) - edge
+            latency.setdefault(corner, []).append(arrival)
+        shown = {corner: values for corner, values in latency.items()
+                 if len(values) == 4 and None not in values and max(values) - min(values) < 0.005}
+        passed = all(corner in shown and shown[corner][0] > 0 for corner in CORNERS)
+        verdict("reference pin latency", passed,
+                ", ".join(f"{corner} {shown[corner][0]:.3f} ns" if corner in shown else f"{corner} not shown"
+                          for corner in CORNERS) + f" at {reference} on the worst port paths")
     else:
-        missing("neighbour clock latency", "virtual clock or its -min/-max source latency not in 6_final.sdc")
+        missing("reference pin latency", "no single reference pin in 6_final.sdc")
 
     # Every exception in the source has a comment line directly above it, and
     # none other reaches the final constraints.
