@@ -174,6 +174,18 @@ if isinstance(final_sdc, str) and isinstance(netlist, str) and isinstance(source
         verdict("reference pin latency", passed,
                 ", ".join(f"{corner} {shown[corner][0]:.3f} ns" if corner in shown else f"{corner} not shown"
                           for corner in CORNERS) + f" at {reference} on the worst port paths")
+
+        # The reference register stands for the block's insertion delay, so
+        # its latency must lie within s/2 of the mean over all registers.
+        means = dict(re.findall(r"^latency (\S+) mean (\S+) min \S+ max \S+ pins \d+$",
+                                signoff if isinstance(signoff, str) else "", re.M))
+        if passed and skew and all(corner in means for corner in CORNERS):
+            offsets = {corner: shown[corner][0] - float(means[corner]) for corner in CORNERS}
+            verdict("reference against mean", all(abs(value) <= float(skew[1]) / 2 for value in offsets.values()),
+                    ", ".join(f"{corner} mean {float(means[corner]):.3f} ns, reference {offsets[corner]:+.3f} ns"
+                              for corner in CORNERS) + f", limit s/2 = {float(skew[1]) / 2:.3f} ns")
+        else:
+            missing("reference against mean", "latency lines in 6_ksl_signoff.rpt or the reference latency")
     else:
         missing("reference pin latency", "no single reference pin in 6_final.sdc")
 

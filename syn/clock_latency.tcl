@@ -20,34 +20,28 @@ estimate_parasitics -placement
 # -----------------------------------------------------------------------------
 # Latency at every register clock pin
 # -----------------------------------------------------------------------------
-# The late arrival over both corners is the slow corner's, and the early one
-# the fast corner's.
-set sum(slow) 0.0
-set sum(fast) 0.0
-set low(slow) 1e9
-set low(fast) 1e9
-set high(slow) -1e9
-set high(fast) -1e9
-set count 0
-foreach pin [get_pins -of_objects [all_registers -edge_triggered] -filter "is_clock"] {
-  set arrival(slow) [get_property $pin arrival_max_rise]
-  set arrival(fast) [get_property $pin arrival_min_rise]
-  if {$arrival(slow) eq "" || $arrival(fast) eq ""} {
-    continue
-  }
-  foreach corner {slow fast} {
-    set sum($corner) [expr {$sum($corner) + $arrival($corner)}]
-    set low($corner) [expr {min($low($corner), $arrival($corner))}]
-    set high($corner) [expr {max($high($corner), $arrival($corner))}]
-  }
-  incr count
-}
-if {$count == 0} {
-  error "no register clock pin with a clock arrival"
-}
+source [file join [file dirname [info script]] register_latency.tcl]
+set figures [register_latency]
 foreach corner {slow fast} {
-  puts [format "latency %-4s mean %.3f min %.3f max %.3f ns over %d clock pins" \
-    $corner [expr {$sum($corner) / $count}] $low($corner) $high($corner) $count]
+  puts [format "latency %-4s mean %.3f min %.3f max %.3f ns over %d clock pins" $corner \
+    [dict get $figures $corner mean] [dict get $figures $corner min] \
+    [dict get $figures $corner max] [dict get $figures count]]
 }
+
+# -----------------------------------------------------------------------------
+# Reference register of the port delays
+# -----------------------------------------------------------------------------
+set references {}
+foreach line [split [read [open $results/4_cts.sdc r]] "\n"] {
+  if {[regexp -- {-reference_pin \[get_pins \{([^\}]*)\}\]} $line -> name]} {
+    lappend references $name
+  }
+}
+foreach name [lsort -unique $references] {
+  set pin [get_pins $name]
+  puts [format "reference %s slow %.3f fast %.3f ns" $name \
+    [get_property $pin arrival_max_rise] [get_property $pin arrival_min_rise]]
+}
+
 report_clock_latency -clock clk -scenes slow
 report_clock_latency -clock clk -scenes fast

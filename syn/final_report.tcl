@@ -17,6 +17,17 @@ foreach corner $::env(CORNERS) {
 }
 
 # -----------------------------------------------------------------------------
+# Clock latency at the registers per corner
+# -----------------------------------------------------------------------------
+source [file join [file dirname [info script]] register_latency.tcl]
+set figures [register_latency]
+foreach corner {slow fast} {
+  puts $out [format "latency %s mean %.3f min %.3f max %.3f pins %d" $corner \
+    [dict get $figures $corner mean] [dict get $figures $corner min] \
+    [dict get $figures $corner max] [dict get $figures count]]
+}
+
+# -----------------------------------------------------------------------------
 # Routed signal nets
 # -----------------------------------------------------------------------------
 # A net with fewer than two pins needs no wire.
