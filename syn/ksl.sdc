@@ -23,10 +23,13 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # The window is placed by a reference pin and not by the latency of a
 # virtual clock, because one SDC of this OpenSTA cannot set a clock latency
 # per corner, and one window covering both corners costs about 1 ns of hold
-# padding on every port. Before the clock tree the reference arrival is 0 ns,
-# as for every register of the block.
+# padding on every port.
 #
-# Lb at the reference register after the clock tree (4_cts, pnr-latency):
+# Before the clock tree every register is clocked at 0 ns and the register
+# named below serves. After the tree, cts_post.tcl takes the register nearest
+# the mean clock latency at both corners, sets ksl_reference_pin and reads
+# this file again before timing is repaired. Lb is that register's latency,
+# read from the tree by pnr-latency (4_clock_latency.log):
 #
 #   build            corner  Lb (ns)  block mean  block min  block max
 #   ksl_dual_top     slow    tbd
@@ -37,9 +40,13 @@ set skew_allowance 0.15
 set reference_name {u_collector.wdg_count_reg[0]}
 
 set reference_pin {}
+if {[info exists ::ksl_reference_pin]} {
+  set reference_pin [get_pins $::ksl_reference_pin]
+}
 foreach cell [get_cells "[string map {[ ? ] ?} $reference_name]*"] {
   set clock_pin [get_pins -quiet -of_objects $cell -filter "is_clock"]
-  if {[string first $reference_name [get_full_name $cell]] == 0 && [llength $clock_pin] == 1} {
+  if {$reference_pin eq {} && [string first $reference_name [get_full_name $cell]] == 0
+      && [llength $clock_pin] == 1} {
     lappend reference_pin $clock_pin
   }
 }
