@@ -40,7 +40,7 @@ puts [format "Reference register %s, slow %.3f fast %.3f ns, mean slow %.3f fast
   $::ksl_reference_pin [get_property $best_pin arrival_max_rise] \
   [get_property $best_pin arrival_min_rise] $mean(slow) $mean(fast)]
 
-read_sdc $::env(SDC_FILE)
+read_sdc [file join [file dirname [info script]] ksl.sdc]
 set_propagated_clock [all_clocks]
 
 # -----------------------------------------------------------------------------
