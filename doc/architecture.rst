@@ -2938,6 +2938,46 @@ A restart orphans a running restore stream, and the next stream starts only
 when that one has ended, which adds up to the length of one stream (about 45
 cycles) to a restarted rollback.
 
+Layout Constraints
+==================
+
+The block is laid out at 96 MHz (``clk``, period *T* = 10.417 ns) at the slow
+(1.08 V, 125 C) and fast (1.32 V, -40 C) corners of the PDK, with
+``syn/ksl.sdc`` for every stage of the flow.
+
+Its neighbours sit on the island's one balanced clock tree, so their flops
+are clocked at about the block's own insertion delay *Lb*. Every input and
+output delay is therefore measured from the clock edge at one register of
+the block and widened by a skew allowance *s* = 0.15 ns on both sides. The
+neighbour's edge then lies anywhere from *Lb* - *s* to *Lb* + *s* at each
+corner, and each of the four port checks takes its worst edge. The delays
+are listed in the following table.
+
+=========  ==================  ==================
+Delay      Inputs              Outputs
+=========  ==================  ==================
+Maximum    0.2 *T* + *s*       0.2 *T* + *s*
+           (2.233 ns)          (2.233 ns)
+Minimum    -*s* (-0.150 ns)    -*s* (-0.150 ns)
+=========  ==================  ==================
+
+The window is placed by a reference pin rather than by the source latency
+of a virtual clock, because one SDC cannot set a clock latency per corner in
+OpenSTA, and a single window covering both corners would need about 1 ns of
+hold padding on every port. Before the clock tree is built every register is
+clocked at 0 ns and a fixed register serves as the reference. After the
+tree, the hook ``syn/cts_post.tcl`` takes the register whose latency lies
+nearest the mean over all registers at both corners, reads the constraints
+again with that register and only then repairs timing. ``make pnr-latency``
+reports the mean, minimum and maximum latency per corner and the latency of
+the reference register, and ``make pnr-check`` fails if the reference lies
+more than *s*/2 from the mean at either corner.
+
+The SDC holds no timing exception. For the floorplan repair alone, while the
+reset still reaches every register unbuffered, the flow leaves ``rst_n`` out
+of timing, and it times the reset in full from placement on. Paths that fail
+inside the block are fixed in the RTL.
+
 Formal Proofs
 =============
 
