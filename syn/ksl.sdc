@@ -29,13 +29,14 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # named below serves. After the tree, cts_post.tcl takes the register nearest
 # the mean clock latency at both corners, sets ksl_reference_pin and reads
 # this file again before timing is repaired. Lb is that register's latency,
-# read from the tree by pnr-latency (4_clock_latency.log):
+# read from the tree by pnr-latency (4_clock_latency.log) on the RTL last laid
+# out:
 #
-#   build            corner  Lb (ns)  block mean  block min  block max
-#   ksl_dual_top     slow    tbd
-#   ksl_dual_top     fast    tbd
-#   ksl_triple_top   slow    tbd
-#   ksl_triple_top   fast    tbd
+#   build            corner  Lb (ns)  register mean  min    max
+#   ksl_dual_top     slow    1.770    1.769          1.560  1.945
+#   ksl_dual_top     fast    1.041    1.042          0.879  1.187
+#   ksl_triple_top   slow    1.760    1.761          1.616  1.913
+#   ksl_triple_top   fast    1.034    1.032          0.938  1.132
 set skew_allowance 0.15
 set reference_name {u_collector.wdg_count_reg[0]}
 
