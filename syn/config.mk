@@ -75,14 +75,12 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
 export HOLD_SLACK_MARGIN ?= 0.2
 export TNS_END_PERCENT    = 100
 
-# Timing is repaired once, in the hook after the clock tree, once the hook has
-# chosen the reference register of the port delays. The incremental route after
-# a second repair at global routing stopped on congestion in the triple build
-# although the first route had no overflow, so that repair is skipped and the
-# hold margin is meant to cover the step from placement to routed parasitics.
-export SKIP_CTS_REPAIR_TIMING  = 1
-export POST_CTS_TCL            = $(KSL_ROOT)/syn/cts_post.tcl
-export SKIP_INCREMENTAL_REPAIR = 1
+# Timing is repaired in the hook after the clock tree, once the hook has
+# chosen the reference register of the port delays, and again on the global
+# route's parasitics, where the clock nets come out longer than estimated at
+# placement and a few register paths lose their hold margin.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(KSL_ROOT)/syn/cts_post.tcl
 
 # -----------------------------------------------------------------------------
 # Routing
