@@ -68,7 +68,7 @@ else:
 # Slack per corner
 # -----------------------------------------------------------------------------
 if isinstance(signoff, str):
-    pattern = re.compile(r"^corner (\S+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$", re.M)
+    pattern = re.compile(r"^corner (\S+)\s+setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$", re.M)
     corners = {match[0]: [float(value) for value in match[1:]] for match in pattern.findall(signoff)}
     for corner in CORNERS:
         if corner not in corners:
