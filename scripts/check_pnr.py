@@ -68,7 +68,7 @@ else:
 # Slack per corner
 # -----------------------------------------------------------------------------
 if isinstance(signoff, str):
-    pattern = re.compile(r"^corner (\S+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$", re.M)
+    pattern = re.compile(r"^corner (\S+)\s+setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$", re.M)
     corners = {match[0]: [float(value) for value in match[1:]] for match in pattern.findall(signoff)}
     for corner in CORNERS:
         if corner not in corners:
@@ -128,10 +128,18 @@ if isinstance(final_sdc, str) and isinstance(netlist, str) and isinstance(source
         else:
             bits[kind].add(name)
     bits["input"].discard("clk")
-    delays = {}
-    for kind, corner, ports in re.findall(
-            r"^set_(input|output)_delay \S+ -clock \[get_clocks \{clk\}\] -(min|max) -add_delay \[get_ports \{([^}]*)\}\]$",
+    # Every port has both delays against clk from the reference register's
+    # clock pin, at exactly -s and a fifth of the period plus s.
+    skew = re.search(r"^set skew_allowance (\S+)$", source, re.M)
+    allowed = {"min": -float(skew[1]), "max": 0.2 * CLOCK_PERIOD + float(skew[1])} if skew else {}
+    delays, references, off_values = {}, set(), set()
+    for kind, value, corner, reference, ports in re.findall(
+            r"^set_(input|output)_delay (\S+) -clock \[get_clocks \{clk\}\] -(min|max) -add_delay "
+            r"-reference_pin \[get_pins \{([^}]*)\}\] \[get_ports \{([^}]*)\}\]$",
             final_sdc, re.M):
+        references.add(reference)
+        if not allowed or abs(float(value) - allowed[corner]) > 0.0005:
+            off_values.add(f"{kind} -{corner} {value}")
         for port in ports.split():
             delays.setdefault((kind, corner), set()).add(port)
     for kind in ("input", "output"):
@@ -139,6 +147,47 @@ if isinstance(final_sdc, str) and isinstance(netlist, str) and isinstance(source
         verdict(f"{kind} delays", bool(bits[kind]) and not lacking["min"] and not lacking["max"],
                 f"{len(bits[kind])} port bits, {len(lacking['min'])} without -min, "
                 f"{len(lacking['max'])} without -max")
+    verdict("port delay values", bool(allowed) and len(references) == 1 and not off_values,
+            f"s {skew[1] if skew else 'not found'} ns, {len(references)} reference pin(s)"
+            + (f", other values: {', '.join(sorted(off_values))}" if off_values else ""))
+
+    # The worst port paths of each corner must take the propagated clock at
+    # the reference pin, which is the block's insertion delay at that corner.
+    if len(references) == 1:
+        reference = references.pop()
+        port_paths = re.findall(r"^port path (\S+) (input|output) (min|max)\n(.*?)^end port path$",
+                                signoff if isinstance(signoff, str) else "", re.M | re.S)
+        latency = {}
+        for corner, kind, delay, text in port_paths:
+            edge, arrival = None, None
+            for line in text.splitlines():
+                clock = re.match(r"^\s*-?[\d.]+\s+(-?[\d.]+)\s+clock clk \((?:rise|fall) edge\)$", line)
+                if clock:
+                    edge = float(clock[1])
+                pin = re.match(r"^\s*-?[\d.]+\s+(-?[\d.]+) [v^] " + re.escape(reference) + r" \(", line)
+                if pin and edge is not None:
+                    arrival = float(pin[1]) - edge
+            latency.setdefault(corner, []).append(arrival)
+        shown = {corner: values for corner, values in latency.items()
+                 if len(values) == 4 and None not in values and max(values) - min(values) < 0.005}
+        passed = all(corner in shown and shown[corner][0] > 0 for corner in CORNERS)
+        verdict("reference pin latency", passed,
+                ", ".join(f"{corner} {shown[corner][0]:.3f} ns" if corner in shown else f"{corner} not shown"
+                          for corner in CORNERS) + f" at {reference} on the worst port paths")
+
+        # The reference register stands for the block's insertion delay, so
+        # its latency must lie within s/2 of the mean over all registers.
+        means = dict(re.findall(r"^latency (\S+) mean (\S+) min \S+ max \S+ pins \d+$",
+                                signoff if isinstance(signoff, str) else "", re.M))
+        if passed and skew and all(corner in means for corner in CORNERS):
+            offsets = {corner: shown[corner][0] - float(means[corner]) for corner in CORNERS}
+            verdict("reference against mean", all(abs(value) <= float(skew[1]) / 2 for value in offsets.values()),
+                    ", ".join(f"{corner} mean {float(means[corner]):.3f} ns, reference {offsets[corner]:+.3f} ns"
+                              for corner in CORNERS) + f", limit s/2 = {float(skew[1]) / 2:.3f} ns")
+        else:
+            missing("reference against mean", "latency lines in 6_ksl_signoff.rpt or the reference latency")
+    else:
+        missing("reference pin latency", "no single reference pin in 6_final.sdc")
 
     # Every exception in the source has a comment line directly above it, and
     # none other reaches the final constraints.
@@ -152,6 +201,21 @@ else:
     missing("constraints", "6_final.sdc, 6_final.v or ksl.sdc unreadable")
 
 # -----------------------------------------------------------------------------
+# Antenna
+# -----------------------------------------------------------------------------
+# Antenna repair may be left out of the flow, so the count is reported but
+# does not decide the verdict. A missing or unparsed report still fails.
+antenna = read(reports / "drt_antennas.log")
+antenna_log = route_log if isinstance(route_log, str) else ""
+net_count = re.findall(r"ANT-0002\] Found (\d+) net violations", antenna_log)
+pin_count = re.findall(r"ANT-0001\] Found (\d+) pin violations", antenna_log)
+if isinstance(antenna, str) and net_count and pin_count:
+    figure = f"{net_count[-1]} nets, {pin_count[-1]} pins in violation after routing"
+    print(f"{'INFO' if int(net_count[-1]) == 0 else 'WARN'}  {'antenna':<28} {figure}")
+else:
+    missing("antenna", "drt_antennas.log or the antenna count in 5_2_route.log")
+
+# -----------------------------------------------------------------------------
 # Run time
 # -----------------------------------------------------------------------------
 seconds = 0.0
@@ -159,7 +223,9 @@ stage_logs = sorted(log for log in logs.glob("[1-6]_*.log") if not log.name.ends
 for log in stage_logs:
     match = re.search(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec", log.read_text(errors="replace"))
     if match:
-        seconds += int(match[1] or 0) * 3600 + int(match[2]) * 60 + float(match[3])
+        stage_seconds = int(match[1] or 0) * 3600 + int(match[2]) * 60 + float(match[3])
+        seconds += stage_seconds
+        print(f"INFO  {'stage ' + log.stem:<28} {stage_seconds / 60:.1f} minutes")
 print(f"INFO  {'wall time':<28} {seconds / 60:.1f} minutes over {len(stage_logs)} stage logs")
 
 if failures:

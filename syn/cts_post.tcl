@@ -1,79 +1,52 @@
 # =============================================================================
-# cts_post.tcl : hold repair after the clock tree
+# cts_post.tcl : reference register and timing repair after the clock tree
 # =============================================================================
-# Every input reaches its registers about one clock insertion delay too early
-# for hold. The resizer pads a net once at its driver, behind the input
-# buffer, for all of its hold-violating loads together. An input that also
-# reaches an output combinationally has a load with little setup slack, so
-# there each hold-violating register input is first given a buffer of its own
-# and padded alone.
+# The port delays are taken from the clock edge at one register, which must
+# stand for the block's insertion delay at both corners. Which register lies
+# near the mean is known only once the tree exists, so it is chosen here and
+# the constraints are read again before timing is repaired.
 estimate_parasitics -placement
+source [file join [file dirname [info script]] register_latency.tcl]
+set figures [register_latency]
+set mean(slow) [dict get $figures slow mean]
+set mean(fast) [dict get $figures fast mean]
 
 # -----------------------------------------------------------------------------
-# Inputs with a combinational path to an output
+# Register nearest the mean at both corners
 # -----------------------------------------------------------------------------
-# The flow sources this file inside a procedure, so the cache is global.
-array set ::through_ports {}
-proc reaches_output {port} {
-  set name [get_full_name $port]
-  if {![info exists ::through_ports($name)]} {
-    set paths [find_timing_paths -from $port -to [all_outputs] -path_delay max]
-    set ::through_ports($name) [expr {[llength $paths] > 0}]
-  }
-  return $::through_ports($name)
-}
-
-# -----------------------------------------------------------------------------
-# Split hold-violating loads of those inputs
-# -----------------------------------------------------------------------------
-# Endpoints and start points are read out first, because every later path
-# search frees the path ends of the one before.
-set path_ends [find_timing_paths -path_delay min -group_path_count 100000 \
-  -endpoint_path_count 1 -unique_paths_to_endpoint -slack_max $::env(HOLD_SLACK_MARGIN)]
-set endpoints {}
-foreach path_end $path_ends {
-  set pin [$path_end pin]
-  set start [lindex [[$path_end path] pins] end]
-  if {[get_property $pin direction] eq "input" && [$start is_top_level_port]} {
-    lappend endpoints $pin $start
-  }
-}
-
-set split_count 0
-foreach {pin start} $endpoints {
-  if {![reaches_output $start]} {
+set best_pin    {}
+set best_offset 1e9
+foreach pin [get_pins -of_objects [all_registers -edge_triggered] -filter "is_clock"] {
+  if {[string match RM_* [get_property [get_cells -of_objects $pin] ref_name]]} {
     continue
   }
-  set net [get_nets -of_objects $pin]
-  set loads [get_pins -of_objects $net -filter "direction == input"]
-  if {[llength $loads] < 2} {
+  set slow [get_property $pin arrival_max_rise]
+  set fast [get_property $pin arrival_min_rise]
+  if {![string is double -strict $slow] || ![string is double -strict $fast]
+      || abs($slow) > 1e3 || abs($fast) > 1e3} {
     continue
   }
-  insert_buffer -buffer_cell sg13g2_buf_1 -load_pins [list $pin] \
-    -buffer_name hold_split_$split_count -net_name hold_split_net_$split_count
-  incr split_count
+  set offset [expr {max(abs($slow - $mean(slow)), abs($fast - $mean(fast)))}]
+  if {$offset < $best_offset} {
+    set best_pin    $pin
+    set best_offset $offset
+  }
 }
-set through_count 0
-foreach {name reaches} [array get ::through_ports] {
-  incr through_count $reaches
+if {$best_pin eq {}} {
+  error "cts_post.tcl: no register clock pin with a clock arrival"
 }
-puts "Inputs with a path to an output: $through_count of [array size ::through_ports] checked"
-puts "Split $split_count hold-violating loads off their nets"
+set ::ksl_reference_pin [get_full_name $best_pin]
+puts [format "Reference register %s, slow %.3f fast %.3f ns, mean slow %.3f fast %.3f ns" \
+  $::ksl_reference_pin [get_property $best_pin arrival_max_rise] \
+  [get_property $best_pin arrival_min_rise] $mean(slow) $mean(fast)]
+
+read_sdc [file join [file dirname [info script]] ksl.sdc]
+set_propagated_clock [all_clocks]
 
 # -----------------------------------------------------------------------------
 # Repair and legalize
 # -----------------------------------------------------------------------------
-# Where an input reaches an output, hold is first repaired within the setup
-# slack, which pads each split-off load behind its own buffer. That pass is
-# slow (half of the dual build's endpoints in 12 minutes), so it is run only
-# then. The rest of the hold repair may cost setup slack, and setup is
-# repaired again after it.
 estimate_parasitics -placement
-repair_timing_helper -setup
-if {$through_count > 0} {
-  repair_timing_helper -hold -max_buffer_percent 40
-}
-repair_timing_helper -hold -allow_setup_violations -max_buffer_percent 40
-repair_timing_helper -setup
+repair_timing_helper
 detailed_placement
 check_placement -verbose

@@ -17,6 +17,17 @@ foreach corner $::env(CORNERS) {
 }
 
 # -----------------------------------------------------------------------------
+# Clock latency at the registers per corner
+# -----------------------------------------------------------------------------
+source [file join [file dirname [info script]] register_latency.tcl]
+set figures [register_latency]
+foreach corner {slow fast} {
+  puts $out [format "latency %s mean %.3f min %.3f max %.3f pins %d" $corner \
+    [dict get $figures $corner mean] [dict get $figures $corner min] \
+    [dict get $figures $corner max] [dict get $figures count]]
+}
+
+# -----------------------------------------------------------------------------
 # Routed signal nets
 # -----------------------------------------------------------------------------
 # A net with fewer than two pins needs no wire.
@@ -67,5 +78,30 @@ foreach corner $::env(CORNERS) {
   foreach delay {max min} {
     report_checks -scenes $corner -path_delay $delay -group_path_count 5 \
       -fields {slew cap fanout} -digits 3 >> $report_file
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Worst port paths per corner
+# -----------------------------------------------------------------------------
+# Each path shows the neighbour clock's edge with its source latency, so the
+# check can confirm that the latency window survives the clock tree.
+foreach corner $::env(CORNERS) {
+  foreach kind {input output} {
+    foreach delay {min max} {
+      if {$kind eq "input"} {
+        set ends [list -from [all_inputs -no_clocks]]
+      } else {
+        set ends [list -to [all_outputs]]
+      }
+      set out [open $report_file a]
+      puts $out "port path $corner $kind $delay"
+      close $out
+      report_checks {*}$ends -scenes $corner -path_delay $delay -format full_clock \
+        -digits 3 >> $report_file
+      set out [open $report_file a]
+      puts $out "end port path"
+      close $out
+    }
   }
 }

@@ -9,18 +9,65 @@ set clk_period 10.417
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # -----------------------------------------------------------------------------
+# Neighbour clock edge
+# -----------------------------------------------------------------------------
+# The neighbours' flops sit on the island's one balanced clock tree, so they
+# are clocked at about the block's own insertion delay Lb, within a skew
+# allowance s. Every port delay is therefore taken from the clock edge at a
+# register of the block's own tree and widened by s on both sides, so that
+# the neighbour's edge lies anywhere from Lb - s to Lb + s at each corner and
+# each check takes its worst edge. A minimum delay of 0 ns against the
+# propagated clock would model a neighbour clocked a whole insertion delay
+# ahead of every flop in the block.
+#
+# The window is placed by a reference pin and not by the latency of a
+# virtual clock, because one SDC of this OpenSTA cannot set a clock latency
+# per corner, and one window covering both corners costs about 1 ns of hold
+# padding on every port.
+#
+# Before the clock tree every register is clocked at 0 ns and the register
+# named below serves. After the tree, cts_post.tcl takes the register nearest
+# the mean clock latency at both corners, sets ksl_reference_pin and reads
+# this file again before timing is repaired. Lb is that register's latency,
+# read from the tree by pnr-latency (4_clock_latency.log) on the RTL last laid
+# out:
+#
+#   build            corner  Lb (ns)  register mean  min    max
+#   ksl_dual_top     slow    1.770    1.769          1.560  1.945
+#   ksl_dual_top     fast    1.041    1.042          0.879  1.187
+#   ksl_triple_top   slow    1.760    1.761          1.616  1.913
+#   ksl_triple_top   fast    1.034    1.032          0.938  1.132
+set skew_allowance 0.15
+set reference_name {u_collector.wdg_count_reg[0]}
+
+set reference_pin {}
+if {[info exists ::ksl_reference_pin]} {
+  set reference_pin [get_pins $::ksl_reference_pin]
+}
+foreach cell [get_cells "[string map {[ ? ] ?} $reference_name]*"] {
+  set clock_pin [get_pins -quiet -of_objects $cell -filter "is_clock"]
+  if {$reference_pin eq {} && [string first $reference_name [get_full_name $cell]] == 0
+      && [llength $clock_pin] == 1} {
+    lappend reference_pin $clock_pin
+  }
+}
+if {[llength $reference_pin] != 1} {
+  error "ksl.sdc: [llength $reference_pin] registers match $reference_name"
+}
+
+# -----------------------------------------------------------------------------
 # Ports
 # -----------------------------------------------------------------------------
-# Neighbouring logic is given a fifth of the period on either side of every
+# Neighbouring logic takes a fifth of the period on either side of every
 # port, and the reset is timed like any other synchronous input.
-set io_delay_max [expr {0.2 * $clk_period}]
-set io_delay_min 0.0
+set io_delay_max [expr {0.2 * $clk_period + $skew_allowance}]
+set io_delay_min [expr {-$skew_allowance}]
 set data_inputs  [all_inputs -no_clocks]
 
-set_input_delay  -clock clk -max $io_delay_max $data_inputs
-set_input_delay  -clock clk -min $io_delay_min $data_inputs
-set_output_delay -clock clk -max $io_delay_max [all_outputs]
-set_output_delay -clock clk -min $io_delay_min [all_outputs]
+set_input_delay  -clock clk -reference_pin $reference_pin -max $io_delay_max $data_inputs
+set_input_delay  -clock clk -reference_pin $reference_pin -min $io_delay_min $data_inputs
+set_output_delay -clock clk -reference_pin $reference_pin -max $io_delay_max [all_outputs]
+set_output_delay -clock clk -reference_pin $reference_pin -min $io_delay_min [all_outputs]
 
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.01 [all_outputs]
