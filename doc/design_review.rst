@@ -402,9 +402,11 @@ The findings are listed in the table below.
        a device read, and without backpressure the needed depth equals the
        number of uncommitted releases.
      - medium
-     - Eight entries with backpressure. Under the contract at most six
-       releases are uncommitted at once, by argument rather than proof.
-     - ``make model`` (log-depth variants), ``top_model_log_full``
+     - Backpressure, and a depth of seven, the bound derived from the core
+       contract, the seal timing and the record-queue throttle, by argument
+       rather than proof.
+     - ``make model`` (``log_depth`` variant), ``log_replay_hold``,
+       ``top_model_log_full``
    * - M7
      - A load is answered with an error while younger data requests are
        already accepted. Their instructions never retire, so the numbering
