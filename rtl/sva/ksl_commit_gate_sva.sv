@@ -644,7 +644,10 @@ module ksl_commit_gate_sva (
   assert property (@(posedge clk) disable iff (!rst_n) open_count_reg <= 4'(OPEN_N));
 
   // A log write belongs to a logged read that had not committed when its
-  // system response was taken, and names the entry that still holds it.
+  // system response was taken, and names the entry that still holds it. The
+  // triple build has no I/O log and ties every push index to 0, so these hold
+  // for the dual build.
+`ifndef KSL_SVA_TRIPLE
   a_log_resp_uncommitted :
   assert property (@(posedge clk) disable iff (!rst_n)
       log_resp_valid_o |-> resp_logged_reg && !resp_committed_reg);
@@ -657,6 +660,7 @@ module ksl_commit_gate_sva (
       resp_logged_reg && !resp_committed_reg |-> log_resp_valid_o);
   c_log_resp_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) resp_logged_reg && resp_committed_reg);
+`endif
 
   // ---------------------------------------------------------------------------
   // Cover points
