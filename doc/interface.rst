@@ -606,10 +606,13 @@ AWREADY and WREADY toward       As the data ARREADY, and also while a write whos
 core 0                          other half has been taken waits for this half.
 Readies toward cores 1 and 2    The values given to core 0, one and two cycles
                                 later. No ready depends on a core's valid.
-Readies in a restore            Low in every cycle of a restore after a frame
-                                whose voted halt acknowledge is high, and from the
-                                freeze to resume. High again in the cycle in which
-                                core 0 sees ``c0_resume_o``.
+Readies in a restore            Low from the freeze to resume, and in every
+                                cycle before resume after a frame whose voted
+                                halt acknowledge is high. The restore ends at
+                                resume, so the readies are high again in the
+                                cycle in which core 0 sees ``c0_resume_o``, and
+                                a request presented in the next cycle is taken
+                                in that cycle.
 Request taken                   A channel of frame *T* is taken when its voted
                                 valid is high, the ready given in *t* was high
                                 and the channel has a majority in every field.
