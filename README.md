@@ -62,9 +62,11 @@ Both builds contain:
   when a check does not fire, and reports a check that could not run within
   1,024 cycles;
 - an APB4 configuration unit with an unlock key, safety settings held twice
-  and compared every cycle, and software error injection.
+  and compared every cycle, and software error injection;
 - registered port timing: no output depends combinationally on an input
-  port, so each port keeps its whole share of the clock period.
+  port, and core 0's data port still takes a load or a store (AW and W
+  together) in every cycle that the hold buffer and the core contract
+  allow.
 
 The dual build (`ksl_dual_top`, file list `rtl/ksl_dual.f`) adds:
 
@@ -82,8 +84,9 @@ The triple build (`ksl_triple_top`, file list `rtl/ksl_triple.f`) adds:
 - input fan-out to three cores with skews of 0, 1 and 2 cycles;
 - a voter that realigns the three copies, votes two of three on every output
   bit and reports the disagreeing copy and field;
-- input queues that give readies to core 0 ahead of the voted request, so
-  that every request reaches the system from the voted stream;
+- input queues of four entries that give readies to core 0 ahead of the
+  voted request, so that every request reaches the system from the voted
+  stream and the queues never set the data port's rate;
 - a restore controller that halts, resets and restores all three cores from
   the shadow state at the next quiesce point.
 
@@ -111,7 +114,8 @@ make lint elab test coverage mutants formal
 | `make formal` | SymbiYosys proofs of the gate's release rule and the log's single replay (`formal/`), by k-induction at reduced and at full sizes. |
 | `make model` | The two Murphi models in `model/` with rumur, outside CI. |
 | `make synth` | Yosys against the SG13G2 slow corner, then OpenSTA at 10.417 ns, for `TOP=ksl_dual_top` (default) or `TOP=ksl_triple_top`. Needs `PDK_ROOT`. |
-| `make pnr` | The OpenROAD flow (`$FLOW_HOME`, platform `ihp-sg13g2`) on the whole build named by `TOP`, from `syn/config.mk` and `syn/ksl.sdc`, at the slow and fast corners, in `PNR_HOME` (a folder beside the clone by default), outside CI. `make pnr-check` then reads the flow's reports with `scripts/check_pnr.py` and fails on a missing or unparsed figure, an unrouted net, a router DRC violation or a negative slack. |
+| `make synth-units` | The cells of each unit of the last `make synth`, from its hierarchy-kept netlist, sorted into flop banks and the logic that each bank and output reaches (`scripts/unit_cells.py`). |
+| `make pnr` | The OpenROAD flow (`$FLOW_HOME`, platform `ihp-sg13g2`) on the whole build named by `TOP`, from `syn/config.mk` and `syn/ksl.sdc`, at the slow and fast corners, in `PNR_HOME` (a folder beside the clone by default), outside CI, then the check of that build. `make pnr-check` reads both builds' reports with `scripts/check_pnr.py` and fails on a missing or unparsed figure, an unrouted net, a router DRC violation, a negative slack or a port delay not taken from the reference register; it reports the antenna count. `make pnr-latency` reports the clock latency per corner after the clock tree. |
 | `make gls` | The netlist of `make pnr` in one top-level test of the Verilator harness, and in Icarus from unknown values through reset, checking that every control output is known (`dv/gls/`). |
 
 The testbench needs Verilator 5, the Debian packages `gcc-riscv64-unknown-elf`,
@@ -132,139 +136,161 @@ says otherwise. Each names the make target that measured it.
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Detection latency, dual build | 2 cycles after the trailing core presents the difference, worst over the directed tests, the random tests and the upset campaign | within 4 cycles | `make test` (top-level tests, `top_random`, `top_upset_campaign`) |
-| Rollback time, dual build | 137 cycles worst over the directed tests (`top_r6_store_commit`, device writes answered after 32 cycles); 56 cycles over the random tests; 75 over the upset campaign | under 200 cycles | `make test` |
-| Recovery rate, dual build | 10,000 single-bit upsets into core 0's stand-in on fixed seeds, self-test on for half of them: 9,295 changed a compared output and all 9,295 recovered by one rollback with memory image and device traffic equal to the fault-free run (100.00%) | at least 99% | `make test` (`top_upset_campaign`) |
+| Rollback time, dual build | 137 cycles worst over the directed tests whose memory answers within 32 cycles (`top_r6_store_commit`, device writes answered after 32 cycles), and 193 in `top_fb_throttle_bound`, whose memory refuses fetch addresses for 100 cycles at a time; 56 cycles over the random tests; 84 over the upset campaign | under 200 cycles | `make test` |
+| Recovery rate, dual build | 10,000 single-bit upsets into core 0's stand-in on fixed seeds, self-test on for half of them: 9,308 changed a compared output and all 9,308 recovered by one rollback with memory image and device traffic equal to the fault-free run (100.00%) | at least 99% | `make test` (`top_upset_campaign`) |
 | All alarms at once | 132 cycles from the pins changing to the collector accepting the last of 128, with heartbeats and a loopback in flight and the collector acknowledging every cycle; the design bound is 154 cycles plus one per stalled acknowledge | within 160 cycles | `make test` (`top_alarm_all_latency`) |
 | Disagreement report, triple build | 2 cycles after the trailing core presents the difference, worst over the directed tests and the upset campaign | within 4 cycles | `make test` (`test-triple`, `triple_upset_campaign`) |
 | Restore time, triple build | 155 cycles worst over the directed tests (`triple_core_reset_mid_traffic`, memory writes answered after 80 cycles), 142 over the upset campaign, from the disagreement to the resume | under 200 cycles | `make test` (`test-triple`, `triple_upset_campaign`) |
 | Recovery rate, triple build | 10,000 single-bit upsets into core 0's stand-in on fixed seeds: 9,423 changed a voted output and all 9,423 were masked and restored with memory image and device traffic equal to the fault-free run (100.00%) | at least 99% | `make test` (`triple_upset_campaign`) |
-| Occupancy reached | hold buffer 4 of 4, I/O log 5 of 8, four data requests and four fetch bursts outstanding in the stand-ins, 4 records after a fetch beat | | `make test` |
+| Data-port rate, dual build | with an always-ready system, loads are taken back to back, 4.0 per read round trip of 6 and 11 cycles (read latency 3 and 8) with no cycle lost to the ready registers; every store with AW and W together is taken in the cycle it is presented while the hold buffer has room (64 of 64, and bursts of four in four consecutive cycles), 0.35 stores per cycle in a long stream; every refusal is one that the Port timing section lists | loads back to back while fewer than four are in flight, a store in the cycle it is presented | `make test` (`top_rate_data_port`) |
+| Data-port rate, triple build | with an always-ready system and one-cycle memory, the input queues refuse no request: 0.563 loads per cycle (3.38 per read round trip of 6 cycles), 0.558 stores, 0.249 in lw/sw pairs and 0.453 and 0.474 in two mixed streams, each within 3 cycles over 400 accesses of a model of the specification's latencies (`triple_rate_loads` and `triple_rate_mixed` fail by those 3 cycles) | queues that never set the rate | `make test` (`test-triple`) |
+| Occupancy reached | hold buffer 4 of 4, I/O log 5 of 7 (random tests; 7 of 7 in the log unit test `log_replay_hold`), four data requests and four fetch bursts outstanding in the stand-ins, 4 records after a fetch beat | | `make test` |
 | Tests | 286 passed, 4 failed (`top_model_log_full`, `top_fb_throttle_bound`, `top_rst_apb_in_reset` and `triple_core_reset_mid_traffic`, listed below), from a clean clone by `.ci/run` | | `make test` |
 | Coverage, dual build | 99.2% of lines (1,707 of 1,720), 97.8% of branches (672 of 687) | 90% of lines and of branches | `make coverage` |
 | Coverage, triple build | 97.8% of lines (1,614 of 1,651), 97.1% of branches (658 of 678) | 90% of lines and of branches | `make coverage` |
 | Cover points | 56 of 56 hit | every point of the test plan | `make coverage` |
-| Mutants | 33 rows: 30 killed, 3 survived (rows 18 and 24 waived as equivalent by inspection, row 27 proved equivalent by `dv/mutants/proofs/voter_encoder.sh`, which each run repeats) | | `make mutants` |
-| Formal | the gate's release rule and the log's single replay are proved unbounded by k-induction, each at reduced sizes and at full size (gate 16 s reduced and 54 s full, log 3 s reduced and 22 s full, each with a cover task) | | `make formal` |
-| Area, dual build | 31,066 standard cells and 1 SRAM macro (`RM_IHPSG13_1P_64x64_c2_bm_bist`) | under 30,000 cells and one macro | `make synth` |
-| Area, triple build | 34,510 standard cells and 1 SRAM macro | under 38,000 cells and one macro | `make synth TOP=ksl_triple_top` |
-| Timing, synthesis | worst setup slack +1.31 ns (dual) and +1.46 ns (triple) at 10.417 ns, slow corner (1.08 V, 125 C), before placement, no wire load, ideal clock | 96 MHz | `make synth` |
+| Mutants | 45 rows: 41 killed, 4 survived (rows 18 and 24 waived as equivalent by inspection, rows 27 and 39 proved equivalent by `dv/mutants/proofs/voter_encoder.sh` and `dv/mutants/proofs/gate_order_regs.sh`, which each run repeats) | | `make mutants` |
+| Formal | the gate's release rule and the log's single replay are proved unbounded by k-induction, each at reduced and at full size (gate 30 s reduced and 97 s full at depth 8, log 5 s reduced and 24 s full, each with a cover task), on a machine with other runs in progress | | `make formal` |
+| Area, dual build | 30,099 standard cells and 1 SRAM macro (`RM_IHPSG13_1P_64x64_c2_bm_bist`) | under 30,000 cells and one macro | `make synth` |
+| Area, triple build | 32,926 standard cells and 1 SRAM macro | under 38,000 cells and one macro | `make synth TOP=ksl_triple_top` |
+| Timing, synthesis | worst setup slack +1.23 ns (dual) and +1.91 ns (triple) at 10.417 ns, slow corner (1.08 V, 125 C), before placement, no wire load, ideal clock | 96 MHz | `make synth` |
 | Input-to-output paths | none in either build: no output port depends combinationally on an input port | none | `make synth` (`syn/io_paths.tcl`) |
 | Alarm network paths | leaf pending bit to a level-3 register 5.35 ns (slack +4.85 ns), leaf valid up and acknowledge down 3.59 ns (slack +6.62 ns), collector acknowledge to a leaf 2.42 ns (slack +7.80 ns), OpenSTA path queries on an earlier netlist of `make synth` at the slow corner; the alarm network has not changed since | 96 MHz | `make synth` |
-| Layout | not closed. Detailed routing of both builds had not finished when these figures were taken (dual: 50,732 violations after the first pass; triple: in its first pass). After global routing, with no overflow, the dual build has a worst setup slack of -0.59 ns (slow corner) and a worst hold slack of -0.31 ns (fast corner), and the triple build -0.73 ns setup (slow) and +0.06 ns hold (fast). Layout cells 47,360 (dual) and 54,680 (triple), of which 8,177 and 8,739 are tie cells and 5,486 and 8,326 hold buffers. These runs used the RTL before the gate's sequence window and held-read drain, which add about 76 cells to the gate | every net routed, no DRC violation, no negative slack at either corner | `make pnr`, `make pnr-check` |
-| Gate-level checks | the netlists after global routing pass `top_r10_rollback_time` (dual) and `triple_smoke` (triple), and leave reset from X with every control output known (1,312 and 1,792 checks); `make pnr-check` fails on both builds, because routing had not finished | | `make gls` |
-| Protocol models | `ksl_messages` 2,542,969 states in 46 s and `ksl_pipeline` 521,615 states in 43 s, no error; the nine rule variants that must fail each stop on their counterexample | under 5 minutes each | `make model` |
+| Layout | not closed. After global routing, on the RTL before this version's port-rate, area and gate changes, with no overflow, the worst setup slack is +0.27 ns (dual) and +0.12 ns (triple) at the slow corner and the worst hold slack +0.10 ns (dual) and +0.17 ns (triple) at the fast corner. Detailed routing had not finished its first pass in either build. Layout cells 36,568 logic and 8,177 tie (dual) and 41,249 and 8,739 (triple), with 2,530 and 3,203 hold buffers after the clock tree | every net routed, no DRC violation, no negative slack at either corner | `make pnr`, `make pnr-check` |
+| Gate-level checks | not run on this version. On netlists after global routing of an earlier version, `top_r10_rollback_time` (dual) and `triple_smoke` (triple) passed and reset from X left every control output known | | `make gls` |
+| Protocol models | `ksl_messages` 2,125,254 states in 70 s and `ksl_pipeline` 796,799 states in 88 s, no error; each of the 14 rule variants that must fail stops on its expected counterexample; the whole target took 14 min 44 s on one to two threads | under 5 minutes each | `make model` |
 
 The cell counts per unit with the hierarchy kept are listed below against
-the binding budgets. They are upper bounds, because constants tied at the
-top do not cross a unit boundary in that pass, and they add up to more than
-the flat total.
+the guide per unit that the area target sets. They are upper bounds,
+because constants tied at the top do not cross a unit boundary in that
+pass, and they add up to more than the flat total.
 
-| Unit | Cells, dual (`make synth`) | Cells, triple (`make synth TOP=ksl_triple_top`) | Budget |
+| Unit | Cells, dual (`make synth-units`) | Cells, triple (`make synth-units TOP=ksl_triple_top`) | Guide |
 |---|---|---|---|
-| Alarm network | 4,447 | 4,474 | 4,500 |
-| Configuration | 5,831 | 6,051 | 6,300 |
-| Shadow state (with the SRAM macro as one cell) | 6,006 | 6,038 | 5,500 |
-| Commit gate | 5,315 | 5,323 | 5,100 |
-| Compare | 2,593 | | 2,650 |
-| Fault collector | 2,288 | 2,426 | 2,400 |
-| I/O log | 1,554 | | 1,300 |
+| Alarm network | 4,464 | 4,442 | 4,450 |
+| Configuration | 5,784 | 5,764 | 5,800 |
+| Shadow state (with the SRAM macro as one cell) | 5,275 | 5,267 | 5,300 |
+| Commit gate | 5,659 | 5,656 | 5,000 |
+| Compare | 2,593 | | 2,550 |
+| Fault collector | 2,374 | 2,379 | 2,250 |
+| I/O log | 1,681 | | 1,150 |
 | Input fan-out | 1,222 | 1,236 | 1,160 |
-| Rollback sequencer | 910 | | 930 |
-| Self-test | 621 | 622 | 700 |
+| Rollback sequencer | 929 | | 900 |
+| Self-test | 621 | 622 | 620 |
 | Voter | | 6,255 | 6,300 |
-| Input queues | | 1,485 | |
-| Restore controller | | 1,132 | |
+| Input queues | | 1,542 | |
+| Restore controller | | 1,138 | |
 
-`.ci/run` took 67 minutes from a clean clone with an empty HOME, pinned
-to two cores while two layout runs used the other six: 46 minutes of test,
-18 of mutants, 2 of formal, and under a minute each for the installs, lint,
-elab and coverage. The upset campaigns, which run on the coverage models,
-are most of the test step.
+`.ci/run` has not been timed in one piece on this version. A run from a
+clean clone with an empty HOME, pinned to two cores while two layouts,
+other builds and tests used the other six, took 64 minutes from its start
+to the start of the triple build's upset campaign, the last part of the
+test step; the earlier version took 67 minutes in all under the same
+load.
 
 ## Known Issues
 
 Each line below is a missing feature, a missed or unshown target, a failing
 test or a weakness, with its reason.
 
-- The dual build misses its area target: 31,066 cells against 30,000
-  (`make synth`). The lowest count measured was 30,818, before the gate's
-  sequence window. The units over their budgets are the shadow state
-  (6,006 against 5,500), the I/O log (1,554 against 1,300), the commit gate
-  (5,315 against 5,100) and the input fan-out (1,222 against 1,160). The
-  shadow state writes the SRAM from the head of its record queue, and what
-  remains over budget is mostly that queue of 9 records of 109 bits with
-  read ports for the seal point and the head. Splitting a record with a
-  register and a CSR write into two entries would need twice the entries
-  behind the watermark, so narrower entries do not pay. The log holds 8
-  entries of 82 bits in flops, whose payload and replay read multiplexer
-  alone come to about 900 cells, so its budget needs the payload in a RAM
-  macro. The gate grew with the registered data-port readies, the sequence
-  window and the drain of committed held reads, and the fan-out with the
-  64-bit register on `irq_i` that keeps interrupts off any input-to-output
-  path. Per-unit counts move by up to 148 cells with unrelated changes
-  elsewhere (the fault collector measured 2,287 to 2,435 cells with its own
-  RTL unchanged), so the compare and the collector are within their
-  budgets by less than that movement. The triple build meets its target,
-  but its gate, shadow state, fan-out and fault collector are above their
-  budgets.
-- `make pnr` does not close, after four attempts per build, so this
-  version is not released. The best figures, after global routing, are
-  given in Measured Results. Setup fails on inputs whose deep cones carry
-  hold padding (the retire inputs into the compare and the voter, the halt
-  acknowledge into the restore controller's timer), on the APB read path
-  from the registered address to `s_apb_prdata`, and on the SRAM read into
-  the ECC decode. Hold fails where one input feeds both short and long
-  paths (`c1_retire_valid_i`). Registering the retire and halt inputs
-  before the compare, the voter and the restore controller, registering
-  PRDATA and registering the SRAM read before the decode would remove these
-  paths. Detailed routing of both builds took longer than a run allows and
-  did not finish, so no DRC or unrouted-net figure exists.
-- Every input is padded for hold, because the SDC's minimum input delay of
-  0 ns meets a clock insertion delay of 1.5 to 1.8 ns at the slow corner.
-  The padding takes 5,486 hold buffers in the dual build and 8,326 in the
-  triple build.
-- The layout flow leaves out antenna repair, global routing's own
-  pin-access pass and the timing repair after global routing, so that both
-  builds route in the time of a run. Antenna violations are not counted.
+- The dual build misses its area target by 99 cells: 30,099 cells against
+  under 30,000 (`make synth`), and the plan's margin of 300 cells is not
+  reached. The per-unit study is in the Area section of the architecture
+  specification (`make synth-units`). The levers of this version, each
+  measured by `make synth` on its own branch from 31,066 cells, were the
+  shadow state's record queue read at the seal point for its kind and
+  next-pc flag only, with the protected registers updated from the head
+  (shadow state 6,006 to 5,269 cells, flat 30,354), and the configuration,
+  collector and log changes (flat 30,519: command data without reset or
+  enable -181, masked-word copy compare and one-hot P2 read -208, one alarm
+  source decode in the collector -234, injection target in the P2 index
+  -192, the setup-phase read index +72, the log depth of 7 +20, injection
+  bit without reset or enable +176). Together they gave 29,895. The gate's
+  readies at one request per cycle added 210 cells to the gate instead of
+  removing the 315 that its guide assumed, because the store halves need
+  their own clock gates and compare tracking, and the drop of a committed
+  read's log response added about 200 more. Above their guides are the
+  gate (5,659 against 5,000), the I/O log (1,681 against 1,150, the wrap
+  logic of a depth of 7 costing as much as its 83 fewer flops saved), the
+  collector (2,374 against 2,250), the compare, the fan-out, the sequencer
+  and the alarm network. Flat counts move by up to about 200 cells with
+  small changes elsewhere. The triple build meets its target (32,926).
+- `make pnr` does not close, so this version is not released. With the
+  port delays taken from a reference register within a skew window at each
+  corner, both builds meet setup and hold at both corners after global
+  routing with no overflow, on the RTL before this version's port-rate,
+  area and gate changes. Detailed routing had not finished its first pass
+  in either build when this version was cut (dual 19,127 violations at 70%,
+  triple 10,766 at 50%, after about 45 minutes), so there is no DRC,
+  routed-net, antenna or sign-off slack figure, `make pnr-check` fails on
+  missing figures, and `make gls` has not run on a routed netlist. No run
+  has used the final RTL.
+- The closest paths after global routing are the triple build's APB read
+  multiplexer from the registered address to `s_apb_prdata` (+0.12 ns at
+  the slow corner, before the setup-phase read index of this version) and
+  the dual build's input cone from `s_c1_data_arvalid` into the compare's
+  any-difference register (+0.27 ns after repair, -0.02 ns before it, with
+  a weak cell driving a long wire).
+- The block's own clock tree spans about 0.19 ns either side of its mean
+  insertion delay at the slow corner, more than the skew allowance of
+  0.15 ns in the constraints, so a neighbour clocked at the tree's extremes
+  is not covered. The window is placed by a reference register, not by the
+  latency of a virtual clock, because one SDC of this OpenSTA cannot set a
+  clock latency per corner.
+- `.ci/run` was not timed in one piece on two cores for this version, so
+  whether it finishes within 120 minutes on a two-core machine is not
+  shown. The test step alone took over an hour there under load, and
+  `make mutants` took 24 minutes with two jobs on a loaded machine.
+- The layout flow leaves out antenna repair and global routing's own
+  pin-access pass, so that both builds route in the time of a run.
 - Each flop's asynchronous reset pin in the layout is tied off by a tie cell
   of its own, because SG13G2 has no flop without a reset pin. There are
   8,177 tie cells in the dual build and 8,739 in the triple build.
-- The gate-level checks ran on the netlists after global routing, because
-  routing did not finish, and run one test per build. Tests that read the collector
-  probe or bind test-only faults cannot run on a netlist, which keeps the
-  default NMI and reset vectors. The netlist model uses a behavioural model
-  of `sg13g2_lgcp_1`, because Yosys does not read that cell's Liberty state
-  table.
-- `top_model_log_full` fails. The I/O log reaches 5 of its 8 entries at the
-  top level, because the stand-ins retire a device load only after its
-  answer, and a core that keeps the contract holds at most 6.
-- `top_fb_throttle_bound` fails because its case is not reached. Since the
-  shadow state writes its SRAM from the head of the record queue, no
-  configuration tried brings both cores to the fetch-ahead bound with core
-  0's fetch waiting while instruction beats are withheld.
-- `top_rst_apb_in_reset` fails. An APB read of ID whose setup phase falls
-  while `rst_n` is low completes with ID after reset, but the configuration
-  checker's `a_access_once` fires in the cycle after `rst_n` rises. The
-  reset section of the specification requires every manager to be reset by
-  `rst_n`, so the stimulus may lie outside the specification. This has not
-  been decided.
-- `triple_core_reset_mid_traffic` fails because its case is not reached. A
-  restore that resumes drains the system side before it resets the cores,
-  so no test shows such a reset with a system transaction outstanding. The
-  triple build's cover point for it is reached only by the escalations of
-  `triple_drain_timeout` and `triple_three_restores`.
-- No test presents a transfer while a rollback holds a core in reset, or a
-  data request in the first cycle after a resume.
-- The I/O log's 8 entries hold the derived bound of 6 with two to spare.
-  Each trap entry beyond the second that core 0 retires back to back with
-  logged accesses adds one entry, and past the depth a release waits and
-  `a_depth_bound` fires.
-- Core 0's data port accepts a load at the earliest one cycle after it is
-  presented, and a store one cycle after both AW and W are presented, so
-  back-to-back loads are taken at most every second cycle. This is the cost
-  of readies that depend on no input of the same cycle. A handshake on the
-  first clock edge that samples `rst_n` low is discarded by the reset, so
-  every manager must share `rst_n`.
+- The gate-level checks of `make gls` ran last on netlists after global
+  routing of an earlier version, and run one test per build. Tests that
+  read the collector probe or bind test-only faults cannot run on a
+  netlist, which keeps the default NMI and reset vectors. The netlist model
+  uses a behavioural model of `sg13g2_lgcp_1`, because Yosys does not read
+  that cell's Liberty state table.
+- `top_model_log_full` fails. The I/O log's depth of 7 is the bound derived
+  from the core contract, the seal timing and the record-queue throttle
+  (architecture specification, I/O log depth). The case without a replay
+  reaches the derived 5 entries, but the replay cases reach 3 and 2 of the
+  7, because the stand-ins' re-execution of the test program does not
+  present four device reads in the four cycles after the replayed store is
+  taken. The log unit test `log_replay_hold` fills the log to 7 at its
+  ports. At the depth, a push that meets a full log in the cycle its head
+  leaves waits one cycle.
+- `top_rst_apb_in_reset` fails, and its stimulus is outside the
+  specification. The system-side AXI4 subordinates and the APB4 manager
+  share `rst_n` with the block, and a transfer presented while `rst_n` is
+  low is outside it (design review R26). The test presents an APB setup
+  phase during reset, and the configuration checker's `a_access_once` fires
+  in the cycle after `rst_n` rises.
+- `triple_core_reset_mid_traffic` fails because its case cannot occur for a
+  restore that resumes. The restore controller resets the cores only after
+  the drain, because the triple build has no I/O log to absorb a response
+  that arrives after the reset. Only the escalations of
+  `triple_drain_timeout` and `triple_three_restores` reset the cores with a
+  system transaction owed.
+- `triple_rate_loads` and `triple_rate_mixed` fail by 3 cycles over streams
+  of 400 accesses (709 against 706 cycles for loads). The input queues
+  refuse no request and the steady rate matches the specification's
+  latencies, but the first instruction beat after reset reaches core 0 66
+  cycles after its reset, where the test's model of the shadow state's
+  64-word reset fill gives 63. The specification states no cycle for the
+  first instruction beat after reset.
+- Core 0's data port refuses a request by a conservative ready where
+  registered state cannot place it (interface specification, Port timing).
+  Any held read refuses every load, because a load's ID is known only at its
+  handshake, so reads during a replay are taken one at a time. A full hold
+  buffer refuses loads as well as stores, and a load also needs room in the
+  system read queue. A long stream of stores runs at about 0.35 per cycle,
+  because each hold-buffer entry lives until its system write response.
+- A load and a store that a core presents first in the same cycle, which
+  the contract forbids, are both taken. The load is answered with SLVERR,
+  but no protocol source is raised and the store's load-error bit is not
+  cleared.
 - A write that the system neither takes nor answers stalls core 0's data
   port after 126 younger requests, for as long as the system keeps it,
   because sequence numbers are ordered modulo 256. `a_seq_window` checks
@@ -272,24 +298,16 @@ test or a weakness, with its reason.
   entries stay within half the sequence range follows from the core
   contract's limit on requests in flight, the shadow state's nine records
   and the log freeing one committed entry per cycle, and is not asserted.
-- The stand-ins retire a load only after its data, so a load committed
-  while its read is still held is reached only in the gate unit test
-  `gate_committed_held_read`.
+- The load-error bit of a read is indexed by its sequence number modulo 16,
+  so it could be cleared and reused while a committed read's system response
+  is still outstanding, if 16 or more newer requests are numbered before
+  that response arrives. This was found by reasoning and has no test.
 - The gate unit bench expects a fetch to return every write accepted before
   it, which the fetch rule promises only for stores retired before the
   fetch's handshake. It passed at seeds 1 to 6.
-- The gate checker's write-agreement assertions (`a_agree_write_aw`,
-  `a_agree_write_w`) model the dual build's compare timing and are checked
-  in the dual build only. In the triple build the testbench checks that
-  every system AW and W carries the address, size, data and strobes of the
-  oldest write taken from its own two-of-three vote of the stand-ins. No
-  bound assertion states it.
-- The contract check's port rules (shapes, strobes, four requests per port,
-  response readies, halt record and halted behaviour) run in the triple
-  harness only, and the dual harness keeps its own narrower checks. A copy
-  is not checked after an upset reaches its outputs, even after its
-  restore. A dropped halt acknowledge is not flagged, and the first cycle
-  after a core reset is not checked for the readies.
+- The core contract check does not see the first cycle of a stand-in that
+  is parked by a test, and a test that breaks the contract on purpose must
+  name the break, which the run then requires to be flagged.
 - Eight cover points are reached only in unit tests: an illegal write,
   reaction code 0, log full, the drain and halt time-outs, escalation
   causes 2 and 3 and a failing ECC detection check.
@@ -302,21 +320,27 @@ test or a weakness, with its reason.
   the I/O log's replay rules assumed in the gate proof rather than the two
   units proved together. The gate proof also assumes that the system
   answers a held access before a quarter of the sequence range of younger
-  requests is accepted, and that a load retires only with its data. The
-  sequence window and the drain of a committed held read are therefore
-  checked only by `a_seq_window` and `a_drain_reads_closed` in simulation
-  and by the unit tests `gate_seq_window` and `gate_committed_held_read`.
-- The protocol models of `make model` pass, but they were not updated for
-  the seal point, the fetch rule that waits only for checked stores, or the
-  sequence window.
-- The mutant table holds 33 rows, because rows are only added and leave
-  only when their line is gone: two rows of the shadow state's write queue
-  and the row of the gate's old data-port read-ready line left it, and one
-  shadow row was drawn. No row lies in `ksl_alarm_leaf.v`, the registered
-  port paths or the gate's sequence window, and the newer gate,
-  configuration and collector tests are in no row's test list. Rows 18 and
-  24 are waived as equivalent by inspection (no proof of row 24 completed),
-  and row 27 is proved equivalent.
+  requests is accepted, that a load retires only with its data, that a load
+  and a store are never first presented in the same cycle, and that an
+  incomplete store is never committed. The full-size gate task runs to
+  depth 8, which its induction needs. The sequence window and the drain of
+  a committed held read are therefore checked only by `a_seq_window` and
+  `a_drain_reads_closed` in simulation and by the unit tests
+  `gate_seq_window` and `gate_committed_held_read`.
+- The protocol models leave out the sequence window, because showing its
+  wrap needs more than 127 younger requests. The pipeline model checks
+  progress by rumur's stuck-state check in place of a liveness property,
+  which holds only if the model has no loop of cycles that change
+  something; this was argued from the rules and is not checked by the tool.
+  The message model presents no W before its AW and retires no load before
+  its data, so the drain of a committed held read is modelled only in the
+  pipeline model. In the pipeline model, a committed device load that
+  retired before its data and whose answer arrives during a freeze is
+  marked done, and no check covers whether its data reaches the core.
+- Rows 18 and 24 of the mutant table are waived as equivalent by
+  inspection (no proof of row 24 completed). The draw over the lines
+  changed in this version placed no row in the triple build's input queues,
+  and the I/O log was left out of it while its depth changed.
 - The self-test flips only bit 0 of each compared field, so a compare bit
   stuck at equal above bit 0 stays latent. Walking the bit through every
   field would cost about 1,000 cells, which the area target does not allow.
@@ -336,8 +360,8 @@ test or a weakness, with its reason.
 - A stand-in that has diverged after its upset drops responses to accesses
   it never made, so the campaigns do not check what a diverged core does
   with them. The restore replaces its state.
-- `top_model_store_after_load` and `triple_late_device_read` depend on the
-  stand-ins' timing to the cycle to reach their case, and the `msip_read`
+- `triple_late_device_read` depends on the stand-ins' timing to the cycle
+  to reach its case, and the `msip_read`
   case of `top_irq_at_mismatch` runs with the stand-ins' per-instruction
   delays off to reach it.
 - The held fetch's class flags and its answer beat counter in the commit gate
@@ -349,5 +373,4 @@ test or a weakness, with its reason.
   request and retire fields), not of the flops of a real core.
 - The data port answers strictly in acceptance order, so a slow device read
   delays younger reads of other IDs. Stores wait until every older memory
-  instruction has committed, which lengthens store latency. In the triple
-  build the input queues accept about two data requests in four cycles.
+  instruction has committed, which lengthens store latency.
