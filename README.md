@@ -145,7 +145,7 @@ says otherwise. Each names the make target that measured it.
 | Data-port rate, dual build | with an always-ready system, loads are taken back to back, 4.0 per read round trip of 6 and 11 cycles (read latency 3 and 8) with no cycle lost to the ready registers; every store with AW and W together is taken in the cycle it is presented while the hold buffer has room (64 of 64, and bursts of four in four consecutive cycles), 0.35 stores per cycle in a long stream; every refusal is one that the Port timing section lists | loads back to back while fewer than four are in flight, a store in the cycle it is presented | `make test` (`top_rate_data_port`) |
 | Data-port rate, triple build | with an always-ready system and one-cycle memory, the input queues refuse no request: 0.563 loads per cycle (3.38 per read round trip of 6 cycles), 0.558 stores, 0.249 in lw/sw pairs and 0.453 and 0.474 in two mixed streams, each within 3 cycles over 400 accesses of a model of the specification's latencies (`triple_rate_loads` and `triple_rate_mixed` fail by those 3 cycles) | queues that never set the rate | `make test` (`test-triple`) |
 | Occupancy reached | hold buffer 4 of 4, I/O log 5 of 7 (random tests; 7 of 7 in the log unit test `log_replay_hold`), four data requests and four fetch bursts outstanding in the stand-ins, 4 records after a fetch beat | | `make test` |
-| Tests | on the final RTL: unit 93 passed, dual directed 72 passed and 2 failed (`top_model_log_full`, `top_rst_apb_in_reset`, listed below), model self-check 75, dual random 32 and dual campaign 15 passed, triple random 8 passed; triple directed 24 passed and 3 failed (`triple_core_reset_mid_traffic`, `triple_rate_loads`, `triple_rate_mixed`, listed below) on the same RTL before a checker fix that concerns only the triple random tests. No single run of the whole target finished on the final commit | | `make test` |
+| Tests | on the final RTL: unit 93 passed, dual directed 72 passed and 2 failed (`top_model_log_full`, `top_rst_apb_in_reset`, listed below), model self-check 75, dual random 32 and dual campaign 15 passed, triple random 8 passed; triple directed 24 passed and 3 failed (`triple_core_reset_mid_traffic`, `triple_rate_loads`, `triple_rate_mixed`, listed below) on the same RTL before a checker fix that concerns only the triple build and fired only in its random tests. No single run of the whole target finished on the final commit | | `make test` |
 | Coverage, dual build | not measured on this version; 99.2% of lines and 97.8% of branches on the earlier version | 90% of lines and of branches | `make coverage` |
 | Coverage, triple build | not measured on this version; 97.8% of lines and 97.1% of branches on the earlier version | 90% of lines and of branches | `make coverage` |
 | Cover points | not measured on this version; 56 of 56 on the earlier version | every point of the test plan | `make coverage` |
