@@ -140,15 +140,15 @@ says otherwise. Each names the make target that measured it.
 | Recovery rate, dual build | 10,000 single-bit upsets into core 0's stand-in on fixed seeds, self-test on for half of them: 9,308 changed a compared output and all 9,308 recovered by one rollback with memory image and device traffic equal to the fault-free run (100.00%) | at least 99% | `make test` (`top_upset_campaign`) |
 | All alarms at once | 132 cycles from the pins changing to the collector accepting the last of 128, with heartbeats and a loopback in flight and the collector acknowledging every cycle; the design bound is 154 cycles plus one per stalled acknowledge | within 160 cycles | `make test` (`top_alarm_all_latency`) |
 | Disagreement report, triple build | 2 cycles after the trailing core presents the difference, worst over the directed tests and the upset campaign | within 4 cycles | `make test` (`test-triple`, `triple_upset_campaign`) |
-| Restore time, triple build | 155 cycles worst over the directed tests (`triple_core_reset_mid_traffic`, memory writes answered after 80 cycles), and 130 over the upset campaign on the RTL before the gate's drop of a committed read's log response, from the disagreement to the resume | under 200 cycles | `make test` (`test-triple`, `triple_upset_campaign`) |
-| Recovery rate, triple build | 10,000 single-bit upsets into core 0's stand-in on fixed seeds, on the RTL before the gate's drop of a committed read's log response: 9,351 changed a voted output and all 9,351 were masked and restored with memory image and device traffic equal to the fault-free run (100.00%) | at least 99% | `make test` (`triple_upset_campaign`) |
+| Restore time, triple build | 155 cycles worst over the directed tests (`triple_core_reset_mid_traffic`, memory writes answered after 80 cycles), 130 over the upset campaign, from the disagreement to the resume | under 200 cycles | `make test` (`test-triple`, `triple_upset_campaign`) |
+| Recovery rate, triple build | 10,000 single-bit upsets into core 0's stand-in on fixed seeds: 9,351 changed a voted output and all 9,351 were masked and restored with memory image and device traffic equal to the fault-free run (100.00%) | at least 99% | `make test` (`triple_upset_campaign`) |
 | Data-port rate, dual build | with an always-ready system, loads are taken back to back, 4.0 per read round trip of 6 and 11 cycles (read latency 3 and 8) with no cycle lost to the ready registers; every store with AW and W together is taken in the cycle it is presented while the hold buffer has room (64 of 64, and bursts of four in four consecutive cycles), 0.35 stores per cycle in a long stream; every refusal is one that the Port timing section lists | loads back to back while fewer than four are in flight, a store in the cycle it is presented | `make test` (`top_rate_data_port`) |
 | Data-port rate, triple build | with an always-ready system and one-cycle memory, the input queues refuse no request: 0.563 loads per cycle (3.38 per read round trip of 6 cycles), 0.558 stores, 0.249 in lw/sw pairs and 0.453 and 0.474 in two mixed streams, each within 3 cycles over 400 accesses of a model of the specification's latencies (`triple_rate_loads` and `triple_rate_mixed` fail by those 3 cycles) | queues that never set the rate | `make test` (`test-triple`) |
 | Occupancy reached | hold buffer 4 of 4, I/O log 5 of 7 (random tests; 7 of 7 in the log unit test `log_replay_hold`), four data requests and four fetch bursts outstanding in the stand-ins, 4 records after a fetch beat | | `make test` |
-| Tests | on the final RTL: unit 93 passed, dual directed 72 passed and 2 failed (`top_model_log_full`, `top_rst_apb_in_reset`, listed below), model self-check 75, dual random 32 and dual campaign 15 passed, triple random 8 passed; triple directed 24 passed and 3 failed (`triple_core_reset_mid_traffic`, `triple_rate_loads`, `triple_rate_mixed`, listed below) on the same RTL before a checker fix that concerns only the triple build and fired only in its random tests. No single run of the whole target finished on the final commit | | `make test` |
-| Coverage, dual build | not measured on this version; 99.2% of lines and 97.8% of branches on the earlier version | 90% of lines and of branches | `make coverage` |
-| Coverage, triple build | not measured on this version; 97.8% of lines and 97.1% of branches on the earlier version | 90% of lines and of branches | `make coverage` |
-| Cover points | not measured on this version; 56 of 56 on the earlier version | every point of the test plan | `make coverage` |
+| Tests | 329 passed, 5 failed (`top_model_log_full`, `top_rst_apb_in_reset`, `triple_core_reset_mid_traffic`, `triple_rate_loads` and `triple_rate_mixed`, listed below), from a clean clone by `.ci/run` on the final RTL | | `make test` |
+| Coverage, dual build | 99.4% of lines (1,741 of 1,752), 98.1% of branches (667 of 680) | 90% of lines and of branches | `make coverage` |
+| Coverage, triple build | 98.2% of lines (1,653 of 1,684), 97.6% of branches (655 of 671) | 90% of lines and of branches | `make coverage` |
+| Cover points | 56 of 56 hit | every point of the test plan | `make coverage` |
 | Mutants | 45 rows: 41 killed, 4 survived (rows 18 and 24 waived as equivalent by inspection, rows 27 and 39 proved equivalent by `dv/mutants/proofs/voter_encoder.sh` and `dv/mutants/proofs/gate_order_regs.sh`, which each run repeats) | | `make mutants` |
 | Formal | the gate's release rule and the log's single replay are proved unbounded by k-induction, each at reduced and at full size (gate 30 s reduced and 97 s full at depth 8, log 5 s reduced and 24 s full, each with a cover task), on a machine with other runs in progress | | `make formal` |
 | Area, dual build | 30,099 standard cells and 1 SRAM macro (`RM_IHPSG13_1P_64x64_c2_bm_bist`) | under 30,000 cells and one macro | `make synth` |
@@ -237,9 +237,10 @@ test or a weakness, with its reason.
   is not covered. The window is placed by a reference register, not by the
   latency of a virtual clock, because one SDC of this OpenSTA cannot set a
   clock latency per corner.
-- `make coverage` and the triple build's upset campaign were not run on
-  the final RTL, because no run of `.ci/run` finished on it in the time
-  available (see Tests in Measured Results).
+- `make mutants` and `make formal` ran on the final RTL apart from the
+  `.ci/run` of its test and coverage steps, and `make coverage` was rerun by
+  hand there after its unit-bench fix, so no single `.ci/run` finished on
+  the final commit.
 - `.ci/run` was not timed in one piece on two cores for this version, so
   whether it finishes within 120 minutes on a two-core machine is not
   shown. The test step alone took over an hour there under load, and
@@ -311,9 +312,8 @@ test or a weakness, with its reason.
 - The core contract check does not see the first cycle of a stand-in that
   is parked by a test, and a test that breaks the contract on purpose must
   name the break, which the run then requires to be flagged.
-- Eight cover points are reached only in unit tests: an illegal write,
-  reaction code 0, log full, the drain and halt time-outs, escalation
-  causes 2 and 3 and a failing ECC detection check.
+- Six cover points are reached only in unit tests: an illegal write, log
+  full, the drain and halt time-outs and escalation causes 2 and 3.
 - Coverage leaves out the upset campaigns. Reachable lines that no test hits
   remain in the gate's write-burst sink, the sequencer's restart while
   draining, the restore controller's escalation paths and the triple build's
