@@ -27,7 +27,7 @@ constexpr uint16_t SW_CMD = 0x060, INJ_CMP = 0x064, MM_STATUS = 0x070, RB_STATUS
 constexpr uint16_t FF_SOURCE = 0x080, FF_INFO = 0x084, FAULT_STATUS = 0x088, FAULT_CLEAR = 0x08C, SRC_INT = 0x090;
 constexpr uint16_t REACT_INT0 = 0x100;
 constexpr uint32_t KEY_FIRST = 0x4B534C55u, KEY_SECOND = 0xB4ACB3AAu;
-constexpr uint32_t ID_VALUE = 0x4B534C01u;
+constexpr uint32_t ID_VALUE = 0x4B534C10u;
 }  // namespace ksl_reg
 
 // ----------------------------------------------------------------------------

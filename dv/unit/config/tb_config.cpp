@@ -7,7 +7,7 @@
 // -----------------------------------------------------------------------------
 // Register map of the specification
 // -----------------------------------------------------------------------------
-static const uint32_t kIdValue    = 0x4B534C01u;
+static const uint32_t kIdValue    = 0x4B534C10u;
 static const uint32_t kBuildDual  = 0x00000221u;
 static const uint32_t kKeyFirst   = 0x4B534C55u;
 static const uint32_t kKeySecond  = 0xB4ACB3AAu;
