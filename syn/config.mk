@@ -59,6 +59,16 @@ export MACRO_PLACEMENT_TCL = $(KSL_ROOT)/syn/macro_place.tcl
 export PRE_FLOORPLAN_TCL  = $(KSL_ROOT)/syn/floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(KSL_ROOT)/syn/floorplan_post.tcl
 
+# Synthesis leaves about 9,000 buffers in the dual build, most of them on
+# register outputs. The floorplan removes them, so that placement buffers only
+# the nets that need it. The option is marked deprecated in this flow but still works.
+export REMOVE_ABC_BUFFERS = 1
+
+# -----------------------------------------------------------------------------
+# Placement
+# -----------------------------------------------------------------------------
+export POST_GLOBAL_PLACE_TCL = $(KSL_ROOT)/syn/gpl_post.tcl
+
 # -----------------------------------------------------------------------------
 # Clock tree
 # -----------------------------------------------------------------------------
