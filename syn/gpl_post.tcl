@@ -9,8 +9,7 @@ proc ksl_share_ties {} {
   set block      [ord::get_db_block]
   set bin_size   [ord::microns_to_dbu 25]
   set max_loads  12
-  set tie_cells  [list [lindex $::env(TIEHI_CELL_AND_PORT) 0] [lindex $::env(TIEHI_CELL_AND_PORT) 1] \
-                       [lindex $::env(TIELO_CELL_AND_PORT) 0] [lindex $::env(TIELO_CELL_AND_PORT) 1]]
+  set tie_cells  {sg13g2_tiehi L_HI sg13g2_tielo L_LO}
 
   foreach {master port} $tie_cells {
     array unset bins
