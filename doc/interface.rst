@@ -471,9 +471,39 @@ presented (section Port timing). A normal read receives, byte by byte, the data 
 older write that has not yet been answered by the system, merged into the
 data returned by memory. Read responses toward the core keep AXI same-ID
 order, including answers made inside Kaslo-DCLS (log replay, local SLVERR).
-At most four requests per port are outstanding. When the shadow state's
-record queue passes its watermark, instruction read data toward the cores
-is withheld, except a beat that has already been shown.
+At most four requests per port are outstanding.
+
+Instruction read data toward the cores is withheld in cycle *c* when the
+reset fill of the shadow state (section Reset) wrote a word in cycle *c-1*,
+or when the shadow state holds 2 or more checked records whose SRAM writes
+have not all been made at the end of cycle *c-1*. A beat that has already
+been shown is not withheld. The count includes a record that arrives in
+cycle *c-1* and excludes one that leaves in it. A record that core 0
+presents in cycle *t* arrives in *t+3* in both builds.
+
+A record leaves in the cycle in which its last SRAM word is written. The
+words are written one per cycle, oldest record first, from the cycle after
+the record commits. A record without a word leaves in the cycle after it
+commits, or in the cycle after the older record with words has left. The
+youngest record commits only when the next record confirms its next pc
+(section Retire Records), so it stays counted until then, and a record that
+arrives while an older one is not yet committed keeps the count at 2 or
+more for its arrival cycle. The SRAM words of each record are listed in the
+table below.
+
+===========================  ======================================
+Record                       SRAM words, one cycle each
+===========================  ======================================
+Writes rd (not x0)           1
+Writes a table CSR           1
+Writes rd and a table CSR    2
+Trap entry                   3 (mepc, mcause, mtval)
+Any other record             0
+===========================  ======================================
+
+No record word is written while the reset fill runs. After it, only an
+INJ_ECC access or the read of a self-test ECC check takes the SRAM port
+ahead of the record words, for one cycle each.
 
 Sequence numbers and the I/O log
 --------------------------------
@@ -1453,20 +1483,48 @@ PREADY high                        can fall
                                    build)
 ``c1_rst_n_o`` high, dual build    3
 First APB access completes         1, when its setup phase is cycle 0
+Reset fill of the shadow state     0 to 63, SRAM word *w* in cycle *w*
+First instruction beat shown to    65 at the earliest
+core 0
 =================================  ==========================================
 
 Neither core is halted when it leaves reset. After reset the shadow state
-holds pc ``RESET_VECTOR`` and writes a zero codeword into every SRAM word,
-and instruction read data toward the cores is withheld until it has
-finished, so that the first instructions never run ahead of a shadow state
-that could not take their commits.
+holds pc ``RESET_VECTOR`` and writes the zero codeword into each of its 64
+SRAM words, so that the first instructions never run ahead of a shadow state
+that could not take their commits. The fill holds back the instruction read
+data toward the cores and nothing else. A fetch that core 0 presents from
+cycle 1 is accepted and released to the system by the rules of section
+Request classes, and before software enables a window it is a fetch outside
+every window. While the fill runs the gate takes up to two beats of the
+answer from the system, and the system holds the rest.
+
+The first beat is shown to core 0 in the first cycle *c* in which both
+conditions below hold. The rest of the burst follows under the same rules.
+
+* The gate took the beat from the system in cycle *c-1* or earlier.
+* Instruction read data is not withheld in cycle *c* by the rule of section
+  Request classes. Because the fill writes its last word in cycle 63, this
+  is never before cycle 65.
+
+A core may retire up to four records before its first beat, by the
+contract's fetch-ahead rule. Their SRAM words wait for the fill and are
+written one per cycle from cycle 64 on, so they can hold the first beat
+past cycle 65. When every such record has arrived by cycle 63, the first
+beat is not shown before cycle ``max(65, 64 + W)``. *W* counts the SRAM
+words of all of these records except the youngest, plus one for each of
+them without a word that is younger than one with words. A stream of loads
+that write a register thus delays the first beat, and a stream of stores
+does not.
 
 A rollback's core reset affects only the cores and the core-side state of
 Kaslo-DCLS. While a core is held in its reset, the core-side ports accept no
 transfer, and no response reaches the core. Configuration, collector state,
 the shadow state and the system-side transactions are kept. In the first
 cycle after resume the core may present a request, and it is accepted under
-the usual rules.
+the usual rules. No fill runs after a core reset, and the shadow state holds
+no record at resume, so the first beat after resume is shown in the cycle
+after the gate takes it from the system, unless records that arrive after
+resume withhold it by the rule of section Request classes.
 
 Timing Targets
 ==============
