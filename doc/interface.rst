@@ -1493,9 +1493,9 @@ holds pc ``RESET_VECTOR`` and writes the zero codeword into each of its 64
 SRAM words, so that the first instructions never run ahead of a shadow state
 that could not take their commits. The fill holds back the instruction read
 data toward the cores and nothing else. A fetch that core 0 presents from
-cycle 1 is accepted and released to the system by the rules of section
-Request classes, and before software enables a window it is a fetch outside
-every window. While the fill runs the gate takes up to two beats of the
+cycle 1 is accepted and released to the system by the release rules
+(sections Request classes and Voted release), and before software enables a
+window it is a fetch outside every window. While the fill runs the gate takes up to two beats of the
 answer from the system, and the system holds the rest.
 
 The first beat is shown to core 0 in the first cycle *c* in which both
