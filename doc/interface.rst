@@ -656,7 +656,12 @@ Release to the system           By the dual build's release rules, with every
                                 request counted as compared equal in the cycle
                                 it enters the gate. A normal read or fetch leaves
                                 on the system port in *t+4* when every queue is
-                                empty.
+                                empty. A request whose rule waits for the
+                                compare (a fetch outside every window, a device
+                                read, a write) still passes the gate's
+                                three-cycle compare stage first, so a fetch
+                                outside every window leaves in *t+8* at the
+                                earliest.
 Write response toward the       OKAY with the write's AWID, posted in *T+1* of the
 cores                           frame in which the second half of the write is
                                 taken, in that order. Cores 1 and 2 see it one and
