@@ -1304,7 +1304,7 @@ Word        Content
 
 After reset the unit writes the zero codeword to all 64 words, one per cycle,
 so that scrub and restore never read the power-up contents of the macro.
-``wq_high_o`` is held high during this fill.
+``wq_high_o`` is held high during this fill and in the cycle after it.
 
 The protected flops are listed in the following table. Each holds its value
 with seven check bits of the same code, mstatus with its four bits padded to
@@ -1383,7 +1383,8 @@ Any other           None                                0
 ==================  ==================================  =====================
 
 ``wq_high_o`` is registered and is high in the cycle after the record queue's
-next fill reaches 2 records, and during the reset fill. The gate withholds
+next fill reaches 2 records, and in every cycle after a cycle of the reset
+fill. The gate withholds
 instruction read data toward core 0 in every cycle in which ``wq_high_o`` is
 high, except a beat that it has already shown.
 
