@@ -103,7 +103,8 @@ model:
 synth:
 	mkdir -p $(BUILD_ABS)/syn
 	BUILD=$(BUILD_ABS)/syn yosys -l $(BUILD_ABS)/syn/synth.log -c syn/synth.tcl
-	BUILD=$(BUILD_ABS)/syn sta -exit syn/sta.tcl | tee $(BUILD_ABS)/syn/sta.log
+	BUILD=$(BUILD_ABS)/syn sta -exit syn/sta.tcl > $(BUILD_ABS)/syn/sta.log 2>&1; \
+	  status=$$?; cat $(BUILD_ABS)/syn/sta.log; exit $$status
 	BUILD=$(BUILD_ABS)/syn yosys -q -l $(BUILD_ABS)/syn/io_paths.log -c syn/io_paths.tcl
 	@if [ -s $(BUILD_ABS)/syn/io_paths.txt ]; then cat $(BUILD_ABS)/syn/io_paths.txt; \
 	  echo "combinational input-to-output paths found"; exit 1; fi

@@ -44,11 +44,21 @@ set reference_pin {}
 if {[info exists ::ksl_reference_pin]} {
   set reference_pin [get_pins $::ksl_reference_pin]
 }
-foreach cell [get_cells "[string map {[ ? ] ?} $reference_name]*"] {
+foreach cell [get_cells -quiet "[string map {[ ? ] ?} $reference_name]*"] {
   set clock_pin [get_pins -quiet -of_objects $cell -filter "is_clock"]
   if {$reference_pin eq {} && [string first $reference_name [get_full_name $cell]] == 0
       && [llength $clock_pin] == 1} {
     lappend reference_pin $clock_pin
+  }
+}
+
+# A netlist read from Verilog keeps the brackets of a cell name escaped, so
+# the pattern above finds no cell there and the register is found by the net
+# that it drives.
+if {$reference_pin eq {}} {
+  set driver [get_pins -quiet -of_objects [get_nets -quiet $reference_name] -filter "direction == output"]
+  if {[llength $driver] == 1} {
+    set reference_pin [get_pins -quiet -of_objects [get_cells -of_objects $driver] -filter "is_clock"]
   }
 }
 if {[llength $reference_pin] != 1} {

@@ -28,3 +28,8 @@ report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} -dig
 report_check_types -max_slew -max_capacitance -violators
 report_tns -digits 3
 report_worst_slack -max -digits 3
+
+if {[worst_slack -max] < 0} {
+  puts "setup slack is negative"
+  exit 1
+}
