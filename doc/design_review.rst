@@ -13,25 +13,25 @@ Findings
 ========
 
 The plan of record was reviewed before design work by reviewers who had only
-the requirements and the plan, and it was read again later for the cases
-R12 to R17. The rows M1 to M7 come from the protocol models of ``make model``
-and from working the errored-load case through the rules. The rows A1 to A3
-come from working the alarm network's cases through the plan, the rows S1
-to S3 from working the self-test's, and the rows T1 to T4 from the triple
-build's directed tests, random tests and upset campaign. The rows R19 and
-R21 come from the synthesis figures of the alarm network and from working
-its latent faults through the self-test. The row R23 comes from a hang of the
-dual upset campaign. The row R24 comes from an induction counterexample of
-the gate proof, and R25 from working the discard rule through a load that
-retires before its data. The row R26 comes from a reset test whose APB
-stimulus starts during reset, and R27 from working the data port's
-registered readies through store and load order. The row R28 comes from
-recomputing the port checks of the layout constraints at both corners, and
-R29 from working the triple build's data rate through its voted path. Each finding below
-was worked through the plan with a concrete case, and the plan now carries
-the fix. The last column names the test or
-run that would fail without the fix. The state of each test is in the
-known-issues list of the README.
+the requirements and the plan, which gave the rows R1 to R11. The area
+redesign was reviewed once more and gave R18 to R22, and the port-rate round
+gave R26 to R29. The plan was read again later for the cases R12 to R17. The
+rows M1 to M7 come from the protocol models of ``make model`` and from
+working the errored-load case through the rules. The rows A1 to A3 come from
+working the alarm network's cases through the plan, the rows S1 to S3 from
+working the self-test's, and the rows T1 to T4 from the triple build's
+directed tests, random tests and upset campaign. The row R23 comes from a
+hang of the dual upset campaign. The row R24 comes from an induction
+counterexample of the gate proof, and R25 from working the discard rule
+through a load that retires before its data. Each finding below was worked
+through the plan with a concrete case, and the plan now carries the fix.
+
+The last column names the test or run that exercises the failing case. Only
+the rule variants of ``make model`` are run with a fix taken out, so for the
+other rows a failure without the fix follows from the test's checks but is
+not shown by a run. A test listed in ``dv/known_failures.txt`` is marked as
+failing in its row, and the reason is given there and in the known issues
+of the README.
 
 The findings are listed in the table below.
 
@@ -113,7 +113,8 @@ The findings are listed in the table below.
      - Events until both cores are held belong to one rollback, and the
        compare is flushed at core reset. Only later mismatches restart and
        count. A collector rollback reaction never restarts one.
-     - ``top_r8_multicycle``, ``top_upset_campaign``
+     - ``top_r8_multicycle``, and the dual upset campaign of ``make test``
+       (``top_upset_campaign``)
    * - R9
      - Self-test injects into the idle AW field while a real retire
        difference occurs in the same cycle. The single event is tagged as a
@@ -137,7 +138,10 @@ The findings are listed in the table below.
      - medium
      - Budget from flop counts, per-word clock gating of wide banks, no reset
        on payload storage, and synthesis of the dual build once it exists.
-     - ``make synth``
+     - ``make synth`` and ``make synth-units``. The run reports the cells
+       and checks no budget. The dual build measures 30,160 standard cells
+       and the SRAM macro against under 30,000, so the area target is not
+       met.
    * - R12
      - The hold buffer is full and a store to A waits with AW and W valid. A
        younger load from A is accepted because ARREADY only looked for a
@@ -211,16 +215,19 @@ The findings are listed in the table below.
      - ``shadow_r18_retire_ahead``, ``shadow_r18_overflow``,
        ``shadow_sealed_at_mismatch``
    * - R19
-     - The alarm network with two-entry output stages in all 43 routers and
-       two pending bits per leaf measures 8,892 cells, about twice its
-       4,500-cell budget, and every level adds two cycles to an alarm.
-     - medium
+     - The alarm budget of 4,000 cells with one-entry router stages is not
+       reachable. Removing one packet register per router saves about 1,100
+       cells and leaves the unit near 6,300.
+     - high
      - Levels 1 and 2 store no packet. The leaf's pending bit holds the
        packet until a level-3 register takes it, every acknowledge is
        combinational, and level 3 and the root keep one register each. The
-       leaf link carries no payload, and each level appends its input number.
-     - ``make synth`` (per-unit figure of ``ksl_alarm_tree``),
-       ``top_alarm_all_latency``
+       leaf link carries no payload, and each level appends its input
+       number. The budget is 4,500 cells.
+     - ``make synth-units`` (``u_alarm_tree``, 4,464 cells),
+       ``top_alarm_all_latency``. The longest alarm paths with their slack
+       come from path queries by hand on an earlier netlist, which no make
+       target runs.
    * - R20
      - Source 40 is disabled while its pin rises and stays high, then enabled
        again. The single packet was dropped without trace and no new edge
@@ -263,7 +270,9 @@ The findings are listed in the table below.
        free entry, for a core outside the contract.
      - ``log_fifo`` (fills the log to its seven entries and pushes one past
        them), ``log_replay_hold`` and ``a_depth_bound`` in ``ksl_io_log_sva``
-       in every run. ``top_model_log_full`` reaches 4 of 7 entries.
+       in every run. ``top_model_log_full`` is listed as failing, because its
+       replay cases reach 3 and 2 of the 7 entries. Its case without a
+       replay reaches the derived 5.
    * - R23
      - A store is accepted ahead of its retirement, and the core then fetches
        the block that holds the stored word. The fetch waits for the write's
@@ -276,7 +285,8 @@ The findings are listed in the table below.
        the handshake is checked by then, so a fetch still returns the data of
        the stores retired before it. The checker asserts both sides of the
        rule.
-     - ``top_fetch_store_ahead``, ``top_upset_campaign``
+     - ``top_fetch_store_ahead``, and the dual upset campaign of ``make test``
+       (``top_upset_campaign``)
    * - R24
      - A committed write waits in the hold buffer because the system holds
        an older write's AW or B, while 128 younger normal loads are accepted
@@ -305,21 +315,25 @@ The findings are listed in the table below.
        drain done (``a_drain_reads_closed``).
      - ``gate_committed_held_read``
    * - R26
-     - An APB read of ID has its setup phase in the second cycle with
-       ``rst_n`` low and holds it into the access phase after the reset. The
-       read completes with ID, but the configuration checker's
-       ``a_access_once`` fires in the cycle after ``rst_n`` rises, because
-       the setup phase was never sampled.
-     - low
+     - A 16-beat fetch with ARID 0 is in flight when ``rst_n`` pulses. An
+       interconnect that is not reset returns its beats to the reset-vector
+       fetch, which also uses ARID 0, and both copies run the wrong code. A
+       write whose AW is taken at the reset edge leaves the interconnect
+       waiting for its W for ever.
+     - high
      - The system-side AXI4 subordinates and the APB4 manager share
        ``rst_n`` with the block, as AMBA resets both ends of an interface,
-       so every interface is cleared at once. A transfer presented while
-       ``rst_n`` is low lies outside the specification, and the case is
-       kept as a failing test of stimulus outside it. The legal cases (a
-       reset in mid-traffic with the system reset with the block, and a
-       transfer on every port in the first cycle after reset) must pass.
-     - ``top_rst_apb_in_reset`` (outside the specification),
-       ``top_rst_mid_traffic``, ``top_rst_first_cycle_ports``
+       so every interface is cleared at once. A handshake at the first edge
+       that samples ``rst_n`` low completes and is discarded, and the
+       readies and PREADY stay low until the registered out-of-reset state
+       is set. A transfer presented while ``rst_n`` is low lies outside the
+       specification.
+     - ``top_rst_mid_traffic``, ``top_rst_held_transfers``,
+       ``top_rst_first_cycle_ports``, ``triple_rst_mid_traffic``,
+       ``triple_rst_first_cycle_ports``. ``top_rst_apb_in_reset`` sets up an
+       APB read during reset, outside the specification, and is listed as
+       failing because the configuration checker's ``a_access_once`` fires
+       in the cycle after ``rst_n`` rises.
    * - R27
      - A registered ready of the data port can only look at the valids of
        the cycle before. A store's W that waits for an older load's data
@@ -348,7 +362,10 @@ The findings are listed in the table below.
        delay Lb at each corner, and widened by the skew allowance s on both
        sides, so each of the four port checks takes its worst edge at each
        corner.
-     - ``make pnr`` at the slow and the fast corner, ``make pnr-check``
+     - ``make pnr`` at the slow and the fast corner, ``make pnr-check``.
+       Detailed routing has not finished on either build, so
+       ``make pnr-check`` has not passed, and the four port checks have
+       been seen only after global routing, on an earlier RTL.
    * - R29
      - The triple build cannot take one data request per cycle. A load's
        round trip through the three-cycle voted path is about six cycles,
@@ -358,8 +375,10 @@ The findings are listed in the table below.
      - Each input queue counts its entries and the readies of the last two
        cycles against four entries, so the queues never set the rate, and
        the specification states the rate reached.
-     - ``skid_rate``, ``triple_rate_loads``, ``triple_rate_stores``,
-       ``triple_rate_lw_sw``, ``triple_rate_mixed``
+     - ``skid_rate``, ``triple_rate_stores``, ``triple_rate_lw_sw``.
+       ``triple_rate_loads`` and ``triple_rate_mixed`` are listed as failing,
+       because core 0's first fetch beat after reset comes 3 cycles later
+       than in the tests' model of the specification's latencies.
    * - M1
      - An illegal-shape read with ARID 0 is answered locally while the core
        holds RREADY low, and a younger normal load with ARID 0 goes out and
@@ -368,7 +387,8 @@ The findings are listed in the table below.
      - No read is issued while an older same-ID read is held or has an
        undelivered answer made inside the gate. The data port answers in
        acceptance order.
-     - ``make model`` (answer-order variants), ``top_model_answer_order``
+     - ``make model`` (``answer_order`` and ``answer_order_cycle``
+       variants), ``top_model_answer_order``
    * - M2
      - ``lw A`` then ``sw A``. The load's record differs, the store is
        released before the freeze, and the re-executed load reads the new
@@ -376,13 +396,14 @@ The findings are listed in the table below.
      - high
      - An uncommitted write is released only when every older memory
        instruction has committed.
-     - ``make model`` (write-commit variant), ``top_model_store_after_load``
+     - ``make model`` (``write_commit`` variant),
+       ``top_model_store_after_load``
    * - M3
      - During a replay a logged store commits before its match, the log frees
        its entry, and the held write is sent a second time.
      - high
      - A store at or after the replay entry commits only after its match.
-     - ``make model`` (commit-replay variant), ``top_model_replay_store``
+     - ``make model`` (``commit_replay`` variant), ``top_model_replay_store``
    * - M4
      - During a replay an upset turns a logged device read of core 0 into a
        normal read, and the departure check on core 0's request alone sends a
@@ -390,13 +411,15 @@ The findings are listed in the table below.
      - medium
      - Every data read is held for the compare during a replay, and a
        departure is declared only for an access on which both copies agree.
-     - ``make model`` (normal-read variant), ``top_model_replay_upset``
+     - ``make model`` (``normal_read_hold`` variant),
+       ``top_model_replay_upset``
    * - M5
      - A committed store is still held at a freeze behind a slow older write.
        Discarding all unreleased entries loses it.
      - high
      - Committed entries are kept and released in order at a freeze.
-     - ``make model`` (committed-store variants), ``top_r6_store_commit``
+     - ``make model`` (``committed_store`` and ``committed_store_cycle``
+       variants), ``top_r6_store_commit``
    * - M6
      - A log of one entry deadlocks under backpressure on a store followed by
        a device read, and without backpressure the needed depth equals the
@@ -405,8 +428,8 @@ The findings are listed in the table below.
      - Backpressure, and a depth of seven, the bound derived from the core
        contract, the seal timing and the record-queue throttle, by argument
        rather than proof.
-     - ``make model`` (``log_depth`` variant), ``log_replay_hold``,
-       ``top_model_log_full``
+     - ``make model`` (``log_depth`` variant), ``log_replay_hold``.
+       ``top_model_log_full`` is listed as failing (R22).
    * - M7
      - A load is answered with an error while younger data requests are
        already accepted. Their instructions never retire, so the numbering
@@ -432,9 +455,9 @@ The findings are listed in the table below.
        flops before any logic, and the mapped network was about twice the
        budget.
      - medium
-     - The redesign of R19. The network holds 937 flops and measures 4,459
-       cells in the per-unit pass of ``make synth``.
-     - ``make synth`` (per-unit figure of ``ksl_alarm_tree``)
+     - The redesign of R19. The network holds 937 flops and measures 4,464
+       cells in the per-unit pass.
+     - ``make synth-units`` (``u_alarm_tree``)
    * - A3
      - Several subtrees go silent at once and all reach their second silent
        period at one shared boundary. Source 13 carries one information word
@@ -483,7 +506,8 @@ The findings are listed in the table below.
      - Cores keep RREADY and BREADY high by contract in the triple build. The
        readies toward the cores depend only on room in the input queues, and
        no handshake depends on an output of copy 0.
-     - ``triple_upset_campaign``, ``triple_upset_copy0``
+     - The triple upset campaign of ``make test``
+       (``triple_upset_campaign``), ``triple_upset_copy0``
    * - T2
      - A difference that lasts two frames is reported twice, because the
        restore has not yet started when the second frame is encoded, so
@@ -501,7 +525,8 @@ The findings are listed in the table below.
      - The shadow state's count of released writes includes the writes held
        in the input queue, which always reach the gate before a quiesce
        point.
-     - ``triple_random`` (seed 4)
+     - The triple random test of ``make test`` on the program of seed 4
+       (``triple_random.rand_4``)
    * - T4
      - A younger write is accepted into the input queue ahead of an older
        device read of the same ID and waits there for its response, while
@@ -510,4 +535,5 @@ The findings are listed in the table below.
      - high
      - The input queue gives the write response itself, one cycle after it
        takes both halves of the write.
-     - ``triple_random`` (seed 4)
+     - The triple random test of ``make test`` on the program of seed 4
+       (``triple_random.rand_4``)
