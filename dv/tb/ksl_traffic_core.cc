@@ -277,12 +277,33 @@ void TrafficCore::next_outputs(const CoreInputs& in, uint64_t cycle) {
 // ----------------------------------------------------------------------------
 // Port timing of the triple build with every queue empty
 // ----------------------------------------------------------------------------
+int record_words(const CoreOutputs& out) {
+  if (!out.retire_valid) return 0;
+  if (out.retire_trap) return out.retire_cause == ksl::CAUSE_HALT ? 0 : 3;
+  int words = out.retire_rd_addr != 0;
+  if (out.retire_csr_we && ksl::shadow_csr_index(out.retire_csr_addr) >= 0) words++;
+  return words;
+}
+
 IdealPorts::IdealPorts(int read_round_trip, int write_round_trip, int fetch_round_trip,
-                       const std::vector<uint32_t>* values, const std::vector<MemoryOp>* ops, uint64_t first_beat)
-    : read_(read_round_trip), write_(write_round_trip), fetch_(fetch_round_trip), first_beat_(first_beat), values_(values),
-      ops_(ops) {
+                       const std::vector<uint32_t>* values, const std::vector<MemoryOp>* ops, const ResetFill& fill)
+    : read_(read_round_trip), write_(write_round_trip), fetch_(fetch_round_trip), fill_(fill), values_(values), ops_(ops) {
   for (size_t index = 0; index < ops->size(); index++)
     if (!(*ops)[index].store) load_index_.push_back(static_cast<int>(index));
+}
+
+// The words of the records ahead of the first beat are written one per cycle after the fill, and a record
+// without a word behind one with words leaves a cycle after it. The youngest stays until it is confirmed.
+uint64_t reset_fill_bound(const std::vector<int>& words_ahead, const ResetFill& fill) {
+  int words = 0;
+  bool older_words = false;
+  for (size_t index = 0; index + 1 < words_ahead.size(); index++) {
+    words += words_ahead[index];
+    if (!words_ahead[index] && older_words) words++;
+    older_words = older_words || words_ahead[index];
+  }
+  int bound = std::max(fill.earliest_beat, fill.last_word + 1 + words);
+  return static_cast<uint64_t>(bound - fill.core_out_of_reset);
 }
 
 CoreInputs IdealPorts::inputs(const CoreOutputs& out, uint64_t cycle) {
@@ -303,7 +324,7 @@ CoreInputs IdealPorts::inputs(const CoreOutputs& out, uint64_t cycle) {
     aw_taken_ = w_taken_ = false;
   }
   if (out.iarvalid) {
-    uint64_t first = std::max(cycle + static_cast<uint64_t>(fetch_), first_beat_);
+    uint64_t first = cycle + static_cast<uint64_t>(fetch_);
     if (!beats_.empty() && beats_.back().cycle + 1 > first) first = beats_.back().cycle + 1;
     for (int beat = 0; beat <= out.iarlen; beat++)
       beats_.push_back({first + static_cast<uint64_t>(beat), out.iarid, 0, beat == out.iarlen});
@@ -321,11 +342,22 @@ CoreInputs IdealPorts::inputs(const CoreOutputs& out, uint64_t cycle) {
     in.bid = writes_.front().id;
     writes_.pop_front();
   }
-  if (due(beats_)) {
+  if (due(beats_) && (first_beat_ || cycle >= reset_fill_bound(words_ahead_, fill_))) {
+    if (!first_beat_) {
+      first_beat_ = cycle;
+      bounded_ = !late_record_;
+    }
     in.irvalid = true;
     in.irid = beats_.front().id;
     in.irlast = beats_.front().last;
     beats_.pop_front();
+  }
+
+  // records ahead of the first beat; one shown in the beat's own cycle reaches the shadow state after it
+  if (out.retire_valid && !first_beat_) {
+    words_ahead_.push_back(record_words(out));
+    uint64_t arrival = cycle + static_cast<uint64_t>(fill_.core_out_of_reset + fill_.record_arrival);
+    if (arrival > static_cast<uint64_t>(fill_.last_word)) late_record_ = true;
   }
   return in;
 }

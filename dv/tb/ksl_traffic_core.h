@@ -111,13 +111,26 @@ class TrafficCore {
 // Readies always high, a read answered READ_ROUND_TRIP cycles after its
 // handshake, a write answered WRITE_ROUND_TRIP cycles after its second half
 // and fetch beats one per cycle from FETCH_ROUND_TRIP on, as the
-// specification's latency tables give them. No fetch beat is shown before
-// cycle first_beat, to stand for instruction data withheld after reset.
+// specification's latency tables give them. The first fetch beat after reset
+// also waits for the shadow state's reset fill and for the SRAM words of the
+// records that the core retires ahead of it.
+struct ResetFill {
+  int last_word = 63;          // cycle of the fill's last SRAM word, cycle 0 the first with rst_n high
+  int earliest_beat = 65;      // first cycle in which a beat can be shown
+  int core_out_of_reset = 1;   // core 0's first cycle out of reset
+  int record_arrival = 3;      // cycles from core 0's record to the shadow state
+};
+
 class IdealPorts {
  public:
   IdealPorts(int read_round_trip, int write_round_trip, int fetch_round_trip, const std::vector<uint32_t>* values,
-             const std::vector<MemoryOp>* ops, uint64_t first_beat = 0);
+             const std::vector<MemoryOp>* ops, const ResetFill& fill);
   CoreInputs inputs(const CoreOutputs& out, uint64_t cycle);
+
+  // Cycle of the first beat counted from the core's first cycle out of reset, and whether the reset fill's
+  // bound covered it (every record ahead of the beat arrived before the fill ended)
+  uint64_t first_beat() const { return first_beat_; }
+  bool first_beat_bounded() const { return bounded_; }
 
  private:
   struct Due {
@@ -127,7 +140,11 @@ class IdealPorts {
     bool last;
   };
   int read_, write_, fetch_;
-  uint64_t first_beat_;
+  ResetFill fill_;
+  std::vector<int> words_ahead_;   // SRAM words of each record retired before the first beat
+  bool late_record_ = false;
+  bool bounded_ = true;
+  uint64_t first_beat_ = 0;
   const std::vector<uint32_t>* values_;
   const std::vector<MemoryOp>* ops_;
   std::deque<Due> reads_, writes_, beats_;
@@ -137,3 +154,10 @@ class IdealPorts {
   int loads_seen_ = 0;
   std::vector<int> load_index_;
 };
+
+// SRAM words of the shadow state that a record writes
+int record_words(const CoreOutputs& out);
+
+// Earliest first beat after reset, counted from the core's first cycle out of reset, for the SRAM words of the
+// records retired ahead of it in order, when each of them reached the shadow state before the fill ended
+uint64_t reset_fill_bound(const std::vector<int>& words_ahead, const ResetFill& fill);

@@ -24,12 +24,10 @@ constexpr int POSTED_WRITE = 3;     // write response posted in T+1, T = t+2
 constexpr int MEMORY_LATENCY = 1;   // the system model's read latency in these tests
 constexpr int READ_ROUND_TRIP = VOTED_RELEASE + MEMORY_LATENCY + BEAT_TO_CORE;
 
-// After reset the shadow state writes its 64 SRAM words, one per cycle, and instruction data toward the cores is
-// withheld until the fill has finished. Counted from the first cycle with rst_n high, the fill ends in cycle 63
-// at the earliest, and core 0 leaves reset in cycle 1, so its first fetch beat falls 63 cycles after that.
-constexpr int RESET_FILL_WORDS = 64;
-constexpr int CORE0_OUT_OF_RESET = 1;
-constexpr uint64_t FIRST_FETCH_BEAT = RESET_FILL_WORDS - CORE0_OUT_OF_RESET;
+// Reset fill of the shadow state: SRAM word w is written in cycle w after rst_n rises, and the first
+// instruction beat toward core 0 is shown in cycle 65 at the earliest, later when the records that the core
+// retires ahead of it still have SRAM words to write (section Reset of the interface specification).
+constexpr ResetFill RESET_FILL = {63, 65, 1, 3};
 
 // Hold buffer: a write enters the gate in T+1, three cycles after core 0's handshake, and leaves on the system
 // port five cycles after that at the earliest, and once its record is checked and every older access has
@@ -88,6 +86,8 @@ struct TrafficBench {
   uint64_t request_cycles = 0;   // cycles with a data request presented
   uint64_t refused_cycles = 0;   // of those, cycles in which no half was taken
   uint64_t first_fetch_beat = 0;
+  std::vector<int> words_ahead;   // SRAM words of core 0's records before its first fetch beat
+  bool late_record = false;       // one of them reached the shadow state after the reset fill
   std::vector<std::string> reset_takes;
 
   bool finished() const {
@@ -123,6 +123,12 @@ std::shared_ptr<TrafficBench> attach_traffic(KslTripleHarness& harness, std::vec
         bench->reset_takes.push_back("core " + std::to_string(index) + " had a request taken in its reset in cycle " +
                                      std::to_string(h.cycle()));
       if (index == 0 && inputs.rst_n && inputs.irvalid && !bench->first_fetch_beat) bench->first_fetch_beat = h.cycle();
+      if (index == 0 && inputs.rst_n && out.retire_valid && !bench->first_fetch_beat) {
+        bench->words_ahead.push_back(record_words(out));
+        uint64_t arrival = h.cycle() - bench->cores[0]->first_cycle_out_of_reset() + RESET_FILL.core_out_of_reset +
+                           RESET_FILL.record_arrival;
+        if (arrival > static_cast<uint64_t>(RESET_FILL.last_word)) bench->late_record = true;
+      }
       if (index == 0 && inputs.rst_n && (out.arvalid || out.awvalid || out.wvalid)) {
         bench->request_cycles++;
         bool taken = (out.arvalid && inputs.arready) || (out.awvalid && inputs.awready) || (out.wvalid && inputs.wready);
@@ -273,7 +279,7 @@ void rate_run(const std::string& dir, TestResult& result, const std::string& lab
 
   TrafficCore ideal(&bench->ops, &bench->values, START_DELAY);
   IdealPorts ports(READ_ROUND_TRIP, POSTED_WRITE, VOTED_RELEASE + MEMORY_LATENCY + BEAT_TO_CORE, &bench->values, &bench->ops,
-                   FIRST_FETCH_BEAT);
+                   RESET_FILL);
   for (uint64_t cycle = 0; !ideal.finished() && cycle < config.watchdog; cycle++) ideal.clock(ports.inputs(ideal.outputs(), cycle), cycle);
   for (const auto& text : ideal.errors()) part.failures.push_back("ideal run: " + text);
 
@@ -302,11 +308,20 @@ void rate_run(const std::string& dir, TestResult& result, const std::string& lab
   part.expect(ideal_span != 0 && span != 0 && span <= ideal_span,
               "core 0's data port took " + std::to_string(span) + " cycles for the stream, the specification's latencies "
               "and hold buffer with no input-queue limit give " + std::to_string(ideal_span));
+  part.expect(ports.first_beat_bounded(), "a record of the ideal run reached the shadow state after the reset fill "
+                                          "and before the first fetch beat, where the reset rule gives no bound");
   uint64_t out_of_reset = bench->cores[0]->first_cycle_out_of_reset();
-  std::printf("NOTE %s: core 0's first fetch beat %llu cycles after it left reset, %llu at the earliest after the "
-              "reset fill\n",
-              name.c_str(), static_cast<unsigned long long>(bench->first_fetch_beat - out_of_reset),
-              static_cast<unsigned long long>(FIRST_FETCH_BEAT));
+  uint64_t first_beat = bench->first_fetch_beat - out_of_reset;
+  uint64_t bound = reset_fill_bound(bench->words_ahead, RESET_FILL);
+  std::printf("NOTE %s: core 0's first fetch beat %llu cycles after it left reset, %llu at the earliest by the reset "
+              "rule after its %zu records; %llu in the ideal run\n",
+              name.c_str(), static_cast<unsigned long long>(first_beat), static_cast<unsigned long long>(bound),
+              bench->words_ahead.size(), static_cast<unsigned long long>(ports.first_beat()));
+  part.expect(!bench->late_record, "a record of core 0 reached the shadow state after the reset fill and before the "
+                                   "first fetch beat, where the reset rule gives no bound");
+  part.expect(bench->first_fetch_beat && first_beat >= bound,
+              "core 0's first fetch beat came " + std::to_string(first_beat) + " cycles after it left reset, the reset "
+              "rule allows " + std::to_string(bound) + " at the earliest");
   for (const auto& failure : part.failures) result.failures.push_back(name + ": " + failure);
 }
 
