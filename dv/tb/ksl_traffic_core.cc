@@ -11,6 +11,10 @@ namespace {
 
 constexpr uint32_t INSN_LW = (10u << 15) | (2u << 12) | (5u << 7) | 0x03u;   // lw x5, 0(x10)
 constexpr uint32_t INSN_SW = (6u << 20) | (10u << 15) | (2u << 12) | 0x23u;  // sw x6, 0(x10)
+constexpr uint32_t INSN_LW_X0 = (10u << 15) | (2u << 12) | 0x03u;                // lw x0, 0(x10)
+constexpr uint32_t INSN_CSRW_MTVEC = 0x30529073u;                               // csrw mtvec, t0
+constexpr uint32_t INSN_CSRW_MEPC = 0x34129073u;                                // csrw mepc, t0
+constexpr uint16_t CSR_MTVEC = 0x305, CSR_MEPC = 0x341;
 constexpr uint8_t LOAD_RD = 5;
 
 std::string hex(uint32_t value) {
@@ -27,6 +31,7 @@ void op_values(const std::vector<MemoryOp>& ops, const std::vector<uint8_t>& ima
   for (size_t index = 0; index < ops.size(); index++) {
     const MemoryOp& op = ops[index];
     uint32_t word = op.address & ~3u;
+    if (!op.store && op.fault) continue;
     if (!op.store) {
       auto found = memory.find(word);
       values[index] = found != memory.end() ? found->second : ksl::read_image_word(image, word);
@@ -40,8 +45,9 @@ void op_values(const std::vector<MemoryOp>& ops, const std::vector<uint8_t>& ima
 // ----------------------------------------------------------------------------
 // Stand-in
 // ----------------------------------------------------------------------------
-TrafficCore::TrafficCore(const std::vector<MemoryOp>* ops, const std::vector<uint32_t>* values, int start_delay)
-    : ops_(ops), values_(values), start_delay_(start_delay) {
+TrafficCore::TrafficCore(const std::vector<MemoryOp>* ops, const std::vector<uint32_t>* values, int start_delay,
+                         bool traps)
+    : ops_(ops), values_(values), start_delay_(start_delay), traps_enabled_(traps), prologue_done_(!traps) {
   timing_.resize(ops->size());
   loaded_.assign(ops->size(), 0);
   out_.irready = out_.rready = out_.bready = true;
@@ -60,8 +66,12 @@ void TrafficCore::clock(const CoreInputs& in, uint64_t cycle) {
     out_ = CoreOutputs();
     out_.irready = out_.rready = out_.bready = true;
     if (restart) {
-      if (current_ >= 0 || !reads_.empty() || !writes_.empty() || retire_ != next_)
+      // a load that retired before its data may lose its answer to the reset
+      bool owed = std::any_of(reads_.begin(), reads_.end(), [this](const Pending& read) { return !(*ops_)[read.op].early; });
+      if (current_ >= 0 || owed || !writes_.empty() || retire_ != next_)
         error("reset in cycle " + std::to_string(cycle) + " with accesses not retired or not answered");
+      dropped_reads_ += static_cast<int>(reads_.size());
+      trap_ = Trap::NONE;
       current_ = -1;
       aw_done_ = w_done_ = false;
       reads_.clear();
@@ -121,8 +131,12 @@ void TrafficCore::take_responses(const CoreInputs& in, uint64_t cycle) {
     int op = answer(reads_, in.rid, "read data");
     if (op >= 0) {
       loaded_[op] = in.rdata;
-      if (in.rresp != 0 || !in.rlast || in.rdata != (*values_)[op])
-        error("load " + std::to_string(op) + " at " + hex((*ops_)[op].address) + " returned " + hex(in.rdata) +
+      timing_[op].resp = in.rresp;
+      const MemoryOp& access = (*ops_)[op];
+      if (access.fault && in.rresp == 0)
+        error("load " + std::to_string(op) + " at " + hex(access.address) + " answered OKAY, an error was predicted");
+      else if (!in.rlast || (!access.fault && (in.rresp != 0 || in.rdata != (*values_)[op])))
+        error("load " + std::to_string(op) + " at " + hex(access.address) + " returned " + hex(in.rdata) +
               " with response " + std::to_string(in.rresp) + ", expected " + hex((*values_)[op]));
     }
   }
@@ -135,8 +149,19 @@ void TrafficCore::take_responses(const CoreInputs& in, uint64_t cycle) {
   // records of this cycle; one shown in the cycle of a beat counts against the beat before it
   if (out_.retire_valid) {
     since_beat_++;
-    if (out_.retire_trap) {
+    if (out_.retire_trap && out_.retire_cause == ksl::CAUSE_HALT) {
       state_ = State::HALTED;
+    } else if (!prologue_done_) {
+      prologue_done_ = true;
+    } else if (out_.retire_trap) {
+      timing_[retire_].retired = cycle;
+      trap_ = Trap::ENTRY;
+      traps_++;
+    } else if (trap_ == Trap::ENTRY) {
+      trap_ = Trap::SET_MEPC;
+    } else if (trap_ == Trap::SET_MEPC) {
+      trap_ = Trap::NONE;
+      retire_++;
     } else {
       timing_[retire_].retired = cycle;
       retire_++;
@@ -145,6 +170,7 @@ void TrafficCore::take_responses(const CoreInputs& in, uint64_t cycle) {
   if (in.irvalid && out_.irready) since_beat_ = 0;
 
   // restore port
+  if (in.restore_csr_we) restored_csrs_[in.restore_csr_addr] = in.restore_csr_data;
   if (in.restore_pc_we) {
     restored_pc_ = in.restore_pc;
     restored_pc_valid_ = true;
@@ -154,18 +180,62 @@ void TrafficCore::take_responses(const CoreInputs& in, uint64_t cycle) {
 bool TrafficCore::record_due(uint64_t cycle) const {
   if (retire_ >= next_ || since_beat_ >= ksl::RETIRE_AHEAD) return false;
   if (retire_ == current_) return false;
+  const MemoryOp& op = (*ops_)[retire_];
   const OpTiming& timing = timing_[retire_];
-  if ((*ops_)[retire_].store) return timing.taken != 0 && timing.taken <= cycle;
+  if (op.store || op.early) return timing.taken != 0 && timing.taken <= cycle;
+  if (traps_enabled_ && timing.resp != 0) return false;
   return timing.answered != 0 && timing.answered <= cycle;
+}
+
+bool TrafficCore::fault_due(uint64_t cycle) const {
+  if (!traps_enabled_ || retire_ >= next_ || retire_ == current_ || since_beat_ >= ksl::RETIRE_AHEAD) return false;
+  const MemoryOp& op = (*ops_)[retire_];
+  const OpTiming& timing = timing_[retire_];
+  return !op.store && !op.early && timing.answered != 0 && timing.answered <= cycle && timing.resp != 0;
+}
+
+bool TrafficCore::fault_unanswered() const {
+  for (int index = retire_; index < next_; index++)
+    if ((*ops_)[index].fault && !(*ops_)[index].early) return true;
+  return false;
+}
+
+// Prologue, load access fault and handler records; the handler's mret returns to the next access
+void TrafficCore::present_trap_step() {
+  out_.retire_valid = true;
+  out_.retire_rd_addr = 0;
+  out_.retire_rd_data = 0;
+  if (!prologue_done_) {
+    out_.retire_pc = ksl_traffic::BASE_PC - 4u;
+    out_.retire_insn = INSN_CSRW_MTVEC;
+    out_.retire_csr_we = true;
+    out_.retire_csr_addr = CSR_MTVEC;
+    out_.retire_csr_data = ksl_traffic::HANDLER_PC;
+  } else if (trap_ == Trap::NONE) {
+    out_.retire_pc = ksl_traffic::op_pc(retire_);
+    out_.retire_insn = INSN_LW;
+    out_.retire_csr_data = (*ops_)[retire_].address;
+    out_.retire_trap = true;
+    out_.retire_cause = ksl::CAUSE_LOAD_ACCESS;
+  } else if (trap_ == Trap::ENTRY) {
+    out_.retire_pc = ksl_traffic::HANDLER_PC;
+    out_.retire_insn = INSN_CSRW_MEPC;
+    out_.retire_csr_we = true;
+    out_.retire_csr_addr = CSR_MEPC;
+    out_.retire_csr_data = ksl_traffic::op_pc(retire_ + 1);
+  } else {
+    out_.retire_pc = ksl_traffic::HANDLER_PC + 4u;
+    out_.retire_insn = ksl::INSN_MRET;
+  }
 }
 
 void TrafficCore::present_record(int index) {
   const MemoryOp& op = (*ops_)[index];
   out_.retire_valid = true;
   out_.retire_pc = ksl_traffic::op_pc(index);
-  out_.retire_insn = op.store ? INSN_SW : INSN_LW;
-  out_.retire_rd_addr = op.store ? 0 : LOAD_RD;
-  out_.retire_rd_data = op.store ? 0 : loaded_[index];
+  out_.retire_insn = op.store ? INSN_SW : op.early ? INSN_LW_X0 : INSN_LW;
+  out_.retire_rd_addr = op.store || op.early ? 0 : LOAD_RD;
+  out_.retire_rd_data = op.store || op.early ? 0 : loaded_[index];
 }
 
 void TrafficCore::present_request(int index, uint64_t cycle) {
@@ -200,11 +270,15 @@ void TrafficCore::next_outputs(const CoreInputs& in, uint64_t cycle) {
   out_.retire_valid = false;
   out_.retire_trap = false;
   out_.retire_cause = 0;
+  out_.retire_csr_we = false;
+  out_.retire_csr_addr = 0;
+  out_.retire_csr_data = 0;
 
   if (state_ == State::RUN && in.halt_req) state_ = State::HALTING;
 
   // halt at an access boundary, once every access has retired and been answered
-  bool idle = current_ < 0 && retire_ == next_ && reads_.empty() && writes_.empty();
+  bool owed = std::any_of(reads_.begin(), reads_.end(), [this](const Pending& read) { return !(*ops_)[read.op].early; });
+  bool idle = current_ < 0 && retire_ == next_ && !owed && writes_.empty() && prologue_done_;
   if (state_ == State::HALTING && idle) state_ = State::HALT_RECORD;
   if (state_ == State::HALT_RECORD && idle && since_beat_ < ksl::RETIRE_AHEAD) {
     out_.retire_valid = true;
@@ -229,8 +303,15 @@ void TrafficCore::next_outputs(const CoreInputs& in, uint64_t cycle) {
   }
   if (state_ != State::RUN && state_ != State::HALTING) return;
 
-  bool record = record_due(cycle);
-  if (record) present_record(retire_);
+  if (!started_ && cycles_run_ >= static_cast<uint64_t>(start_delay_)) started_ = true;
+  bool record = false;
+  bool trap_step = since_beat_ < ksl::RETIRE_AHEAD && ((!prologue_done_ && started_) || trap_ != Trap::NONE);
+  if (trap_step || (prologue_done_ && fault_due(cycle))) {
+    present_trap_step();
+  } else if (prologue_done_ && record_due(cycle)) {
+    record = true;
+    present_record(retire_);
+  }
 
   // a dependent store's W follows its load's data
   if (current_ >= 0 && (*ops_)[current_].store && !w_done_ && !out_.wvalid) {
@@ -243,7 +324,6 @@ void TrafficCore::next_outputs(const CoreInputs& in, uint64_t cycle) {
     }
   }
 
-  if (!started_ && cycles_run_ >= static_cast<uint64_t>(start_delay_)) started_ = true;
   if (!started_ || (state_ != State::RUN && state_ != State::HALTING)) return;
 
   // fetch
@@ -260,7 +340,7 @@ void TrafficCore::next_outputs(const CoreInputs& in, uint64_t cycle) {
   }
 
   // next access: four accepted and not retired, four without a response
-  if (state_ != State::RUN || current_ >= 0 || next_ >= static_cast<int>(ops_->size())) return;
+  if (state_ != State::RUN || current_ >= 0 || next_ >= static_cast<int>(ops_->size()) || fault_unanswered()) return;
   int unretired = next_ - retire_ - (record ? 1 : 0);
   int unanswered = static_cast<int>(reads_.size() + writes_.size());
   if (unretired >= ksl::DATA_AHEAD || unanswered >= 4) return;

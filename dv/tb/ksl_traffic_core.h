@@ -5,6 +5,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -18,6 +19,8 @@ struct MemoryOp {
   uint32_t address = 0;
   uint32_t data = 0;     // store data, added to the source load's value when source is set
   int      source = -1;  // older load whose value the store writes; its W waits for that value
+  bool     fault = false; // load predicted to be answered with an error; it takes a load access fault
+  bool     early = false; // load to x0 that retires in the cycle after its handshake, before its data
 };
 
 // Value each load returns and each store writes, in program order from the image
@@ -29,6 +32,7 @@ constexpr uint32_t BASE_PC = 0x80000400u;
 constexpr uint32_t FETCH_BASE = 0x80000000u;
 constexpr int FETCH_BEATS = 16;
 constexpr int FETCH_BURSTS = 2;    // bursts kept outstanding
+constexpr uint32_t HANDLER_PC = 0x80000200u;   // trap vector written by the prologue record
 inline uint32_t op_pc(int index) { return BASE_PC + 4u * static_cast<uint32_t>(index); }
 }  // namespace ksl_traffic
 
@@ -42,9 +46,15 @@ inline uint32_t op_pc(int index) { return BASE_PC + 4u * static_cast<uint32_t>(i
 // goes first. Fetches keep two 16-beat bursts outstanding so that records are
 // never held by the fetch-ahead rule while beats flow. Halts at the next
 // access boundary and resumes at the restored pc.
+//
+// With traps enabled a prologue record sets mtvec, and a load answered with
+// an error retires as a load access fault followed by a two-record handler
+// (mepc set to the next access, mret). Nothing younger than a load predicted
+// to fault is presented before its answer, so that no request is speculative.
 class TrafficCore {
  public:
-  TrafficCore(const std::vector<MemoryOp>* ops, const std::vector<uint32_t>* values, int start_delay);
+  TrafficCore(const std::vector<MemoryOp>* ops, const std::vector<uint32_t>* values, int start_delay,
+              bool traps = false);
 
   const CoreOutputs& outputs() const { return out_; }
   void clock(const CoreInputs& in, uint64_t cycle);
@@ -55,6 +65,7 @@ class TrafficCore {
     uint64_t taken = 0;       // cycle its request (both halves of a store) was taken
     uint64_t answered = 0;    // read data or write response
     uint64_t retired = 0;     // cycle of its record
+    uint8_t  resp = 0;        // read response
   };
   const std::vector<OpTiming>& timing() const { return timing_; }
   int retired() const { return retire_; }
@@ -63,9 +74,13 @@ class TrafficCore {
   uint64_t first_cycle_out_of_reset() const { return out_of_reset_; }
   uint64_t resumes() const { return resumes_; }
   const std::vector<std::string>& errors() const { return errors_; }
+  int traps_taken() const { return traps_; }
+  const std::map<uint16_t, uint32_t>& restored_csrs() const { return restored_csrs_; }
+  int dropped_reads() const { return dropped_reads_; }
 
  private:
   enum class State { RESET, RUN, HALTING, HALT_RECORD, HALTED };
+  enum class Trap { NONE, ENTRY, SET_MEPC };   // record of the fault sequence last shown
   struct Pending {
     int op;
     uint8_t id;
@@ -75,6 +90,9 @@ class TrafficCore {
   void take_responses(const CoreInputs& in, uint64_t cycle);
   void next_outputs(const CoreInputs& in, uint64_t cycle);
   bool record_due(uint64_t cycle) const;
+  bool fault_due(uint64_t cycle) const;
+  bool fault_unanswered() const;
+  void present_trap_step();
   void present_record(int index);
   void present_request(int index, uint64_t cycle);
 
@@ -103,6 +121,13 @@ class TrafficCore {
   uint32_t restored_pc_ = 0;
   bool restored_pc_valid_ = false;
   std::vector<std::string> errors_;
+
+  bool traps_enabled_ = false;
+  bool prologue_done_ = true;
+  Trap trap_ = Trap::NONE;
+  int traps_ = 0;
+  int dropped_reads_ = 0;
+  std::map<uint16_t, uint32_t> restored_csrs_;
 };
 
 // ----------------------------------------------------------------------------

@@ -236,3 +236,4 @@ struct TripleTestCase {
 
 const std::vector<TripleTestCase>& triple_tests();
 const std::vector<TripleTestCase>& triple_port_tests();
+const std::vector<TripleTestCase>& triple_error_tests();

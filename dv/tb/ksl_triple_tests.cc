@@ -1085,6 +1085,7 @@ const std::vector<TripleTestCase>& triple_tests() {
   static bool joined = false;
   if (!joined) {
     tests.insert(tests.end(), triple_port_tests().begin(), triple_port_tests().end());
+    tests.insert(tests.end(), triple_error_tests().begin(), triple_error_tests().end());
     joined = true;
   }
   return tests;
