@@ -203,6 +203,10 @@ public:
 
     // per program request: cycles of interest
     std::vector<int64_t> accept_cycle, checked_cycle, system_cycle, answer_cycle;
+    // per program request: cycle in which its sequence number was given
+    std::vector<int64_t> number_cycle;
+    // committed loads answered with an error, each a load-access-fault record
+    uint64_t load_faults_counted = 0;
     // per program request: cycle of first presentation and of each half's handshake
     std::vector<int64_t> present_cycle, aw_cycle, w_cycle, w_shown_cycle;
     // loads taken in the same cycle as a store's first half
@@ -238,6 +242,7 @@ public:
         checked_cycle.assign(program_.size(), -1);
         system_cycle.assign(program_.size(), -1);
         answer_cycle.assign(program_.size(), -1);
+        number_cycle.assign(program_.size(), -1);
         present_cycle.assign(program_.size(), -1);
         aw_cycle.assign(program_.size(), -1);
         w_cycle.assign(program_.size(), -1);
@@ -303,6 +308,7 @@ public:
         left_reads_.clear();
         replay_pos_ = replay_end_ = 0;
         pending_err_checks_.clear();
+        std::fill(std::begin(err_model_), std::end(err_model_), false);
         expected_buserr_.clear();
         frozen_since_ = UINT64_MAX;
         mm_valid_ = freeze_ = core_flush_ = resume_ = core_halted_ = false;
@@ -451,10 +457,14 @@ private:
     // checks deferred to a later cycle
     struct ErrCheck {
         unsigned bit;
-        bool     error;
         uint64_t when;
     };
     std::vector<ErrCheck> pending_err_checks_;
+    // Load error flags by the rules of the specification: the bit of a number
+    // is cleared when the number is given and set in the cycle after the core
+    // takes the first beat of an error answer, so the late error of an older
+    // read with the same bit sets it again. A set wins in a common cycle.
+    bool err_model_[16] = {};
     size_t writes_answered_ = 0;
     std::deque<uint32_t> expected_buserr_;
     Memory accepted_image_;
@@ -500,6 +510,7 @@ void GateBench::restart_from_commit() {
         answered_[i]     = false;
         accept_cycle[i]  = -1;
         checked_cycle[i] = -1;
+        number_cycle[i]  = -1;
         aw_cycle[i]      = -1;
         w_cycle[i]       = -1;
         w_shown_cycle[i] = -1;
@@ -780,6 +791,14 @@ void GateBench::drive_sequencer_and_shadow() {
                                        (options.early_load_commit && !r.retire_with_data &&
                                         t >= accept_cycle[commit_ptr_] + 5));
         if (eligible && rng_.pct(options.commit_pct)) {
+            // A load that retires with an error answer is a load-access-fault record,
+            // which the shadow state counts only with its flag set in the cycle it commits.
+            bool fault = !r.write && answered_[commit_ptr_] && (r.illegal || r.error || clashed[commit_ptr_]);
+            if (fault) {
+                unsigned bit = (seq_base_ + commit_ptr_) & 15;
+                check_.eq("load_err_vec_o bit of a faulting load at its commit", (d.load_err_vec_o >> bit) & 1, 1);
+                load_faults_counted++;
+            }
             commit_ptr_++;
             commit_count_ = (commit_count_ + 1) & 0xFF;
         }
@@ -920,12 +939,17 @@ void GateBench::update_models() {
     bool aw_hs = d.s_data_awvalid && d.s_data_awready;
     bool w_hs  = d.s_data_wvalid && d.s_data_wready;
     bool first_half = (aw_hs || w_hs) && !aw_taken_ && !w_taken_;
+    std::vector<unsigned> err_clears, err_sets;
     if (ar_hs || first_half) {
         int index = ar_hs ? ar_waiting_ : aw_waiting_;
+        err_clears.push_back(next_seq_ & 15);
+        if (ar_hs && first_half) err_clears.push_back((next_seq_ + 1) & 15);
         check_.eq("next_seq_o at acceptance", d.next_seq_o, next_seq_);
         check_.eq("sequence number is the program position", next_seq_, (seq_base_ + index) & 0xFF);
         next_seq_ = (next_seq_ + (ar_hs && first_half ? 2 : 1)) & 0xFF;
         if (ar_hs && first_half) clashed[ar_waiting_] = true;
+        if (ar_hs) number_cycle[ar_waiting_] = static_cast<int64_t>(now());
+        if (first_half) number_cycle[aw_waiting_] = static_cast<int64_t>(now());
     }
     if (ar_hs) {
         accept_cycle[ar_waiting_] = static_cast<int64_t>(now());
@@ -967,6 +991,7 @@ void GateBench::update_models() {
             const DataRequest& r = program_[index];
             unsigned beat = read_beats_[index]++;
             unsigned beats = r.illegal ? r.len + 1 : 1;
+            if (beat == 0 && (r.illegal || r.error || clashed[index])) err_sets.push_back((seq_base_ + index) & 15);
             check_.eq("rlast", d.s_data_rlast, beat + 1 == beats);
             if (r.illegal || clashed[index]) {
                 check_.eq("illegal or clashing read answered with SLVERR", d.s_data_rresp, kSlvErr);
@@ -991,7 +1016,7 @@ void GateBench::update_models() {
                 answer_cycle[index] = static_cast<int64_t>(now());
                 outstanding_reads_.erase(std::find(outstanding_reads_.begin(), outstanding_reads_.end(), index));
                 // the error flag of this load, seen from the next cycle
-                pending_err_checks_.push_back({(seq_base_ + index) & 15, d.s_data_rresp != kOkay, now() + 1});
+                pending_err_checks_.push_back({(seq_base_ + index) & 15, now() + 1});
             }
         }
     }
@@ -1009,12 +1034,14 @@ void GateBench::update_models() {
     }
     for (auto it = pending_err_checks_.begin(); it != pending_err_checks_.end();) {
         if (it->when == now()) {
-            check_.eq("load_err_vec_o bit", (d.load_err_vec_o >> it->bit) & 1, it->error);
+            check_.eq("load_err_vec_o bit", (d.load_err_vec_o >> it->bit) & 1, err_model_[it->bit]);
             it = pending_err_checks_.erase(it);
         } else {
             ++it;
         }
     }
+    for (unsigned bit : err_clears) err_model_[bit] = false;
+    for (unsigned bit : err_sets) err_model_[bit] = true;
 
     // ----- core instruction port -----
     if (d.s_instr_arvalid && d.s_instr_arready) {
@@ -2230,6 +2257,57 @@ KSL_TEST(gate_replay_departure, 200000) {
         check.expect(bench.accept_cycle[1] >= 0, "departing read accepted");
         // leave the departure: reset, as the collector's fail-safe reaction would
         bench.reset();
+    }
+}
+
+// A load to the error page retires before its data, and its read stays out
+// while fifteen stores complete, so number 16 shares its error flag bit. The
+// late SLVERR of the committed read then lands on that bit. Request 16 is a
+// load answered OKAY in even rounds and a store in odd ones, and request 32,
+// on the same bit again, is a load answered with SLVERR that retires with
+// its data and must be counted at its commit. Rounds 2 and 3 roll back while
+// the first read is out, so its answer is dropped and the numbers restart at
+// the committed count.
+KSL_TEST(gate_load_err_reuse, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 150;
+    bench.options.data_sys.write_latency = 2;
+    bench.options.early_load_commit = true;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 100;
+    bench.reset();
+    for (unsigned round = 0; round < 4; round++) {
+        bool store_on_bit = round & 1;
+        bool roll_back = round >= 2;
+        std::vector<DataRequest> program;
+        program.push_back(make_access(rng, false, kNormalBase + kErrorPage + 4 * rng.below(4), 2));
+        for (unsigned n = 1; n < 16; n++) program.push_back(normal_store(rng, n));
+        if (store_on_bit) {
+            program.push_back(normal_store(rng, 16));
+        } else {
+            program.push_back(normal_load(rng, rng.below(16)));
+            program.back().retire_with_data = true;
+        }
+        for (unsigned n = 17; n < 32; n++) program.push_back(normal_store(rng, n & 15));
+        program.push_back(make_access(rng, false, kNormalBase + kErrorPage + 4 * rng.below(4), 2));
+        program.back().retire_with_data = true;
+        bench.load_program(program);
+
+        uint64_t faults = bench.load_faults_counted, start = bench.now();
+        while (bench.number_cycle[16] < 0 && bench.now() - start < 400) bench.cycle();
+        check.expect(bench.number_cycle[16] >= 0 && bench.answer_cycle[0] < 0 && bench.commit_point() > 0,
+                     "number 16 given while the committed read 0 is still out");
+        if (roll_back) {
+            bench.rollback();
+            check.expect(bench.answer_cycle[0] < 0, "answer of read 0 dropped by the rollback");
+        }
+        bench.run_to_completion(8000);
+        bench.final_checks();
+        if (!roll_back) {
+            check.expect(bench.answer_cycle[0] > bench.number_cycle[16], "read 0 answered after number 16 was given");
+        }
+        check.eq("faulting load 32 counted", bench.load_faults_counted - faults, uint64_t(1));
     }
 }
 
