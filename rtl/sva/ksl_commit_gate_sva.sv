@@ -465,6 +465,17 @@ module ksl_commit_gate_sva (
       reads_valid
   ) && reads_count <= 3'd4);
 
+  // A number is given only after the number 16 before it has committed, so
+  // the error bit of a load that may still trap is not cleared by a younger
+  // request before the shadow state counts the load. The bound comes from
+  // the core contract and the shadow state's record queue, not from the gate.
+  wire [`KSL_SEQ_W-1:0] uncommitted_span;
+  assign uncommitted_span = next_seq_o - commit_mem_count_i;
+
+  a_load_err_span :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_ar_hs || store_start |-> uncommitted_span < 8'd16);
+
   // a drained gate has no system read left to answer
   a_drain_reads_closed :
   assert property (@(posedge clk) disable iff (!rst_n) frozen && $past(
