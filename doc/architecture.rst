@@ -743,6 +743,20 @@ cleared when the sequence number is given to a new request. The head slot
 drives the core response signals directly, from registers that do not change
 while the beat waits.
 
+Each bit serves every sixteenth number. An uncommitted number lies fewer than
+16 behind the next one, because the contract's four requests in flight and the
+shadow state's nine records bound it (see Data-port acceptance). A number is
+therefore given only after the number 16 before it has committed
+(``a_load_err_span``), and the bit of a load that can still trap is set by its
+own answer and kept until the shadow state has counted the load. A read that
+has committed can still be answered much later, for example a load that retired
+before its data while younger stores completed. Its error then sets the bit of
+a younger number with the same index. No record reads that bit in error. A
+load-access-fault record belongs to a load answered with an error, and answers
+reach the core in acceptance order, so that load's own answer comes after the
+older one and sets the bit again. The bit is read for no other record. Unit
+test ``gate_load_err_reuse`` drives this case.
+
 Instruction port
 ----------------
 
@@ -948,8 +962,9 @@ release while frozen, on device releases behind older write responses, on a
 write leaving only in its commit turn, on every read being held during replay,
 on no request at or after the replay entry being sent during replay, on the
 response order toward the core, on the hold buffer's head lying less than 128
-numbers behind the next sequence number (``a_seq_window``), on no system
-read being open once a frozen gate reports its drain done
+numbers behind the next sequence number (``a_seq_window``), on a number being
+given only after the number 16 before it has committed (``a_load_err_span``),
+on no system read being open once a frozen gate reports its drain done
 (``a_drain_reads_closed``), and on the log response path. For the last, the
 checker follows every system data read from the request queue to its
 response, with the sequence number and index of a logged one. A log write

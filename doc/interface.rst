@@ -491,11 +491,15 @@ system's latency.
 
 The shadow state counts committed memory instructions, which are committed
 loads and stores and load-access-fault trap records of loads that Kaslo-DCLS
-answered with an error. The I/O log records every write and device read
-released before its instruction commits, with its response data. An entry
-is freed when its instruction commits. The log holds seven entries, which
-cores keeping the core contract never exceed, and a release waits while it is
-full.
+answered with an error. The error flag of a number is cleared only when the
+number is given to a request. A load access fault that a core raises itself,
+without a request (from a PMP check, for example), is therefore counted when
+the request 16 numbers earlier was answered with an error. The testbench
+stand-ins raise the fault only for a load answered with an error. The I/O log
+records every write and device read released before its instruction commits,
+with its response data. An entry is freed when its instruction commits. The
+log holds seven entries, which cores keeping the core contract never exceed,
+and a release waits while it is full.
 
 After a rollback the sequence numbers restart at the committed count. A
 re-executed held access whose sequence number matches a logged entry is not
