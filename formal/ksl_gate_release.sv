@@ -77,7 +77,8 @@ module ksl_gate_release (
     input logic                      rq_done_i,
     input logic    [`KSL_DATA_W-1:0] rq_rdata_i,
     input logic    [`KSL_RESP_W-1:0] rq_rresp_i,
-    input logic                      write_pick_i
+    input logic                      write_pick_i,
+    input logic                      error_pick_i
 );
 
   localparam int SEQ_W = `KSL_SEQ_W;
@@ -800,6 +801,57 @@ module ksl_gate_release (
       assert (!(u_gate.u_hold.rel_ar_o && frozen && read_live_reg &&
                 u_gate.u_hold.cand_seq == read_seq_reg && marker_device) ||
               read_committed_reg);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Load error flag
+  // ---------------------------------------------------------------------------
+  // The tracked error is the first error answer that error_pick_i names
+  // while its read has not committed. The shadow state reads the flag when
+  // it seals the load's trap record, so the flag must stay set while the
+  // count has not passed the number. A resume ends the tracking, because the
+  // rollback drops the record. The small task's span of 8 keeps the number
+  // 16 after it from being given meanwhile. The full task allows 63 numbers
+  // in flight, where that number may be given legally, so the flag is
+  // checked in the small task only.
+  logic             error_live_reg;
+  logic [SEQ_W-1:0] error_seq_reg;
+  logic [SEQ_W-1:0] error_head_seq;
+  logic             error_track;
+
+  assign error_head_seq = u_gate.u_reads.slot_seq[u_gate.u_reads.head_reg];
+  assign error_track = u_gate.err_set && error_pick_i && !error_live_reg &&
+      !u_gate.u_reads.slot_committed[u_gate.u_reads.head_reg];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || resume_i) begin
+      error_live_reg <= 1'b0;
+    end else if (error_track) begin
+      error_live_reg <= 1'b1;
+      error_seq_reg  <= error_head_seq;
+    end else if (error_live_reg && older(error_seq_reg, commit_mem_count_i)) begin
+      error_live_reg <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !first_reg) begin
+      // an uncommitted read lies between the count and the next number
+      for (int k = 0; k < `KSL_OUTSTANDING; k++) begin
+        if (u_gate.u_reads.valid_reg[k] && !u_gate.u_reads.committed_reg[k]) begin
+          assert (!older(u_gate.u_reads.slot_seq[k], commit_prev_reg));
+          assert (older(u_gate.u_reads.slot_seq[k], accept_seq_reg));
+        end
+      end
+      assert (!(u_gate.drain_done_reg && freeze_history_reg[0]) || u_gate.u_reads.count_reg == '0);
+      if (error_live_reg) begin
+        assert (!older(error_seq_reg, commit_prev_reg) && older(error_seq_reg, accept_seq_reg));
+        if (SPAN < SEQ_W'(16)) begin
+          a_load_error_kept : assert (load_err_vec_o[error_seq_reg[3:0]]);
+        end
+      end
+      c_load_error_kept : cover (error_live_reg && older(error_seq_reg, commit_mem_count_i));
     end
   end
 
