@@ -755,7 +755,9 @@ a younger number with the same index. No record reads that bit in error. A
 load-access-fault record belongs to a load answered with an error, and answers
 reach the core in acceptance order, so that load's own answer comes after the
 older one and sets the bit again. The bit is read for no other record. Unit
-test ``gate_load_err_reuse`` drives this case.
+test ``gate_load_err_reuse`` drives this case, and the gate proof shows at
+reduced size that the bit of an uncommitted read is kept until its number
+commits (``a_load_error_kept``, see Formal Proofs).
 
 Instruction port
 ----------------
@@ -3400,7 +3402,8 @@ same depth. Induction needs the state of the harness tied to the unit's own
 state, so each harness also asserts strengthening invariants (pointer and
 count relations, entry order, the tracked entry's fields and flags), and the
 proof covers them too. The cover check shows that the tracked requests do
-reach the events on which the properties fire.
+reach the events on which the properties fire, and that a tracked error flag
+is kept until its number commits.
 
 Reduced sizes
 -------------
@@ -3440,9 +3443,9 @@ cycles, and for a cover check the longest trace.
 ================  =====  =======  =========  =====  ======
 File              Task   Sizes    Solver     Depth  Time
 ================  =====  =======  =========  =====  ======
-ksl_gate_release  prove  Reduced  yices      10     19 s
-ksl_gate_release  full   Full     bitwuzla   8      57 s
-ksl_gate_release  cover  Reduced  yices      16     8 s
+ksl_gate_release  prove  Reduced  yices      10     38 s
+ksl_gate_release  full   Full     bitwuzla   8      97 s
+ksl_gate_release  cover  Reduced  yices      16     9 s
 ksl_log_once      prove  Reduced  yices      8      6 s
 ksl_log_once      full   Full     bitwuzla   8      28 s
 ksl_log_once      cover  Reduced  yices      16     2 s
@@ -3474,7 +3477,12 @@ accepted before it since the last resume. The assertions are:
   happens only after its compare result was equal, at most once, and never
   after a later resume;
 * while frozen, neither is released unless its sequence number has
-  committed (read from the hold buffer's release signals).
+  committed (read from the hold buffer's release signals);
+* at reduced size, the load error flag of a read answered with an error
+  before it committed, chosen by a second free input, stays set until the
+  commit count passes the read's number (``a_load_error_kept``). The
+  full-size task lets 63 numbers be in flight, where the number 16 after the
+  read may take its bit legally, so the check is made at reduced size only.
 
 The assumptions are listed below.
 
