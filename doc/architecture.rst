@@ -743,6 +743,22 @@ cleared when the sequence number is given to a new request. The head slot
 drives the core response signals directly, from registers that do not change
 while the beat waits.
 
+Each bit serves every sixteenth number. An uncommitted number lies fewer than
+16 behind the next one, because the contract's four requests in flight and the
+shadow state's nine records bound it (see Data-port acceptance). A number is
+therefore given only after the number 16 before it has committed
+(``a_load_err_span``), and the bit of a load that can still trap is set by its
+own answer and kept until the shadow state has counted the load. A read that
+has committed can still be answered much later, for example a load that retired
+before its data while younger stores completed. Its error then sets the bit of
+a younger number with the same index. No record reads that bit in error. A
+load-access-fault record belongs to a load answered with an error, and answers
+reach the core in acceptance order, so that load's own answer comes after the
+older one and sets the bit again. The bit is read for no other record. Unit
+test ``gate_load_err_reuse`` drives this case, and the gate proof shows at
+reduced size that the bit of an uncommitted read is kept until its number
+commits (``a_load_error_kept``, see Formal Proofs).
+
 Instruction port
 ----------------
 
@@ -948,8 +964,9 @@ release while frozen, on device releases behind older write responses, on a
 write leaving only in its commit turn, on every read being held during replay,
 on no request at or after the replay entry being sent during replay, on the
 response order toward the core, on the hold buffer's head lying less than 128
-numbers behind the next sequence number (``a_seq_window``), on no system
-read being open once a frozen gate reports its drain done
+numbers behind the next sequence number (``a_seq_window``), on a number being
+given only after the number 16 before it has committed (``a_load_err_span``),
+on no system read being open once a frozen gate reports its drain done
 (``a_drain_reads_closed``), and on the log response path. For the last, the
 checker follows every system data read from the request queue to its
 response, with the sequence number and index of a logged one. A log write
@@ -3386,7 +3403,8 @@ same depth. Induction needs the state of the harness tied to the unit's own
 state, so each harness also asserts strengthening invariants (pointer and
 count relations, entry order, the tracked entry's fields and flags), and the
 proof covers them too. The cover check shows that the tracked requests do
-reach the events on which the properties fire.
+reach the events on which the properties fire, and that a tracked error flag
+is kept until its number commits.
 
 Reduced sizes
 -------------
@@ -3426,9 +3444,9 @@ cycles, and for a cover check the longest trace.
 ================  =====  =======  =========  =====  ======
 File              Task   Sizes    Solver     Depth  Time
 ================  =====  =======  =========  =====  ======
-ksl_gate_release  prove  Reduced  yices      10     19 s
-ksl_gate_release  full   Full     bitwuzla   8      57 s
-ksl_gate_release  cover  Reduced  yices      16     8 s
+ksl_gate_release  prove  Reduced  yices      10     38 s
+ksl_gate_release  full   Full     bitwuzla   8      97 s
+ksl_gate_release  cover  Reduced  yices      16     9 s
 ksl_log_once      prove  Reduced  yices      8      6 s
 ksl_log_once      full   Full     bitwuzla   8      28 s
 ksl_log_once      cover  Reduced  yices      16     2 s
@@ -3460,7 +3478,12 @@ accepted before it since the last resume. The assertions are:
   happens only after its compare result was equal, at most once, and never
   after a later resume;
 * while frozen, neither is released unless its sequence number has
-  committed (read from the hold buffer's release signals).
+  committed (read from the hold buffer's release signals);
+* at reduced size, the load error flag of a read answered with an error
+  before it committed, chosen by a second free input, stays set until the
+  commit count passes the read's number (``a_load_error_kept``). The
+  full-size task lets 63 numbers be in flight, where the number 16 after the
+  read may take its bit legally, so the check is made at reduced size only.
 
 The assumptions are listed below.
 
