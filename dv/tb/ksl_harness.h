@@ -105,6 +105,54 @@ inline void expect_fetch_answer(TestResult& part, const std::string& name, const
 }
 
 // ----------------------------------------------------------------------------
+// Requests driven in place of a stand-in
+// ----------------------------------------------------------------------------
+// Attributes as the stand-ins present them: one-word INCR, normal non-cacheable bufferable, fetches marked as
+// instruction accesses
+constexpr uint8_t DRIVEN_SIZE = 2, DRIVEN_BURST = 1, DRIVEN_CACHE = 2, DRIVEN_FETCH_PROT = 4;
+
+// No request, every response ready high
+inline void clear_requests(CoreOutputs& out) {
+  out = CoreOutputs();
+  out.rready = out.irready = out.bready = true;
+}
+
+inline void request_read(CoreOutputs& out, uint8_t id, uint32_t address, uint8_t cache = DRIVEN_CACHE) {
+  out.arvalid = true;
+  out.arid = id;
+  out.araddr = address;
+  out.arsize = DRIVEN_SIZE;
+  out.arburst = DRIVEN_BURST;
+  out.arcache = cache;
+}
+
+inline void request_write_address(CoreOutputs& out, uint8_t id, uint32_t address, uint8_t cache = DRIVEN_CACHE) {
+  out.awvalid = true;
+  out.awid = id;
+  out.awaddr = address;
+  out.awsize = DRIVEN_SIZE;
+  out.awburst = DRIVEN_BURST;
+  out.awcache = cache;
+}
+
+inline void request_write_data(CoreOutputs& out, uint32_t data) {
+  out.wvalid = out.wlast = true;
+  out.wdata = data;
+  out.wstrb = 0xF;
+}
+
+inline void request_fetch(CoreOutputs& out, uint8_t id, uint32_t address, int beats) {
+  out.iarvalid = true;
+  out.iarid = id;
+  out.iaraddr = address;
+  out.iarlen = static_cast<uint8_t>(beats - 1);
+  out.iarsize = DRIVEN_SIZE;
+  out.iarburst = DRIVEN_BURST;
+  out.iarcache = DRIVEN_CACHE;
+  out.iarprot = DRIVEN_FETCH_PROT;
+}
+
+// ----------------------------------------------------------------------------
 // Harness
 // ----------------------------------------------------------------------------
 class KslHarness {

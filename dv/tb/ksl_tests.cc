@@ -1166,27 +1166,10 @@ void top_rst_first_cycle(const std::string& dir, TestResult& result) {
       harness.drive_override = [probe, start](KslHarness& h, int core, CoreOutputs& out) {
         if (!h.reset_release_cycle() && !h.config().park_cores) return;
         h.park_cores(true);
-        out = CoreOutputs();
-        out.rready = out.irready = out.bready = true;
+        clear_requests(out);
         if (!start(h, core)) return;
-        if (probe->data_pending[core]) {
-          out.arvalid = true;
-          out.arid = DATA_ID;
-          out.araddr = PROBE_ADDRESS;
-          out.arsize = 2;
-          out.arburst = 1;
-          out.arcache = 2;
-        }
-        if (probe->fetch_pending[core]) {
-          out.iarvalid = true;
-          out.iarid = FETCH_ID;
-          out.iaraddr = ksl::RESET_PC;
-          out.iarlen = FETCH_BEATS - 1;
-          out.iarsize = 2;
-          out.iarburst = 1;
-          out.iarcache = 2;
-          out.iarprot = 4;
-        }
+        if (probe->data_pending[core]) request_read(out, DATA_ID, PROBE_ADDRESS);
+        if (probe->fetch_pending[core]) request_fetch(out, FETCH_ID, ksl::RESET_PC, FETCH_BEATS);
       };
       harness.on_inputs = [probe, start](KslHarness& h, const CoreInputs* in) {
         for (int core = 0; core < 2; core++) {

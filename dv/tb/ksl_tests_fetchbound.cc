@@ -571,40 +571,11 @@ void run_held_transfers(const std::string& dir, TestResult& result, const std::v
       return h.cycle() >= start + 2u * static_cast<uint64_t>(core);
     };
     harness.drive_override = [=](KslHarness& h, int core, CoreOutputs& out) {
-      out = CoreOutputs();
-      out.rready = out.irready = out.bready = true;
-      if (presenting(h, core, 0) && probe->read_pending[core]) {
-        out.arvalid = true;
-        out.arid = READ_ID;
-        out.araddr = READ_ADDRESS;
-        out.arsize = 2;
-        out.arburst = 1;
-        out.arcache = 2;
-      }
-      if (presenting(h, core, 0) && probe->fetch_pending[core]) {
-        out.iarvalid = true;
-        out.iarid = FETCH_ID;
-        out.iaraddr = ksl::RESET_PC;
-        out.iarlen = FETCH_BEATS - 1;
-        out.iarsize = 2;
-        out.iarburst = 1;
-        out.iarcache = 2;
-        out.iarprot = 4;
-      }
-      if (presenting(h, core, 1) && probe->aw_pending[core]) {
-        out.awvalid = true;
-        out.awid = WRITE_ID;
-        out.awaddr = WRITE_ADDRESS;
-        out.awsize = 2;
-        out.awburst = 1;
-        out.awcache = 2;
-      }
-      if (presenting(h, core, 1) && probe->w_pending[core]) {
-        out.wvalid = true;
-        out.wdata = 0x5A5AC3C3u;
-        out.wstrb = 0xF;
-        out.wlast = true;
-      }
+      clear_requests(out);
+      if (presenting(h, core, 0) && probe->read_pending[core]) request_read(out, READ_ID, READ_ADDRESS);
+      if (presenting(h, core, 0) && probe->fetch_pending[core]) request_fetch(out, FETCH_ID, ksl::RESET_PC, FETCH_BEATS);
+      if (presenting(h, core, 1) && probe->aw_pending[core]) request_write_address(out, WRITE_ID, WRITE_ADDRESS);
+      if (presenting(h, core, 1) && probe->w_pending[core]) request_write_data(out, 0x5A5AC3C3u);
     };
     harness.on_inputs = [=](KslHarness& h, const CoreInputs* in) {
       Vksl_dual_top* top = h.dut();

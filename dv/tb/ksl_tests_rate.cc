@@ -589,36 +589,13 @@ constexpr uint32_t PROBE_DATA = 0x5A5AC3C3u;
 constexpr uint8_t PROBE_DATA_ID = 1, PROBE_FETCH_ID = 2, PROBE_WRITE_ID = 3, PROBE_BEATS = 4;
 
 void present_probe(const PortProbe& probe, int core, CoreOutputs& out) {
-  out = CoreOutputs();
-  out.rready = out.irready = out.bready = true;
-  if (probe.data_pending[core] && probe.read) {
-    out.arvalid = true;
-    out.arid = PROBE_DATA_ID;
-    out.araddr = PROBE_READ;
-    out.arsize = 2;
-    out.arburst = 1;
-    out.arcache = 2;
-  }
+  clear_requests(out);
+  if (probe.data_pending[core] && probe.read) request_read(out, PROBE_DATA_ID, PROBE_READ);
   if (probe.data_pending[core] && !probe.read) {
-    out.awvalid = out.wvalid = out.wlast = true;
-    out.awid = PROBE_WRITE_ID;
-    out.awaddr = PROBE_WRITE;
-    out.awsize = 2;
-    out.awburst = 1;
-    out.awcache = 2;
-    out.wdata = PROBE_DATA;
-    out.wstrb = 0xF;
+    request_write_address(out, PROBE_WRITE_ID, PROBE_WRITE);
+    request_write_data(out, PROBE_DATA);
   }
-  if (probe.fetch_pending[core]) {
-    out.iarvalid = true;
-    out.iarid = PROBE_FETCH_ID;
-    out.iaraddr = ksl::RESET_PC;
-    out.iarlen = PROBE_BEATS - 1;
-    out.iarsize = 2;
-    out.iarburst = 1;
-    out.iarcache = 2;
-    out.iarprot = 4;
-  }
+  if (probe.fetch_pending[core]) request_fetch(out, PROBE_FETCH_ID, ksl::RESET_PC, PROBE_BEATS);
 }
 
 void observe_probe(KslHarness& h, const CoreInputs* in, PortProbe& probe) {
@@ -714,8 +691,7 @@ void top_rst_first_cycle_ports(const std::string& dir, TestResult& result) {
       h.park_cores(true);
       if (release && !probe->from[core]) probe->from[core] = release + 1 + 2u * static_cast<uint64_t>(core);
       if (!release || h.cycle() < probe->from[core]) {
-        out = CoreOutputs();
-        out.rready = out.irready = out.bready = true;
+        clear_requests(out);
         return;
       }
       present_probe(*probe, core, out);
@@ -807,18 +783,10 @@ void top_core_reset_ports(const std::string& dir, TestResult& result) {
         return;
       }
       if (!top->rst_n || !core_reset || h.rollbacks().empty()) return;
-      out.arvalid = true;
-      out.arid = 1;
-      out.araddr = STRAY_READ;
-      out.arsize = 2;
-      out.arburst = 1;
-      out.awvalid = out.wvalid = out.wlast = true;
-      out.awid = 2;
-      out.awaddr = STRAY_WRITE;
-      out.awsize = 2;
-      out.awburst = 1;
-      out.wdata = 0xDEADBEEFu;
-      out.wstrb = 0xF;
+      // The cache attributes stay as the stand-in in reset leaves them
+      request_read(out, 1, STRAY_READ, out.arcache);
+      request_write_address(out, 2, STRAY_WRITE, out.awcache);
+      request_write_data(out, 0xDEADBEEFu);
     };
     harness.on_inputs = [probe, stray](KslHarness& h, const CoreInputs* in) {
       observe_probe(h, in, *probe);
