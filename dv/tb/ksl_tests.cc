@@ -973,16 +973,31 @@ void top_model_log_full(const std::string& dir, TestResult& result) {
     pipeline(scenario.config.core, 24);
     scenario.config.poll_occupancy = true;
     scenario.rollbacks = 1;
-    scenario.prepare = [](KslHarness& harness) {
+    auto accepted = std::make_shared<std::vector<uint64_t>>();
+    scenario.prepare = [accepted](KslHarness& harness) {
       // The resume hold lets fetch and the loads' requests run ahead of the replayed store
       for (int index = 0; index < 2; index++) {
         harness.core(index).early_x0_loads = true;
         harness.core(index).resume_hold = 24;
       }
       harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_RD_DATA, 0, symbol(harness, "depth_gap")));
+
+      // Cycles in which core 0's device reads are taken after the resume
+      harness.on_inputs = [accepted](KslHarness& h, const CoreInputs* in) {
+        const CoreOutputs& out = h.core(0).outputs();
+        bool resumed = !h.rollbacks().empty() && h.rollbacks().front().resume;
+        if (resumed && out.arvalid && in[0].arready && DEVICE_RANGE.contains(out.araddr)) accepted->push_back(h.cycle());
+      };
     };
-    scenario.verify = [](KslHarness& harness, TestResult& part) {
+    scenario.verify = [accepted](KslHarness& harness, TestResult& part) {
       report_occupancy(part.name, harness);
+      uint64_t closest = 0;
+      for (size_t index = 1; index < accepted->size(); index++) {
+        uint64_t gap = (*accepted)[index] - (*accepted)[index - 1];
+        if (!closest || gap < closest) closest = gap;
+      }
+      std::printf("NOTE %s: %zu device reads taken from core 0 after the resume, closest %llu cycles apart\n",
+                  part.name.c_str(), accepted->size(), static_cast<unsigned long long>(closest));
       part.expect(harness.max_log_occupancy() == LOG_DEPTH,
                   "I/O log occupancy reached " + std::to_string(harness.max_log_occupancy()) + " of " +
                       std::to_string(LOG_DEPTH) + " entries, so the full log was not exercised");
