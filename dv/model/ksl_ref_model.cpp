@@ -606,6 +606,7 @@ bool RefModel::predict(const Trace& trace, Prediction& prediction, std::string& 
     prediction.unshadowed_csr.clear();
     prediction.notes.clear();
     prediction.loads_faulted = 0;
+    prediction.errors_dropped = 0;
     prediction.committed_memory = 0;
     uint32_t sequence = 0;
     size_t load_disagreements = 0;
@@ -615,7 +616,9 @@ bool RefModel::predict(const Trace& trace, Prediction& prediction, std::string& 
 
         // Trapped load that was answered with an error
         if (record.trap) {
-            if (record.cause == kCauseLoadFault) {
+            if (record.cause == kCauseLoadFault && faults_before_access_.count(record.pc)) {
+                continue;
+            } else if (record.cause == kCauseLoadFault) {
                 MemKind kind;
                 int size;
                 bool is_signed;
@@ -678,9 +681,15 @@ bool RefModel::predict(const Trace& trace, Prediction& prediction, std::string& 
             access.data = value << (8 * lane);
             access.data_mask = access.strobe;
         }
+        // A load that needs its data traps on an error answer. A load into
+        // x0 may retire first and commits as a load, so its answer is dropped.
+        if (address_errors(record.mem_addr, false)) {
+            access.error = true;
+            if (record.rd == 0) prediction.errors_dropped++;
+            else prediction.notes.push_back("load into x" + std::to_string(record.rd) +
+                                            " at an error address retired without a trap");
+        }
         if (access.device) {
-            if (address_errors(record.mem_addr, false))
-                prediction.notes.push_back("device read at an error address retired without a trap");
             prediction.traffic.push_back(access);
         } else if (access.data_mask) {
             // Normal loads must see the image built so far

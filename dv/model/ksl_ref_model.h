@@ -344,6 +344,9 @@ struct Prediction {
     std::vector<Access>     traffic;       // writes and device reads in program order
     std::vector<uint32_t>   unshadowed_csr;
     unsigned                loads_faulted = 0;
+    // Loads into x0 at an error address that retire without a trap, because
+    // they may retire before their answer
+    unsigned                errors_dropped = 0;
     uint32_t                committed_memory = 0;
     CollectorExpect         collector;
     std::vector<std::string> notes;
@@ -355,6 +358,9 @@ public:
 
     void set_initial_memory(const MemoryImage& image) { initial_ = image; }
     void add_error_rule(const DeviceErrorRule& rule) { error_rules_.push_back(rule); }
+    // Load access faults at these pcs are taken by the core before the
+    // access, so they make no request and are no memory instruction
+    void add_fault_before_access(uint32_t pc) { faults_before_access_.insert(pc); }
 
     // Architectural prediction: memory image and ordered traffic
     bool predict(const Trace& trace, Prediction& prediction, std::string& error) const;
@@ -370,6 +376,7 @@ private:
     Config                       config_;
     MemoryImage                  initial_;
     std::vector<DeviceErrorRule> error_rules_;
+    std::set<uint32_t>           faults_before_access_;
 };
 
 } // namespace ksl_model

@@ -347,7 +347,10 @@ void CoreStandIn::handle_responses(const CoreInputs& in) {
     owed_reads_.erase(owed);
     load_outstanding_--;
     if (!in.rlast) error("single-beat load answered without RLAST");
-    if (in.rresp != 0) error("load retired before its data was answered with an error");
+    if (in.rresp != 0) {
+      late_errors_++;
+      if (!late_errors_allowed) error("load retired before its data was answered with an error");
+    }
   } else if (in.rvalid && out_.rready && pipelined()) {
     // Same-ID answers come in acceptance order, other IDs in any order
     DataRequest* hit = nullptr;
@@ -612,7 +615,13 @@ void CoreStandIn::step_execution(const CoreInputs& in) {
           delay_--;
           return;
         }
-        if (entry.access == TraceEntry::LOAD) {
+        bool fault_first = entry.kind == TraceEntry::EXCEPTION &&
+                           std::find(config_.faults_before_access.begin(), config_.faults_before_access.end(),
+                                     entry.pc) != config_.faults_before_access.end();
+        if (entry.access == TraceEntry::LOAD && fault_first) {
+          load_error_ = true;
+          phase_ = Phase::RETIRE;
+        } else if (entry.access == TraceEntry::LOAD) {
           phase_ = Phase::LOAD;
         } else if (entry.access == TraceEntry::STORE && entry.kind == TraceEntry::INSN) {
           phase_ = Phase::STORE;
@@ -1093,7 +1102,8 @@ void ContractMonitor::clock(const CoreOutputs& out, const CoreInputs& in, bool c
   // data requests accepted and not yet retired
   if (upset) return;
   if (port_rules_) clock_ports(out, in, cycle);
-  if (out.retire_valid && record_has_request(out)) unretired_--;
+  bool no_request = std::find(no_request_pcs_.begin(), no_request_pcs_.end(), out.retire_pc) != no_request_pcs_.end();
+  if (out.retire_valid && record_has_request(out) && !(out.retire_trap && no_request)) unretired_--;
   if (unretired_ < 0) {
     report("retired a load or store in cycle " + std::to_string(cycle) + " before its request was accepted");
     unretired_ = 0;

@@ -110,6 +110,10 @@ struct CoreConfig {
   // Data requests accepted and not yet retired (or still owed a response). Above 1 the stand-in issues
   // independent loads and stores ahead of retirement, in program order, as far as the contract allows.
   int         data_depth = 1;
+
+  // Loads at these pcs that trap in the Spike run take their access fault before the access, as a core with its
+  // own protection check can, so they present no request
+  std::vector<uint32_t> faults_before_access;
 };
 
 // ----------------------------------------------------------------------------
@@ -165,6 +169,9 @@ class ContractMonitor {
     readies_high_ = readies_high;
   }
 
+  // Access faults taken before the access retire no request
+  void faults_before_access(const std::vector<uint32_t>& pcs) { no_request_pcs_ = pcs; }
+
   void clock(const CoreOutputs& out, const CoreInputs& in, bool core_reset, bool upset, uint64_t cycle);
   const std::vector<std::string>& errors() const { return errors_; }
   int max_records_after_fetch() const { return max_records_; }
@@ -180,6 +187,7 @@ class ContractMonitor {
   void clock_ports(const CoreOutputs& out, const CoreInputs& in, uint64_t cycle);
 
   int core_;
+  std::vector<uint32_t> no_request_pcs_;
   int records_ = 0;
   int unretired_ = 0;
   uint64_t write_addresses_ = 0, write_data_ = 0;
@@ -240,6 +248,10 @@ class CoreStandIn {
   // Both copies retire a load to x0 in the cycle after its AR handshake, before its data arrives
   bool early_x0_loads = false;
 
+  // Both copies take an error answer to a load that retired before its data without a report, as a core
+  // that has retired the load can do nothing else with it, and count it
+  bool late_errors_allowed = false;
+
   // Both copies hold the first record after each resume for this many cycles, while fetch and data requests run
   // ahead of it
   int resume_hold = 0;
@@ -263,6 +275,7 @@ class CoreStandIn {
   const std::vector<int>& rewinds() const { return rewinds_; }
   int data_in_flight() const { return static_cast<int>(requests_.size()); }
   uint64_t early_retired_loads() const { return early_retired_; }
+  uint64_t late_errors() const { return late_errors_; }
   int max_data_in_flight() const { return max_data_in_flight_; }
   int fetch_in_flight() const { return fetch_outstanding_; }
   int max_fetch_in_flight() const { return max_fetch_in_flight_; }
@@ -392,6 +405,7 @@ class CoreStandIn {
   std::deque<DataRequest> requests_;     // issued, oldest first, pipelined mode only
   std::deque<uint8_t> owed_reads_;       // IDs of loads retired before their data, oldest first
   uint64_t early_retired_ = 0;
+  uint64_t late_errors_ = 0;
   int max_data_in_flight_ = 0;
   int max_fetch_in_flight_ = 0;
   uint64_t irq_taken_ = 0;

@@ -53,7 +53,10 @@ KslHarness::KslHarness(const HarnessConfig& config) : config_(config) {
   core_config.seed = config.seed * 2654435761u + 1;
   cores_[0] = std::make_unique<CoreStandIn>(0, &trace_, core_config);
   cores_[1] = std::make_unique<CoreStandIn>(1, &trace_, core_config);
-  for (auto& monitor : contract_) monitor.check_ports(true, false);
+  for (auto& monitor : contract_) {
+    monitor.check_ports(true, false);
+    monitor.faults_before_access(config.core.faults_before_access);
+  }
   SystemConfig system_config = config.system;
   system_config.seed = config.seed * 40503u + 11;
   system_ = std::make_unique<SystemModel>(system_config);
@@ -509,11 +512,31 @@ void KslHarness::check_run(TestResult& result, bool expect_complete) {
 
     // device traffic in program order, restarting at a rst_n pulse
     std::vector<DeviceAccess> expected;
-    for (const auto& access : trace_.device_traffic())
-      if (std::find(config_.answered_inside.begin(), config_.answered_inside.end(), access.pc) ==
+    for (auto access : trace_.device_traffic()) {
+      if (std::find(config_.answered_inside.begin(), config_.answered_inside.end(), access.pc) !=
           config_.answered_inside.end())
-        expected.push_back(access);
-    check_system_traffic(trace_, *system_, expected, reset_release_, result.failures);
+        continue;
+      const auto& faults = config_.core.faults_before_access;
+      if (access.error && std::find(faults.begin(), faults.end(), access.pc) != faults.end()) continue;
+      if (!access.write && std::find(config_.errored_reads.begin(), config_.errored_reads.end(), access.pc) !=
+                               config_.errored_reads.end()) {
+        access.error = true;
+        access.data = 0;
+      }
+      expected.push_back(access);
+    }
+    // Windows that the test sets over device addresses
+    std::vector<AddressRange> normal;
+    for (const auto& base : config_.setup_writes) {
+      if (base.first < ksl_reg::WIN_BASE0 || base.first >= ksl_reg::WIN_BASE0 + 32 || (base.first & 4u) || !(base.second & 1u))
+        continue;
+      for (const auto& mask : config_.setup_writes)
+        if (mask.first == base.first + 4u) {
+          uint32_t low = base.second & mask.second & 0xFFFFF000u;
+          normal.push_back({low, low + (~(mask.second | 0xFFFu) + 0x1000u)});
+        }
+    }
+    check_system_traffic(trace_, *system_, expected, reset_release_, result.failures, normal);
   }
   result.expect(!toggle_error_, "fail_safe_o stopped alternating 01/10 without a fail-safe");
   for (const auto& text : drain_errors_) result.failures.push_back(text);

@@ -44,6 +44,7 @@ struct HarnessConfig {
   bool        set_window = true;     // window 0 over the program RAM after reset
   std::vector<std::pair<uint16_t, uint32_t>> setup_writes;  // after unlock
   std::vector<uint32_t> answered_inside;   // pcs of accesses that the subsystem answers without the system
+  std::vector<uint32_t> errored_reads;     // pcs of device reads that the system answers with an error, Spike not
   bool        poll_occupancy = false;  // OCC_STATUS read whenever APB is idle, highest values kept
   bool        park_cores = false;      // stand-ins held in reset, core ports driven by drive_override alone
   std::vector<std::string> plusargs;   // design plusargs, such as those of the test-only faults in dv/faults

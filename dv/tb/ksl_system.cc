@@ -124,7 +124,7 @@ void SystemModel::accept_read(ReadPort& port, const ReadRequest& request, bool i
       } else {
         resp = RESP_DECERR;
       }
-      if (address_error(address)) resp = RESP_SLVERR;
+      if (address_error(address)) resp = config_.error_resp;
       access.data = resp == RESP_OKAY ? value : 0;
       access.error = resp != RESP_OKAY;
       txn.device_data.push_back(value);
@@ -173,7 +173,7 @@ void SystemModel::drive_read(ReadPort& port, ReadResponse& response, uint64_t cy
   } else {
     uint32_t word = read_word(address);
     response.data = word;
-    response.resp = address_error(address) ? RESP_SLVERR : RESP_OKAY;
+    response.resp = address_error(address) ? config_.error_resp : RESP_OKAY;
   }
   if (!instruction && txn.beat == 0) {
     data_log[txn.log_index].data = response.data;
@@ -202,7 +202,7 @@ void SystemModel::apply_write(WriteTxn& txn) {
   uint32_t word_address = txn.addr & ~3u;
   if (word_address - ksl::RAM_BASE < ram.size()) {
     if (error) {
-      txn.resp = RESP_SLVERR;
+      txn.resp = config_.error_resp;
     } else {
       for (int byte = 0; byte < 4; byte++)
         if (txn.strb & (1u << byte)) ram[word_address - ksl::RAM_BASE + byte] = static_cast<uint8_t>(txn.data >> (8 * byte));
@@ -221,7 +221,7 @@ void SystemModel::apply_write(WriteTxn& txn) {
     } else {
       txn.resp = RESP_DECERR;
     }
-    if (error) txn.resp = RESP_SLVERR;
+    if (error) txn.resp = config_.error_resp;
     access.error = txn.resp != RESP_OKAY;
     device_log.push_back(access);
   }
@@ -344,11 +344,20 @@ void SystemModel::clock(const SystemInputs& in, uint64_t cycle) {
 // ----------------------------------------------------------------------------
 // Traffic and memory against the Spike run
 // ----------------------------------------------------------------------------
-void check_system_traffic(const Trace& trace, const SystemModel& system, const std::vector<DeviceAccess>& expected,
-                          uint64_t reset_release, std::vector<std::string>& failures) {
+void check_system_traffic(const Trace& trace, const SystemModel& system, const std::vector<DeviceAccess>& expected_all,
+                          uint64_t reset_release, std::vector<std::string>& failures,
+                          const std::vector<AddressRange>& normal_ranges) {
+  auto normal = [&](uint32_t address) {
+    for (const auto& range : normal_ranges)
+      if (range.contains(address)) return true;
+    return false;
+  };
+  std::vector<DeviceAccess> expected;
+  for (const auto& access : expected_all)
+    if (!normal(access.address)) expected.push_back(access);
   std::vector<DeviceAccess> seen_before, seen_after;
   for (const auto& access : system.device_log)
-    (reset_release && access.cycle < reset_release ? seen_before : seen_after).push_back(access);
+    if (!normal(access.address)) (reset_release && access.cycle < reset_release ? seen_before : seen_after).push_back(access);
   auto compare_devices = [&](const std::vector<DeviceAccess>& seen, bool prefix, const char* label) {
     size_t common = std::min(expected.size(), seen.size());
     for (size_t index = 0; index < common; index++) {

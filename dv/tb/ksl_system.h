@@ -34,7 +34,8 @@ struct SystemConfig {
   int ready_percent = 70;             // ARREADY, AWREADY, WREADY
   int valid_percent = 85;             // RVALID and BVALID once a response is due
   bool reorder = true;                // responses of different IDs out of order
-  std::vector<AddressRange> error_ranges;   // SLVERR, besides the device error range
+  std::vector<AddressRange> error_ranges;   // answered with error_resp, as is the device error range
+  uint8_t error_resp = 2;                   // SLVERR, or DECERR (3)
   // Instruction ARREADY high until this many fetches are taken, then low for fetch_refuse cycles, in turn
   // (0: ready_percent alone)
   int fetch_accept_run = 0;
@@ -191,7 +192,10 @@ class SystemModel {
 
 // Device traffic, the order of system writes and the final memory image,
 // each against the Spike run. Traffic before reset_release (a rst_n pulse
-// that restarts the program) must be a prefix of the program's.
+// that restarts the program) must be a prefix of the program's. Device
+// accesses inside normal_ranges are normal memory to the subsystem, which
+// keeps no order between them and other addresses, so they are left out.
 void check_system_traffic(const Trace& trace, const SystemModel& system, const std::vector<DeviceAccess>& expected,
-                          uint64_t reset_release, std::vector<std::string>& failures);
+                          uint64_t reset_release, std::vector<std::string>& failures,
+                          const std::vector<AddressRange>& normal_ranges = {});
 
