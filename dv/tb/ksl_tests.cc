@@ -1441,6 +1441,7 @@ const std::vector<TestCase>& selftest_tests();
 const std::vector<TestCase>& fetchbound_tests();
 const std::vector<TestCase>& rate_tests();
 const std::vector<TestCase>& replay_tests();
+const std::vector<TestCase>& load_err_tests();
 
 const std::vector<TestCase>& top_tests() {
   static std::vector<TestCase> tests = {
@@ -1480,7 +1481,8 @@ const std::vector<TestCase>& top_tests() {
       {"top_nmi_during_rollback", top_nmi_during_rollback},
   };
   static const bool joined = [] {
-    for (const auto* more : {&alarm_tests(), &selftest_tests(), &fetchbound_tests(), &rate_tests(), &replay_tests()})
+    for (const auto* more : {&alarm_tests(), &selftest_tests(), &fetchbound_tests(), &rate_tests(), &replay_tests(),
+                              &load_err_tests()})
       tests.insert(tests.end(), more->begin(), more->end());
     return true;
   }();
