@@ -44,6 +44,7 @@ struct HarnessConfig {
   bool        set_window = true;     // window 0 over the program RAM after reset
   std::vector<std::pair<uint16_t, uint32_t>> setup_writes;  // after unlock
   std::vector<uint32_t> answered_inside;   // pcs of accesses that the subsystem answers without the system
+  std::vector<uint32_t> errored_reads;     // pcs of device reads that the system answers with an error, Spike not
   bool        poll_occupancy = false;  // OCC_STATUS read whenever APB is idle, highest values kept
   bool        park_cores = false;      // stand-ins held in reset, core ports driven by drive_override alone
   std::vector<std::string> plusargs;   // design plusargs, such as those of the test-only faults in dv/faults
@@ -102,6 +103,54 @@ inline void expect_fetch_answer(TestResult& part, const std::string& name, const
                     beats[beat].last == (beat + 1 == count),
                 name + "fetch beat " + std::to_string(beat) + " has the wrong ID, response, data or RLAST");
   }
+}
+
+// ----------------------------------------------------------------------------
+// Requests driven in place of a stand-in
+// ----------------------------------------------------------------------------
+// Attributes as the stand-ins present them: one-word INCR, normal non-cacheable bufferable, fetches marked as
+// instruction accesses
+constexpr uint8_t DRIVEN_SIZE = 2, DRIVEN_BURST = 1, DRIVEN_CACHE = 2, DRIVEN_FETCH_PROT = 4;
+
+// No request, every response ready high
+inline void clear_requests(CoreOutputs& out) {
+  out = CoreOutputs();
+  out.rready = out.irready = out.bready = true;
+}
+
+inline void request_read(CoreOutputs& out, uint8_t id, uint32_t address, uint8_t cache = DRIVEN_CACHE) {
+  out.arvalid = true;
+  out.arid = id;
+  out.araddr = address;
+  out.arsize = DRIVEN_SIZE;
+  out.arburst = DRIVEN_BURST;
+  out.arcache = cache;
+}
+
+inline void request_write_address(CoreOutputs& out, uint8_t id, uint32_t address, uint8_t cache = DRIVEN_CACHE) {
+  out.awvalid = true;
+  out.awid = id;
+  out.awaddr = address;
+  out.awsize = DRIVEN_SIZE;
+  out.awburst = DRIVEN_BURST;
+  out.awcache = cache;
+}
+
+inline void request_write_data(CoreOutputs& out, uint32_t data) {
+  out.wvalid = out.wlast = true;
+  out.wdata = data;
+  out.wstrb = 0xF;
+}
+
+inline void request_fetch(CoreOutputs& out, uint8_t id, uint32_t address, int beats) {
+  out.iarvalid = true;
+  out.iarid = id;
+  out.iaraddr = address;
+  out.iarlen = static_cast<uint8_t>(beats - 1);
+  out.iarsize = DRIVEN_SIZE;
+  out.iarburst = DRIVEN_BURST;
+  out.iarcache = DRIVEN_CACHE;
+  out.iarprot = DRIVEN_FETCH_PROT;
 }
 
 // ----------------------------------------------------------------------------

@@ -973,16 +973,31 @@ void top_model_log_full(const std::string& dir, TestResult& result) {
     pipeline(scenario.config.core, 24);
     scenario.config.poll_occupancy = true;
     scenario.rollbacks = 1;
-    scenario.prepare = [](KslHarness& harness) {
+    auto accepted = std::make_shared<std::vector<uint64_t>>();
+    scenario.prepare = [accepted](KslHarness& harness) {
       // The resume hold lets fetch and the loads' requests run ahead of the replayed store
       for (int index = 0; index < 2; index++) {
         harness.core(index).early_x0_loads = true;
         harness.core(index).resume_hold = 24;
       }
       harness.arm_upset(upset_at(1, UpsetTarget::RETIRE_RD_DATA, 0, symbol(harness, "depth_gap")));
+
+      // Cycles in which core 0's device reads are taken after the resume
+      harness.on_inputs = [accepted](KslHarness& h, const CoreInputs* in) {
+        const CoreOutputs& out = h.core(0).outputs();
+        bool resumed = !h.rollbacks().empty() && h.rollbacks().front().resume;
+        if (resumed && out.arvalid && in[0].arready && DEVICE_RANGE.contains(out.araddr)) accepted->push_back(h.cycle());
+      };
     };
-    scenario.verify = [](KslHarness& harness, TestResult& part) {
+    scenario.verify = [accepted](KslHarness& harness, TestResult& part) {
       report_occupancy(part.name, harness);
+      uint64_t closest = 0;
+      for (size_t index = 1; index < accepted->size(); index++) {
+        uint64_t gap = (*accepted)[index] - (*accepted)[index - 1];
+        if (!closest || gap < closest) closest = gap;
+      }
+      std::printf("NOTE %s: %zu device reads taken from core 0 after the resume, closest %llu cycles apart\n",
+                  part.name.c_str(), accepted->size(), static_cast<unsigned long long>(closest));
       part.expect(harness.max_log_occupancy() == LOG_DEPTH,
                   "I/O log occupancy reached " + std::to_string(harness.max_log_occupancy()) + " of " +
                       std::to_string(LOG_DEPTH) + " entries, so the full log was not exercised");
@@ -1166,27 +1181,10 @@ void top_rst_first_cycle(const std::string& dir, TestResult& result) {
       harness.drive_override = [probe, start](KslHarness& h, int core, CoreOutputs& out) {
         if (!h.reset_release_cycle() && !h.config().park_cores) return;
         h.park_cores(true);
-        out = CoreOutputs();
-        out.rready = out.irready = out.bready = true;
+        clear_requests(out);
         if (!start(h, core)) return;
-        if (probe->data_pending[core]) {
-          out.arvalid = true;
-          out.arid = DATA_ID;
-          out.araddr = PROBE_ADDRESS;
-          out.arsize = 2;
-          out.arburst = 1;
-          out.arcache = 2;
-        }
-        if (probe->fetch_pending[core]) {
-          out.iarvalid = true;
-          out.iarid = FETCH_ID;
-          out.iaraddr = ksl::RESET_PC;
-          out.iarlen = FETCH_BEATS - 1;
-          out.iarsize = 2;
-          out.iarburst = 1;
-          out.iarcache = 2;
-          out.iarprot = 4;
-        }
+        if (probe->data_pending[core]) request_read(out, DATA_ID, PROBE_ADDRESS);
+        if (probe->fetch_pending[core]) request_fetch(out, FETCH_ID, ksl::RESET_PC, FETCH_BEATS);
       };
       harness.on_inputs = [probe, start](KslHarness& h, const CoreInputs* in) {
         for (int core = 0; core < 2; core++) {
@@ -1443,6 +1441,7 @@ const std::vector<TestCase>& selftest_tests();
 const std::vector<TestCase>& fetchbound_tests();
 const std::vector<TestCase>& rate_tests();
 const std::vector<TestCase>& replay_tests();
+const std::vector<TestCase>& load_err_tests();
 
 const std::vector<TestCase>& top_tests() {
   static std::vector<TestCase> tests = {
@@ -1482,7 +1481,8 @@ const std::vector<TestCase>& top_tests() {
       {"top_nmi_during_rollback", top_nmi_during_rollback},
   };
   static const bool joined = [] {
-    for (const auto* more : {&alarm_tests(), &selftest_tests(), &fetchbound_tests(), &rate_tests(), &replay_tests()})
+    for (const auto* more : {&alarm_tests(), &selftest_tests(), &fetchbound_tests(), &rate_tests(), &replay_tests(),
+                              &load_err_tests()})
       tests.insert(tests.end(), more->begin(), more->end());
     return true;
   }();
