@@ -3602,7 +3602,9 @@ Ownership       No access leaves before both copies agree or once its entry
                 before its replay.
 Data            A normal load returns the youngest older store, a device
                 load the device's answer, a fetch every store retired by its
-                handshake, and memory ends with the program's last store.
+                handshake, and memory ends with the program's last store. A
+                log entry holds the answer of its own read, and a read
+                response is written only to an entry that still holds it.
 Order           Same-ID answers in acceptance order, device accesses behind
                 older write responses, the log in sequence order, the
                 commit count equal to the committed memory instructions.
@@ -3683,40 +3685,47 @@ while a write entry is open. The W of a store behind a load waits for the
 load's data, which is the lw/sw case of the data-port rules.
 
 Each rule that the models check has a switch, and ``make model`` runs every
-variant with one switch turned off or one constant lowered. A variant passes
-only when it stops within the limit with the error message of its own
-counterexample. The variants and the tests that
+variant with one switch turned off or one constant lowered. The variant
+``late_log_response_frozen`` edits the condition of the log response
+instead, so that only a frozen gate passes a committed read's response to
+the log. A variant passes only when it stops within the limit with the
+error message of its own counterexample. The variants and the tests that
 cover their counterexamples are listed in the table below.
 
-===========================  ==========================================  ===============================
-Variant                      Counterexample                              Test
-===========================  ==========================================  ===============================
-``answer_order``,            An answer made inside the gate is           ``top_model_answer_order``
-``answer_order_cycle``       overtaken by a younger same-ID read
-``write_commit``             A store is released before an older load    ``top_model_store_after_load``
-                             commits, and the load re-executes
-``commit_replay``            A replayed store commits before its         ``top_model_replay_store``
-                             match, and the log frees its entry
-``normal_read_hold``         An upset normal read at a replay entry      ``top_model_replay_upset``
-                             fails safe on one copy
-``committed_store``,         A committed held store is discarded at a    ``top_r6_store_commit``
-``committed_store_cycle``    freeze and never sent
-``committed_read_cycle``     A committed held read is discarded at a     ``gate_committed_held_read``
-                             freeze and never sent
-``load_behind_store``,       A load is taken while an older store's      ``gate_r4_w_after_aw``
-``load_behind_store_cycle``  entry waits for its W, and misses its data
-``store_behind_load_cycle``  A store's AW is taken while an older load   ``gate_ld_st_order``,
-                             waits, and its W waits for that load        ``top_ld_st_order``
-                             (deadlock)
-``fetch_wait_all``           A fetch waits for a store that cannot       ``top_fetch_store_ahead``
-                             retire before the fetch's data (deadlock)
-``fetch_age``                With the age lowered to 4, a fetch leaves   Owed
-                             before the check flag of a store retired
-                             in its handshake cycle
-``log_depth``                A log without backpressure overflows        ``log_fifo`` (log side only)
-===========================  ==========================================  ===============================
+============================  ==========================================  ===============================
+Variant                       Counterexample                              Test
+============================  ==========================================  ===============================
+``answer_order``,             An answer made inside the gate is           ``top_model_answer_order``
+``answer_order_cycle``        overtaken by a younger same-ID read
+``write_commit``              A store is released before an older load    ``top_model_store_after_load``
+                              commits, and the load re-executes
+``commit_replay``             A replayed store commits before its         ``top_model_replay_store``
+                              match, and the log frees its entry
+``normal_read_hold``          An upset normal read at a replay entry      ``top_model_replay_upset``
+                              fails safe on one copy
+``committed_store``,          A committed held store is discarded at a    ``top_r6_store_commit``
+``committed_store_cycle``     freeze and never sent
+``committed_read_cycle``      A committed held read is discarded at a     ``gate_committed_held_read``
+                              freeze and never sent
+``load_behind_store``,        A load is taken while an older store's      ``gate_r4_w_after_aw``
+``load_behind_store_cycle``   entry waits for its W, and misses its data
+``store_behind_load_cycle``   A store's AW is taken while an older load   ``gate_ld_st_order``,
+                              waits, and its W waits for that load        ``top_ld_st_order``
+                              (deadlock)
+``fetch_wait_all``            A fetch waits for a store that cannot       ``top_fetch_store_ahead``
+                              retire before the fetch's data (deadlock)
+``fetch_age``                 With the age lowered to 4, a fetch leaves   Owed
+                              before the check flag of a store retired
+                              in its handshake cycle
+``log_depth``                 A log without backpressure overflows        ``log_fifo`` (log side only)
+``late_log_response``         A device load retires before its data and   ``gate_committed_read_log``
+                              commits, the log frees its entry, and the
+                              response is written to that entry
+``late_log_response_frozen``  As ``late_log_response``, with the          Owed
+                              response arriving during a freeze
+============================  ==========================================  ===============================
 
-Three tests are owed, as listed below.
+Four tests are owed, as listed below.
 
 * After a rollback, a re-executed logged device load retires before its
   replay answer. The read must reach the device exactly once.
@@ -3724,6 +3733,12 @@ Three tests are owed, as listed below.
   handshake to the same block, and the write responses are slow. The fetch
   must not leave before the store's check flag, and its data must hold the
   stored word.
+* A logged device read retires before its data and commits, newer logged
+  accesses take its log index, and a rollback starts before its response.
+  The response arrives during the freeze and must reach no log entry, and
+  the access on that index must be replayed with its own data.
+  ``gate_committed_read_log`` has no rollback, and ``gate_committed_held_read``
+  commits a read that is held and therefore never logged.
 * The gate waits while the log is full. ``log_fifo`` checks only that a
   full log refuses a push, and ``top_model_log_full`` cannot fill the log at
   the top level, so it is listed as a known failure.

@@ -25,7 +25,7 @@ VARIANTS := answer_order answer_order_cycle write_commit commit_replay \
             normal_read_hold committed_store committed_store_cycle \
             committed_read_cycle load_behind_store \
             load_behind_store_cycle store_behind_load_cycle fetch_wait_all \
-            fetch_age log_depth
+            fetch_age log_depth late_log_response late_log_response_frozen
 
 answer_order_MODEL            := ksl_messages
 answer_order_EDIT             := s/^  FIX_ANS_ORDER  : true;/  FIX_ANS_ORDER  : false;/
@@ -82,6 +82,16 @@ fetch_age_EXPECT              := fetch missed a retired store
 log_depth_MODEL               := ksl_pipeline
 log_depth_EDIT                := s/^  LOGN     : 3;/  LOGN     : 2;/;s/^  LOG_BP   : true;/  LOG_BP   : false;/
 log_depth_EXPECT              := I/O log overflow
+
+late_log_response_MODEL       := ksl_pipeline
+late_log_response_EDIT        := s/^  DROP_LATE_RESP : true;/  DROP_LATE_RESP : false;/
+late_log_response_EXPECT      := log response for an entry that has left
+
+# An edit of the condition, not of a switch: only while frozen does the log
+# take the response of a read that has committed.
+late_log_response_frozen_MODEL  := ksl_pipeline
+late_log_response_frozen_EDIT   := s/(DROP_LATE_RESP -> s >= cm)/(DROP_LATE_RESP -> s >= cm | frozen)/
+late_log_response_frozen_EXPECT := log response for an entry that has left
 
 # ---------------------------------------------------------------------------
 # Targets

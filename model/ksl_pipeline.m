@@ -38,6 +38,7 @@ const
   LOAD_BEHIND_ST : true;   -- no load while an older store half waits or an entry is incomplete
   STORE_BEHIND_LD: true;   -- no store half while an older load waits
   FETCH_CHECKED  : true;   -- from FETCH_AGE on only checked stores hold a fetch
+  DROP_LATE_RESP : true;   -- the log takes no response of a read that has committed
 
 type
   Acc   : 0..NACC-1;
@@ -185,6 +186,12 @@ end;
 function replay_seq_is(s : Acc) : boolean;
 begin
   return r_left > 0 & lg[r_ptr].seq = s;
+end;
+
+-- entry t is in the log and belongs to access s
+function log_entry_of(t : LIx; s : Acc) : boolean;
+begin
+  return (t + LOGN - l_head) % LOGN < l_count & lg[t].seq = s;
 end;
 
 function complete(s : Acc) : boolean;
@@ -529,6 +536,7 @@ var s : Acc; d : Val; e : Result; nres : Result; freeze_now : boolean;
     frozen : boolean; cm : SCnt; n0 : Cnt; sel : Cnt; done : boolean;
     beat : boolean; hc : 0..NACC; replay0 : boolean; rsts : Sts;
     took_a : Cnt; took_w : Cnt; took_ar : Cnt; fin : Cnt; credit : Cnt;
+    t : LIx; kept : boolean;
 begin
   rsts := (rr = 2 ? SLVERR : OKAY);
   e := res;
@@ -624,6 +632,7 @@ begin
   endif;
 
   if rr > 0 then
+    kept := false;
     s := sys_r.item[0];
     fifo_pop(sys_r);
     if prog[s] = DRD then
@@ -631,10 +640,13 @@ begin
       dev_ops := dev_ops + 1;
       dev_sts[s] := rsts;
       dev_dat[s] := d;
-      if !isundefined(g_lix[s]) then
-        lg[g_lix[s]].resp := true;
-        lg[g_lix[s]].sts  := rsts;
-        lg[g_lix[s]].data := d;
+      if !isundefined(g_lix[s]) & (DROP_LATE_RESP -> s >= cm) then
+        t := g_lix[s];
+        assert log_entry_of(t, s) "log response for an entry that has left";
+        lg[t].resp := true;
+        lg[t].sts  := rsts;
+        lg[t].data := d;
+        kept := true;
       endif;
     elsif isundefined(g_fwd[s]) then
       d := mem;
@@ -642,6 +654,8 @@ begin
       d := g_fwd[s];
     endif;
     if frozen then
+      cover s < cm & !isundefined(g_lix[s]) "committed logged read answered in a freeze";
+      assert s < cm | prog[s] != DRD | kept "device read data lost in a freeze";
       g_st[s] := DONE;
       undefine g_fwd[s];
     else
@@ -986,6 +1000,12 @@ assume "one illegal read"
   forall a : Acc do forall b : Acc do
     (a < b & prog[a] = BRD) -> prog[b] != BRD
   endforall endforall;
+
+invariant "log entry holds the system's answer"
+  forall l : LIx do
+    ((l + LOGN - l_head) % LOGN < l_count & lg[l].resp & lg[l].seq >= cmc)
+      -> (lg[l].data = dev_dat[lg[l].seq] & lg[l].sts = dev_sts[lg[l].seq])
+  endforall;
 
 invariant "rollbacks bounded by upsets"
   rollbacks <= faults;
