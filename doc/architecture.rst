@@ -3609,8 +3609,8 @@ Order           Same-ID answers in acceptance order, device accesses behind
                 older write responses, the log in sequence order, the
                 commit count equal to the committed memory instructions.
 Deadlock        Every program completes or fails safe, and no state is
-                stuck. The message model states this as a liveness
-                property, the pipeline model as described below.
+                stuck. Both models state this as a liveness property, the
+                pipeline model through a progress measure described below.
 ==============  ============================================================
 
 The pipeline model follows the timing of section Data Path Timing and the
@@ -3625,15 +3625,23 @@ log see the count one cycle later. Uncommitted entries are discarded in the
 second frozen cycle, and committed held writes and reads are released and
 drained.
 
-The pipeline model has no liveness property, because rumur's liveness pass
-over its state space does not end within the limit. Between two rollbacks a
-cycle either leaves the state unchanged or moves forward one of the counts
-of presented, retired, taken, committed and sent accesses. The fetch port,
-the log, the system queues and the compare stages return to an earlier value
-only after one of those counts has moved, and the rollbacks are bounded by
-the upsets. A program that cannot complete therefore reaches a state that no
-cycle changes, and rumur reports it as a deadlock. This argument was made by
-reasoning over the rules and is not checked by the tool. A finished program
+From every state that the pipeline model reaches, a state must be
+reachable in which the program has finished or the last cycle raised a
+progress measure. The measure orders the states first by the rollback
+count, then by the step of the restart (reset, restore, wait, run) and its
+timer, and last by a sum of counts: sealed records, committed memory
+instructions, sent accesses and write responses, and while the cores run
+also presented, retired, taken and answered accesses. Every cycle asserts
+that the measure does not fall, and a state bit records whether it rose.
+Because the measure is bounded, a path that raises it again and again ends
+in a finished program, so the property shows that every state can reach
+the end of its program. Rumur proves it over the stored states after the
+search. The property asks for a path, not for every path, so a system or
+core that never answers is not excluded. A liveness property on the
+finished program alone was run by hand first, and rumur's pass after the
+search did not end within the limit, because few states lie on the search
+tree's path to a finished program. Deadlock detection stays on, so a state
+that no cycle changes is reported during the search. A finished program
 toggles a spare bit, so that its final state is not reported. Fields that no
 later cycle reads are cleared, for example the compare flag of an access
 that has left the hold buffer, so that states with the same future are
@@ -3685,11 +3693,13 @@ while a write entry is open. The W of a store behind a load waits for the
 load's data, which is the lw/sw case of the data-port rules.
 
 Each rule that the models check has a switch, and ``make model`` runs every
-variant with one switch turned off or one constant lowered. The variant
-``late_log_response_frozen`` edits the condition of the log response
-instead, so that only a frozen gate passes a committed read's response to
-the log. A variant passes only when it stops within the limit with the
-error message of its own counterexample. The variants and the tests that
+variant with one switch turned off or one constant lowered. Two variants
+differ in another way. ``late_log_response_frozen`` edits the condition of
+the log response so that only a frozen gate passes a committed read's
+response to the log, and ``fetch_wait_all_liveness`` repeats
+``fetch_wait_all`` with deadlock detection off, so that the liveness
+property must find the deadlock. A variant passes only when it stops within
+the limit with the error message of its own counterexample. The variants and the tests that
 cover their counterexamples are listed in the table below.
 
 ============================  ==========================================  ===============================
@@ -3723,6 +3733,8 @@ Variant                       Counterexample                              Test
                               response is written to that entry
 ``late_log_response_frozen``  As ``late_log_response``, with the          Owed
                               response arriving during a freeze
+``fetch_wait_all_liveness``   As ``fetch_wait_all``, found by the         ``top_fetch_store_ahead``
+                              liveness property
 ============================  ==========================================  ===============================
 
 Four tests are owed, as listed below.

@@ -12,8 +12,8 @@ THREADS := 2
 
 MODELS  := ksl_messages ksl_pipeline
 
-# The pipeline model has no liveness property. A state in which no cycle
-# changes anything counts as a deadlock instead.
+# A finished pipeline program toggles a spare bit, so a state that no cycle
+# changes is a deadlock there.
 ksl_messages_DEADLOCK := stuck
 ksl_pipeline_DEADLOCK := stuttering
 
@@ -25,7 +25,8 @@ VARIANTS := answer_order answer_order_cycle write_commit commit_replay \
             normal_read_hold committed_store committed_store_cycle \
             committed_read_cycle load_behind_store \
             load_behind_store_cycle store_behind_load_cycle fetch_wait_all \
-            fetch_age log_depth late_log_response late_log_response_frozen
+            fetch_wait_all_liveness fetch_age log_depth late_log_response \
+            late_log_response_frozen
 
 answer_order_MODEL            := ksl_messages
 answer_order_EDIT             := s/^  FIX_ANS_ORDER  : true;/  FIX_ANS_ORDER  : false;/
@@ -74,6 +75,12 @@ store_behind_load_cycle_EXPECT := deadlock
 fetch_wait_all_MODEL          := ksl_pipeline
 fetch_wait_all_EDIT           := s/^  FETCH_CHECKED  : true;/  FETCH_CHECKED  : false;/
 fetch_wait_all_EXPECT         := deadlock
+
+# The same edit with deadlock detection off must fail the liveness property.
+fetch_wait_all_liveness_MODEL    := ksl_pipeline
+fetch_wait_all_liveness_EDIT     := $(fetch_wait_all_EDIT)
+fetch_wait_all_liveness_DEADLOCK := off
+fetch_wait_all_liveness_EXPECT   := progress measure rises" violated
 
 fetch_age_MODEL               := ksl_pipeline
 fetch_age_EDIT                := s/^  FETCH_AGE: 5;/  FETCH_AGE: 4;/
@@ -134,7 +141,7 @@ $(BUILD)/fail_%.m: $$($$*_MODEL).m | $(BUILD)
 
 # One thread, so the first counterexample is always the same one.
 $(BUILD)/fail_%.c: $(BUILD)/fail_%.m
-	$(RUMUR) --threads 1 --deadlock-detection $($($*_MODEL)_DEADLOCK) --output $@ $<
+	$(RUMUR) --threads 1 --deadlock-detection $(or $($*_DEADLOCK),$($($*_MODEL)_DEADLOCK)) --output $@ $<
 
 $(BUILD)/fail_%.pass: $(BUILD)/fail_%.bin
 	@rm -f $@

@@ -141,6 +141,7 @@ var
   timer     : 0..3;
   rollbacks : 0..MAXF;
   faults    : 0..MAXF;
+  moved     : boolean;                 -- the last cycle raised the progress measure
 
   -- memory and device
   sys_w     : Fifo;
@@ -398,6 +399,26 @@ begin
   endfor;
 end;
 
+-- Rollbacks, then the steps of the restart, then a sum of counts that only
+-- grow within a step. Every cycle must keep or raise it.
+function progress() : 0..(MAXF + 1) * 512 - 1;
+var step : 0..3; n : 0..31;
+begin
+  switch phase
+    case RESET:   step := 0;
+    case RESTORE: step := 1;
+    case WAIT:    step := 2;
+    case RUN:     step := 3;
+  endswitch;
+  n := cpc + cmc;
+  for a : Acc do
+    n := n + sent[a] + (wdone[a] ? 1 : 0);
+    if phase = RUN & c0_have[a] then n := n + 1; endif;
+  endfor;
+  if phase = RUN then n := n + c0_pres + c0_ret + g_next; endif;
+  return ((rollbacks * 4 + step) * 4 + 3 - timer) * 32 + n;
+end;
+
 function drained() : boolean;
 begin
   return sys_w.count = 0 & sys_r.count = 0 & f_st = F_NONE &
@@ -472,6 +493,7 @@ startstate "program"
   timer := 0;
   rollbacks := 0;
   faults := 0;
+  moved := false;
 
   for j : SIx do
     undefine sys_w.item[j];
@@ -536,8 +558,9 @@ var s : Acc; d : Val; e : Result; nres : Result; freeze_now : boolean;
     frozen : boolean; cm : SCnt; n0 : Cnt; sel : Cnt; done : boolean;
     beat : boolean; hc : 0..NACC; replay0 : boolean; rsts : Sts;
     took_a : Cnt; took_w : Cnt; took_ar : Cnt; fin : Cnt; credit : Cnt;
-    t : LIx; kept : boolean;
+    t : LIx; kept : boolean; before : 0..(MAXF + 1) * 512 - 1;
 begin
+  before := progress();
   rsts := (rr = 2 ? SLVERR : OKAY);
   e := res;
   cm := cmc;
@@ -970,12 +993,14 @@ begin
   endif;
 
   tidy();
+
+  assert progress() >= before "progress measure fell";
+  moved := progress() > before;
 endrule;
 endruleset;
 
--- A finished program toggles a spare bit. Completion is checked by counting
--- every state that no cycle changes as a deadlock, and a finished program
--- must not count as one.
+-- A finished program toggles a spare bit, so that the stuttering check does
+-- not report its final state.
 rule "idle after the program"
   finished()
 ==>
@@ -1009,6 +1034,11 @@ invariant "log entry holds the system's answer"
 
 invariant "rollbacks bounded by upsets"
   rollbacks <= faults;
+
+-- With the measure bounded and never falling, this gives a path to the
+-- end of the program from every state.
+liveness "program completes or the progress measure rises"
+  moved | finished();
 
 cover "replay under way"          r_left > 0;
 cover "log full"                  l_count = LOGN;
