@@ -3693,14 +3693,16 @@ while a write entry is open. The W of a store behind a load waits for the
 load's data, which is the lw/sw case of the data-port rules.
 
 Each rule that the models check has a switch, and ``make model`` runs every
-variant with one switch turned off or one constant lowered. Two variants
+variant with one switch turned off or one constant lowered. Three variants
 differ in another way. ``late_log_response_frozen`` edits the condition of
 the log response so that only a frozen gate passes a committed read's
-response to the log, and ``fetch_wait_all_liveness`` repeats
+response to the log, and ``lost_log_response_frozen`` so that a frozen gate
+passes no response to the log. ``fetch_wait_all_liveness`` repeats
 ``fetch_wait_all`` with deadlock detection off, so that the liveness
 property must find the deadlock. A variant passes only when it stops within
-the limit with the error message of its own counterexample. The variants and the tests that
-cover their counterexamples are listed in the table below.
+the limit with the error message of its own counterexample. The variants
+and the tests that cover their counterexamples are listed in the table
+below.
 
 ============================  ==========================================  ===============================
 Variant                       Counterexample                              Test
@@ -3733,11 +3735,14 @@ Variant                       Counterexample                              Test
                               response is written to that entry
 ``late_log_response_frozen``  As ``late_log_response``, with the          Owed
                               response arriving during a freeze
+``lost_log_response_frozen``  The response of a logged device read that   Owed
+                              has not committed arrives during a freeze
+                              and is dropped
 ``fetch_wait_all_liveness``   As ``fetch_wait_all``, found by the         ``top_fetch_store_ahead``
                               liveness property
 ============================  ==========================================  ===============================
 
-Four tests are owed, as listed below.
+Five tests are owed, as listed below.
 
 * After a rollback, a re-executed logged device load retires before its
   replay answer. The read must reach the device exactly once.
@@ -3751,6 +3756,10 @@ Four tests are owed, as listed below.
   the access on that index must be replayed with its own data.
   ``gate_committed_read_log`` has no rollback, and ``gate_committed_held_read``
   commits a read that is held and therefore never logged.
+* A logged device read that has not committed is answered during a freeze.
+  The answer must reach its log entry, and the re-executed load must get it
+  from the replay with the device seeing the read once. ``gate_freeze_drain``
+  runs device reads across rollbacks but does not count this case.
 * The gate waits while the log is full. ``log_fifo`` checks only that a
   full log refuses a push, and ``top_model_log_full`` cannot fill the log at
   the top level, so it is listed as a known failure.
@@ -3762,46 +3771,56 @@ below.
 ==============================  ==========  ======  ==========
 Edit                            States      Time    Result
 ==============================  ==========  ======  ==========
-Replay commit rule turned off   796,799     186 s   No error
-Log of one entry                637,996     135 s   No error
+Replay commit rule turned off   920,217     254 s   No error
+Log of one entry                752,035     198 s   No error
 ==============================  ==========  ======  ==========
 
 With the replay commit rule turned off, a replayed access still
 commits after its match, because the logged answer is in the log before the
 cores resume and the request's compare result reaches the gate at least two
 cycles before its record can seal. The rule is kept for the message model,
-where it is needed. With a log of one entry every program still completes, so the model gives no lower bound on the log depth
-for progress.
+where it is needed. With a log of one entry the liveness property still
+holds, so the model gives no lower bound on the log depth for progress.
 
 The runs of one clean ``make model`` on a shared machine, with two threads
 for the two models and one for each variant, are listed in the table below.
-The whole target took 15 minutes.
+The whole target took 24 minutes. ``fail_lost_log_response_frozen`` was
+added afterwards and measured by a second ``make model`` in the same build
+folder, which ran only that variant.
 
-==================================  ==========  ======  ================================
-Run                                 States      Time    Result
-==================================  ==========  ======  ================================
-``ksl_messages``                    2,125,254   70 s    No error
-``ksl_pipeline``                    796,799     88 s    No error
-``fail_answer_order``               27,292      1 s     Same-ID response order broken
-``fail_answer_order_cycle``         24,095      1 s     Same-ID response order broken
-``fail_write_commit``               595,004     17 s    Normal read returned wrong data
-``fail_commit_replay``              855,099     25 s    Committed entry not yet replayed
-``fail_normal_read_hold``           179,855     5 s     Fail-safe without departure or
-                                                        escalation
-``fail_committed_store``            512,712     15 s    Normal read returned wrong data
-``fail_committed_store_cycle``      758,337     151 s   Exactly once at the end
-``fail_committed_read_cycle``       758,147     156 s   Exactly once at the end
-``fail_load_behind_store``          4,107       0 s     Normal read returned wrong data
-``fail_load_behind_store_cycle``    1,953       1 s     Normal read returned wrong data
-``fail_store_behind_load_cycle``    417,627     79 s    Deadlock
-``fail_fetch_wait_all``             291,004     47 s    Deadlock
-``fail_fetch_age``                  234,487     35 s    Fetch missed a retired store
-``fail_log_depth``                  124,711     14 s    I/O log overflow
-==================================  ==========  ======  ================================
+====================================  ==========  ======  ================================
+Run                                   States      Time    Result
+====================================  ==========  ======  ================================
+``ksl_messages``                      2,125,254   76 s    No error
+``ksl_pipeline``                      920,217     168 s   No error
+``fail_answer_order``                 27,292      0 s     Same-ID response order broken
+``fail_answer_order_cycle``           26,689      3 s     Same-ID response order broken
+``fail_write_commit``                 595,004     16 s    Normal read returned wrong data
+``fail_commit_replay``                855,099     26 s    Committed entry not yet replayed
+``fail_normal_read_hold``             179,855     5 s     Fail-safe without departure or
+                                                          escalation
+``fail_committed_store``              512,712     14 s    Normal read returned wrong data
+``fail_committed_store_cycle``        872,904     193 s   Exactly once at the end
+``fail_committed_read_cycle``         872,708     193 s   Exactly once at the end
+``fail_load_behind_store``            4,107       0 s     Normal read returned wrong data
+``fail_load_behind_store_cycle``      2,157       0 s     Normal read returned wrong data
+``fail_store_behind_load_cycle``      478,864     100 s   Deadlock
+``fail_fetch_wait_all``               337,003     65 s    Deadlock
+``fail_fetch_wait_all_liveness``      829,093     231 s   Liveness property violated
+``fail_fetch_age``                    267,086     44 s    Fetch missed a retired store
+``fail_log_depth``                    138,919     18 s    I/O log overflow
+``fail_late_log_response``            209,514     32 s    Log response for an entry that
+                                                          has left
+``fail_late_log_response_frozen``     209,515     33 s    Log response for an entry that
+                                                          has left
+``fail_lost_log_response_frozen``     37,406      5 s     Device read data lost in a
+                                                          freeze
+====================================  ==========  ======  ================================
 
-The two committed-entry variants of the pipeline model find their
-counterexample late in the search and take about two and a half minutes on
-one thread, which is the smallest margin to the limit.
+``fail_fetch_wait_all_liveness`` searches the whole state space and then
+runs the liveness pass on one thread, so it has the smallest margin to the
+limit, followed by the two committed-entry variants of the pipeline model,
+which find their counterexample late in the search.
 
 Test Plan
 =========

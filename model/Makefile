@@ -26,7 +26,7 @@ VARIANTS := answer_order answer_order_cycle write_commit commit_replay \
             committed_read_cycle load_behind_store \
             load_behind_store_cycle store_behind_load_cycle fetch_wait_all \
             fetch_wait_all_liveness fetch_age log_depth late_log_response \
-            late_log_response_frozen
+            late_log_response_frozen lost_log_response_frozen
 
 answer_order_MODEL            := ksl_messages
 answer_order_EDIT             := s/^  FIX_ANS_ORDER  : true;/  FIX_ANS_ORDER  : false;/
@@ -99,6 +99,12 @@ late_log_response_EXPECT      := log response for an entry that has left
 late_log_response_frozen_MODEL  := ksl_pipeline
 late_log_response_frozen_EDIT   := s/(DROP_LATE_RESP -> s >= cm)/(DROP_LATE_RESP -> s >= cm | frozen)/
 late_log_response_frozen_EXPECT := log response for an entry that has left
+
+# The opposite edit: a frozen gate drops the response of a logged read that
+# has not committed.
+lost_log_response_frozen_MODEL  := ksl_pipeline
+lost_log_response_frozen_EDIT   := s/(DROP_LATE_RESP -> s >= cm)/(DROP_LATE_RESP -> s >= cm \& !frozen)/
+lost_log_response_frozen_EXPECT := device read data lost in a freeze
 
 # ---------------------------------------------------------------------------
 # Targets
