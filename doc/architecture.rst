@@ -3626,13 +3626,15 @@ Ownership       No access leaves before both copies agree or once its entry
                 before its replay.
 Data            A normal load returns the youngest older store, a device
                 load the device's answer, a fetch every store retired by its
-                handshake, and memory ends with the program's last store.
+                handshake, and memory ends with the program's last store. A
+                log entry holds the answer of its own read, and a read
+                response is written only to an entry that still holds it.
 Order           Same-ID answers in acceptance order, device accesses behind
                 older write responses, the log in sequence order, the
                 commit count equal to the committed memory instructions.
 Deadlock        Every program completes or fails safe, and no state is
-                stuck. The message model states this as a liveness
-                property, the pipeline model as described below.
+                stuck. Both models state this as a liveness property, the
+                pipeline model through a progress measure described below.
 ==============  ============================================================
 
 The pipeline model follows the timing of section Data Path Timing and the
@@ -3647,15 +3649,23 @@ log see the count one cycle later. Uncommitted entries are discarded in the
 second frozen cycle, and committed held writes and reads are released and
 drained.
 
-The pipeline model has no liveness property, because rumur's liveness pass
-over its state space does not end within the limit. Between two rollbacks a
-cycle either leaves the state unchanged or moves forward one of the counts
-of presented, retired, taken, committed and sent accesses. The fetch port,
-the log, the system queues and the compare stages return to an earlier value
-only after one of those counts has moved, and the rollbacks are bounded by
-the upsets. A program that cannot complete therefore reaches a state that no
-cycle changes, and rumur reports it as a deadlock. This argument was made by
-reasoning over the rules and is not checked by the tool. A finished program
+From every state that the pipeline model reaches, a state must be
+reachable in which the program has finished or the last cycle raised a
+progress measure. The measure orders the states first by the rollback
+count, then by the step of the restart (reset, restore, wait, run) and its
+timer, and last by a sum of counts: sealed records, committed memory
+instructions, sent accesses and write responses, and while the cores run
+also presented, retired, taken and answered accesses. Every cycle asserts
+that the measure does not fall, and a state bit records whether it rose.
+Because the measure is bounded, a path that raises it again and again ends
+in a finished program, so the property shows that every state can reach
+the end of its program. Rumur proves it over the stored states after the
+search. The property asks for a path, not for every path, so a system or
+core that never answers is not excluded. A liveness property on the
+finished program alone was run by hand first, and rumur's pass after the
+search did not end within the limit, because few states lie on the search
+tree's path to a finished program. Deadlock detection stays on, so a state
+that no cycle changes is reported during the search. A finished program
 toggles a spare bit, so that its final state is not reported. Fields that no
 later cycle reads are cleared, for example the compare flag of an access
 that has left the hold buffer, so that states with the same future are
@@ -3707,40 +3717,56 @@ while a write entry is open. The W of a store behind a load waits for the
 load's data, which is the lw/sw case of the data-port rules.
 
 Each rule that the models check has a switch, and ``make model`` runs every
-variant with one switch turned off or one constant lowered. A variant passes
-only when it stops within the limit with the error message of its own
-counterexample. The variants and the tests that
-cover their counterexamples are listed in the table below.
+variant with one switch turned off or one constant lowered. Three variants
+differ in another way. ``late_log_response_frozen`` edits the condition of
+the log response so that only a frozen gate passes a committed read's
+response to the log, and ``lost_log_response_frozen`` so that a frozen gate
+passes no response to the log. ``fetch_wait_all_liveness`` repeats
+``fetch_wait_all`` with deadlock detection off, so that the liveness
+property must find the deadlock. A variant passes only when it stops within
+the limit with the error message of its own counterexample. The variants
+and the tests that cover their counterexamples are listed in the table
+below.
 
-===========================  ==========================================  ===============================
-Variant                      Counterexample                              Test
-===========================  ==========================================  ===============================
-``answer_order``,            An answer made inside the gate is           ``top_model_answer_order``
-``answer_order_cycle``       overtaken by a younger same-ID read
-``write_commit``             A store is released before an older load    ``top_model_store_after_load``
-                             commits, and the load re-executes
-``commit_replay``            A replayed store commits before its         ``top_model_replay_store``
-                             match, and the log frees its entry
-``normal_read_hold``         An upset normal read at a replay entry      ``top_model_replay_upset``
-                             fails safe on one copy
-``committed_store``,         A committed held store is discarded at a    ``top_r6_store_commit``
-``committed_store_cycle``    freeze and never sent
-``committed_read_cycle``     A committed held read is discarded at a     ``gate_committed_held_read``
-                             freeze and never sent
-``load_behind_store``,       A load is taken while an older store's      ``gate_r4_w_after_aw``
-``load_behind_store_cycle``  entry waits for its W, and misses its data
-``store_behind_load_cycle``  A store's AW is taken while an older load   ``gate_ld_st_order``,
-                             waits, and its W waits for that load        ``top_ld_st_order``
-                             (deadlock)
-``fetch_wait_all``           A fetch waits for a store that cannot       ``top_fetch_store_ahead``
-                             retire before the fetch's data (deadlock)
-``fetch_age``                With the age lowered to 4, a fetch leaves   Owed
-                             before the check flag of a store retired
-                             in its handshake cycle
-``log_depth``                A log without backpressure overflows        ``log_fifo`` (log side only)
-===========================  ==========================================  ===============================
+============================  ==========================================  ===============================
+Variant                       Counterexample                              Test
+============================  ==========================================  ===============================
+``answer_order``,             An answer made inside the gate is           ``top_model_answer_order``
+``answer_order_cycle``        overtaken by a younger same-ID read
+``write_commit``              A store is released before an older load    ``top_model_store_after_load``
+                              commits, and the load re-executes
+``commit_replay``             A replayed store commits before its         ``top_model_replay_store``
+                              match, and the log frees its entry
+``normal_read_hold``          An upset normal read at a replay entry      ``top_model_replay_upset``
+                              fails safe on one copy
+``committed_store``,          A committed held store is discarded at a    ``top_r6_store_commit``
+``committed_store_cycle``     freeze and never sent
+``committed_read_cycle``      A committed held read is discarded at a     ``gate_committed_held_read``
+                              freeze and never sent
+``load_behind_store``,        A load is taken while an older store's      ``gate_r4_w_after_aw``
+``load_behind_store_cycle``   entry waits for its W, and misses its data
+``store_behind_load_cycle``   A store's AW is taken while an older load   ``gate_ld_st_order``,
+                              waits, and its W waits for that load        ``top_ld_st_order``
+                              (deadlock)
+``fetch_wait_all``            A fetch waits for a store that cannot       ``top_fetch_store_ahead``
+                              retire before the fetch's data (deadlock)
+``fetch_age``                 With the age lowered to 4, a fetch leaves   Owed
+                              before the check flag of a store retired
+                              in its handshake cycle
+``log_depth``                 A log without backpressure overflows        ``log_fifo`` (log side only)
+``late_log_response``         A device load retires before its data and   ``gate_committed_read_log``
+                              commits, the log frees its entry, and the
+                              response is written to that entry
+``late_log_response_frozen``  As ``late_log_response``, with the          Owed
+                              response arriving during a freeze
+``lost_log_response_frozen``  The response of a logged device read that   Owed
+                              has not committed arrives during a freeze
+                              and is dropped
+``fetch_wait_all_liveness``   As ``fetch_wait_all``, found by the         ``top_fetch_store_ahead``
+                              liveness property
+============================  ==========================================  ===============================
 
-Three tests are owed, as listed below.
+Five tests are owed, as listed below.
 
 * After a rollback, a re-executed logged device load retires before its
   replay answer. The read must reach the device exactly once.
@@ -3748,6 +3774,16 @@ Three tests are owed, as listed below.
   handshake to the same block, and the write responses are slow. The fetch
   must not leave before the store's check flag, and its data must hold the
   stored word.
+* A logged device read retires before its data and commits, newer logged
+  accesses take its log index, and a rollback starts before its response.
+  The response arrives during the freeze and must reach no log entry, and
+  the access on that index must be replayed with its own data.
+  ``gate_committed_read_log`` has no rollback, and ``gate_committed_held_read``
+  commits a read that is held and therefore never logged.
+* A logged device read that has not committed is answered during a freeze.
+  The answer must reach its log entry, and the re-executed load must get it
+  from the replay with the device seeing the read once. ``gate_freeze_drain``
+  runs device reads across rollbacks but does not count this case.
 * The gate waits while the log is full. ``log_fifo`` checks only that a
   full log refuses a push, and ``top_model_log_full`` cannot fill the log at
   the top level, so it is listed as a known failure.
@@ -3759,46 +3795,56 @@ below.
 ==============================  ==========  ======  ==========
 Edit                            States      Time    Result
 ==============================  ==========  ======  ==========
-Replay commit rule turned off   796,799     186 s   No error
-Log of one entry                637,996     135 s   No error
+Replay commit rule turned off   920,217     254 s   No error
+Log of one entry                752,035     198 s   No error
 ==============================  ==========  ======  ==========
 
 With the replay commit rule turned off, a replayed access still
 commits after its match, because the logged answer is in the log before the
 cores resume and the request's compare result reaches the gate at least two
 cycles before its record can seal. The rule is kept for the message model,
-where it is needed. With a log of one entry every program still completes, so the model gives no lower bound on the log depth
-for progress.
+where it is needed. With a log of one entry the liveness property still
+holds, so the model gives no lower bound on the log depth for progress.
 
 The runs of one clean ``make model`` on a shared machine, with two threads
 for the two models and one for each variant, are listed in the table below.
-The whole target took 15 minutes.
+The whole target took 24 minutes. ``fail_lost_log_response_frozen`` was
+added afterwards and measured by a second ``make model`` in the same build
+folder, which ran only that variant.
 
-==================================  ==========  ======  ================================
-Run                                 States      Time    Result
-==================================  ==========  ======  ================================
-``ksl_messages``                    2,125,254   70 s    No error
-``ksl_pipeline``                    796,799     88 s    No error
-``fail_answer_order``               27,292      1 s     Same-ID response order broken
-``fail_answer_order_cycle``         24,095      1 s     Same-ID response order broken
-``fail_write_commit``               595,004     17 s    Normal read returned wrong data
-``fail_commit_replay``              855,099     25 s    Committed entry not yet replayed
-``fail_normal_read_hold``           179,855     5 s     Fail-safe without departure or
-                                                        escalation
-``fail_committed_store``            512,712     15 s    Normal read returned wrong data
-``fail_committed_store_cycle``      758,337     151 s   Exactly once at the end
-``fail_committed_read_cycle``       758,147     156 s   Exactly once at the end
-``fail_load_behind_store``          4,107       0 s     Normal read returned wrong data
-``fail_load_behind_store_cycle``    1,953       1 s     Normal read returned wrong data
-``fail_store_behind_load_cycle``    417,627     79 s    Deadlock
-``fail_fetch_wait_all``             291,004     47 s    Deadlock
-``fail_fetch_age``                  234,487     35 s    Fetch missed a retired store
-``fail_log_depth``                  124,711     14 s    I/O log overflow
-==================================  ==========  ======  ================================
+====================================  ==========  ======  ================================
+Run                                   States      Time    Result
+====================================  ==========  ======  ================================
+``ksl_messages``                      2,125,254   76 s    No error
+``ksl_pipeline``                      920,217     168 s   No error
+``fail_answer_order``                 27,292      0 s     Same-ID response order broken
+``fail_answer_order_cycle``           26,689      3 s     Same-ID response order broken
+``fail_write_commit``                 595,004     16 s    Normal read returned wrong data
+``fail_commit_replay``                855,099     26 s    Committed entry not yet replayed
+``fail_normal_read_hold``             179,855     5 s     Fail-safe without departure or
+                                                          escalation
+``fail_committed_store``              512,712     14 s    Normal read returned wrong data
+``fail_committed_store_cycle``        872,904     193 s   Exactly once at the end
+``fail_committed_read_cycle``         872,708     193 s   Exactly once at the end
+``fail_load_behind_store``            4,107       0 s     Normal read returned wrong data
+``fail_load_behind_store_cycle``      2,157       0 s     Normal read returned wrong data
+``fail_store_behind_load_cycle``      478,864     100 s   Deadlock
+``fail_fetch_wait_all``               337,003     65 s    Deadlock
+``fail_fetch_wait_all_liveness``      829,093     231 s   Liveness property violated
+``fail_fetch_age``                    267,086     44 s    Fetch missed a retired store
+``fail_log_depth``                    138,919     18 s    I/O log overflow
+``fail_late_log_response``            209,514     32 s    Log response for an entry that
+                                                          has left
+``fail_late_log_response_frozen``     209,515     33 s    Log response for an entry that
+                                                          has left
+``fail_lost_log_response_frozen``     37,406      5 s     Device read data lost in a
+                                                          freeze
+====================================  ==========  ======  ================================
 
-The two committed-entry variants of the pipeline model find their
-counterexample late in the search and take about two and a half minutes on
-one thread, which is the smallest margin to the limit.
+``fail_fetch_wait_all_liveness`` searches the whole state space and then
+runs the liveness pass on one thread, so it has the smallest margin to the
+limit, followed by the two committed-entry variants of the pipeline model,
+which find their counterexample late in the search.
 
 Test Plan
 =========

@@ -38,6 +38,7 @@ const
   LOAD_BEHIND_ST : true;   -- no load while an older store half waits or an entry is incomplete
   STORE_BEHIND_LD: true;   -- no store half while an older load waits
   FETCH_CHECKED  : true;   -- from FETCH_AGE on only checked stores hold a fetch
+  DROP_LATE_RESP : true;   -- the log takes no response of a read that has committed
 
 type
   Acc   : 0..NACC-1;
@@ -140,6 +141,7 @@ var
   timer     : 0..3;
   rollbacks : 0..MAXF;
   faults    : 0..MAXF;
+  moved     : boolean;                 -- the last cycle raised the progress measure
 
   -- memory and device
   sys_w     : Fifo;
@@ -185,6 +187,12 @@ end;
 function replay_seq_is(s : Acc) : boolean;
 begin
   return r_left > 0 & lg[r_ptr].seq = s;
+end;
+
+-- entry t is in the log and belongs to access s
+function log_entry_of(t : LIx; s : Acc) : boolean;
+begin
+  return (t + LOGN - l_head) % LOGN < l_count & lg[t].seq = s;
 end;
 
 function complete(s : Acc) : boolean;
@@ -391,6 +399,26 @@ begin
   endfor;
 end;
 
+-- Rollbacks, then the steps of the restart, then a sum of counts that only
+-- grow within a step. Every cycle must keep or raise it.
+function progress() : 0..(MAXF + 1) * 512 - 1;
+var step : 0..3; n : 0..31;
+begin
+  switch phase
+    case RESET:   step := 0;
+    case RESTORE: step := 1;
+    case WAIT:    step := 2;
+    case RUN:     step := 3;
+  endswitch;
+  n := cpc + cmc;
+  for a : Acc do
+    n := n + sent[a] + (wdone[a] ? 1 : 0);
+    if phase = RUN & c0_have[a] then n := n + 1; endif;
+  endfor;
+  if phase = RUN then n := n + c0_pres + c0_ret + g_next; endif;
+  return ((rollbacks * 4 + step) * 4 + 3 - timer) * 32 + n;
+end;
+
 function drained() : boolean;
 begin
   return sys_w.count = 0 & sys_r.count = 0 & f_st = F_NONE &
@@ -465,6 +493,7 @@ startstate "program"
   timer := 0;
   rollbacks := 0;
   faults := 0;
+  moved := false;
 
   for j : SIx do
     undefine sys_w.item[j];
@@ -529,7 +558,9 @@ var s : Acc; d : Val; e : Result; nres : Result; freeze_now : boolean;
     frozen : boolean; cm : SCnt; n0 : Cnt; sel : Cnt; done : boolean;
     beat : boolean; hc : 0..NACC; replay0 : boolean; rsts : Sts;
     took_a : Cnt; took_w : Cnt; took_ar : Cnt; fin : Cnt; credit : Cnt;
+    t : LIx; kept : boolean; before : 0..(MAXF + 1) * 512 - 1;
 begin
+  before := progress();
   rsts := (rr = 2 ? SLVERR : OKAY);
   e := res;
   cm := cmc;
@@ -624,6 +655,7 @@ begin
   endif;
 
   if rr > 0 then
+    kept := false;
     s := sys_r.item[0];
     fifo_pop(sys_r);
     if prog[s] = DRD then
@@ -631,10 +663,13 @@ begin
       dev_ops := dev_ops + 1;
       dev_sts[s] := rsts;
       dev_dat[s] := d;
-      if !isundefined(g_lix[s]) then
-        lg[g_lix[s]].resp := true;
-        lg[g_lix[s]].sts  := rsts;
-        lg[g_lix[s]].data := d;
+      if !isundefined(g_lix[s]) & (DROP_LATE_RESP -> s >= cm) then
+        t := g_lix[s];
+        assert log_entry_of(t, s) "log response for an entry that has left";
+        lg[t].resp := true;
+        lg[t].sts  := rsts;
+        lg[t].data := d;
+        kept := true;
       endif;
     elsif isundefined(g_fwd[s]) then
       d := mem;
@@ -642,6 +677,8 @@ begin
       d := g_fwd[s];
     endif;
     if frozen then
+      cover s < cm & !isundefined(g_lix[s]) "committed logged read answered in a freeze";
+      assert s < cm | prog[s] != DRD | kept "device read data lost in a freeze";
       g_st[s] := DONE;
       undefine g_fwd[s];
     else
@@ -956,12 +993,14 @@ begin
   endif;
 
   tidy();
+
+  assert progress() >= before "progress measure fell";
+  moved := progress() > before;
 endrule;
 endruleset;
 
--- A finished program toggles a spare bit. Completion is checked by counting
--- every state that no cycle changes as a deadlock, and a finished program
--- must not count as one.
+-- A finished program toggles a spare bit, so that the stuttering check does
+-- not report its final state.
 rule "idle after the program"
   finished()
 ==>
@@ -987,8 +1026,19 @@ assume "one illegal read"
     (a < b & prog[a] = BRD) -> prog[b] != BRD
   endforall endforall;
 
+invariant "log entry holds the system's answer"
+  forall l : LIx do
+    ((l + LOGN - l_head) % LOGN < l_count & lg[l].resp & lg[l].seq >= cmc)
+      -> (lg[l].data = dev_dat[lg[l].seq] & lg[l].sts = dev_sts[lg[l].seq])
+  endforall;
+
 invariant "rollbacks bounded by upsets"
   rollbacks <= faults;
+
+-- With the measure bounded and never falling, this gives a path to the
+-- end of the program from every state.
+liveness "program completes or the progress measure rises"
+  moved | finished();
 
 cover "replay under way"          r_left > 0;
 cover "log full"                  l_count = LOGN;
