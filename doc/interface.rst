@@ -311,9 +311,10 @@ Response readies   RREADY of the instruction port is high in every cycle
                    in every cycle outside the core's own reset as well.
 =================  ===========================================================
 
-A load may retire before its read data arrives, for example a load to x0.
-The contract leaves this open, because the gate handles it at no cost to the
-core. A held read that has committed is still released during a rollback's
+A load whose data no later instruction reads (a load to x0) may retire before
+its read data arrives, which the gate handles at no cost to the core. A load
+whose data is used must not, because a response that arrives after its load
+has committed is dropped during a rollback's freeze. A held read that has committed is still released during a rollback's
 freeze, and the drain waits for its system response, which is dropped. A
 logged read whose load commits before its response has left the I/O log, so
 the gate does not pass that response to the log.
