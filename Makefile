@@ -159,7 +159,7 @@ GLS_NETLIST := $(PNR_ABS)/results/ihp-sg13g2/$(TOP)/base/6_final.v
 GLS_CELLS   := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GLS_FLAGS   := --cc --exe --build -j 2 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
                --top-module $(TOP) $(abspath dv/gls/ksl_gls.vlt) \
-               -CFLAGS "-O2 -std=c++17 -I$(abspath dv/tb)" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1"
+               -CFLAGS "-O2 -std=c++17 -I$(abspath dv/tb) -I$(abspath dv/model)" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1"
 ifeq ($(TOP),ksl_triple_top)
 GLS_TEST    := triple_smoke
 GLS_DEFINES := -DKSL_TRIPLE
