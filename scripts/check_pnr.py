@@ -45,19 +45,51 @@ source_sdc = Path(__file__).resolve().parent.parent / "syn" / "ksl.sdc"
 print(f"{top}: {work}")
 
 # -----------------------------------------------------------------------------
+# Summary lines of the sign-off report
+# -----------------------------------------------------------------------------
+# A line that starts with a summary keyword but does not parse, or repeats a
+# figure, fails the check rather than being passed over.
+NUMBER = r"(-?\d+\.\d+)"
+SUMMARY = {
+    "corner": re.compile(r"^corner (\S+)\s+setup_ws " + NUMBER + " setup_tns " + NUMBER
+                         + " hold_ws " + NUMBER + " hold_tns " + NUMBER + "$"),
+    "latency": re.compile(r"^latency (\S+) mean " + NUMBER + " min " + NUMBER + " max " + NUMBER + r" pins (\d+)$"),
+    "nets": re.compile(r"^nets signal (\d+) routed (\d+)$"),
+    "design_is_routed": re.compile(r"^design_is_routed ([01])$"),
+    "cells": re.compile(r"^cells logic (\d+) tie (\d+) physical (\d+) macro (\d+)$"),
+}
+signoff = read(reports / "6_ksl_signoff.rpt")
+summary, unparsed, repeated = {}, [], []
+if isinstance(signoff, str):
+    for number, line in enumerate(signoff.splitlines(), 1):
+        keyword = line.split(" ", 1)[0]
+        if keyword not in SUMMARY:
+            continue
+        match = SUMMARY[keyword].match(line)
+        if not match:
+            unparsed.append(number)
+            continue
+        key = (keyword, match[1]) if keyword in ("corner", "latency") else (keyword,)
+        if key in summary:
+            repeated.append(number)
+        summary[key] = match.groups()
+    verdict("report lines", bool(summary) and not unparsed and not repeated,
+            f"{len(summary)} summary lines in 6_ksl_signoff.rpt, unparsed at lines {unparsed or 'none'}, "
+            f"repeated at lines {repeated or 'none'}")
+else:
+    missing("report lines", f"6_ksl_signoff.rpt unreadable ({signoff})")
+
+# -----------------------------------------------------------------------------
 # Size
 # -----------------------------------------------------------------------------
-signoff = read(reports / "6_ksl_signoff.rpt")
 metrics = read(logs / "6_report.json")
 try:
     metrics = json.loads(metrics) if isinstance(metrics, str) else None
 except ValueError:
     metrics = None
-cells = re.search(r"^cells logic (\d+) tie (\d+) physical (\d+) macro (\d+)$", signoff, re.M) \
-    if isinstance(signoff, str) else None
 core_key, util_key = "finish__design__core__area", "finish__design__instance__utilization"
-if cells and isinstance(metrics, dict) and core_key in metrics and util_key in metrics:
-    logic, tie, physical, macro = (int(value) for value in cells.groups())
+if ("cells",) in summary and isinstance(metrics, dict) and core_key in metrics and util_key in metrics:
+    logic, tie, physical, macro = (int(value) for value in summary[("cells",)])
     verdict("size", macro == 1,
             f"{logic + tie} cells ({tie} tie cells), {physical} fill and decap, {macro} macro, "
             f"core {metrics[core_key]:.0f} um^2, utilisation {100 * metrics[util_key]:.1f}%")
@@ -67,30 +99,26 @@ else:
 # -----------------------------------------------------------------------------
 # Slack per corner
 # -----------------------------------------------------------------------------
-if isinstance(signoff, str):
-    pattern = re.compile(r"^corner (\S+)\s+setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$", re.M)
-    corners = {match[0]: [float(value) for value in match[1:]] for match in pattern.findall(signoff)}
-    for corner in CORNERS:
-        if corner not in corners:
-            missing(f"timing {corner}", "no line in 6_ksl_signoff.rpt")
-            continue
-        setup_ws, setup_tns, hold_ws, hold_tns = corners[corner]
-        verdict(f"setup {corner}", setup_ws >= 0 and setup_tns == 0,
-                f"worst {setup_ws:.3f} ns, TNS {setup_tns:.3f} ns")
-        verdict(f"hold {corner}", hold_ws >= 0 and hold_tns == 0,
-                f"worst {hold_ws:.3f} ns, TNS {hold_tns:.3f} ns")
+for corner in CORNERS:
+    if ("corner", corner) not in summary:
+        missing(f"timing {corner}", "no corner line in 6_ksl_signoff.rpt")
+        continue
+    setup_ws, setup_tns, hold_ws, hold_tns = (float(value) for value in summary[("corner", corner)][1:])
+    verdict(f"setup {corner}", setup_ws >= 0 and setup_tns == 0,
+            f"worst {setup_ws:.3f} ns, TNS {setup_tns:.3f} ns")
+    verdict(f"hold {corner}", hold_ws >= 0 and hold_tns == 0,
+            f"worst {hold_ws:.3f} ns, TNS {hold_tns:.3f} ns")
 
-    # Routed nets
-    nets = re.search(r"^nets signal (\d+) routed (\d+)$", signoff, re.M)
-    routed = re.search(r"^design_is_routed (\d)$", signoff, re.M)
-    if nets and routed:
-        signal, wired = int(nets[1]), int(nets[2])
-        verdict("routed nets", signal > 0 and wired == signal and routed[1] == "1",
-                f"{wired} of {signal} signal nets, design_is_routed {routed[1]}")
-    else:
-        missing("routed nets", "no net lines in 6_ksl_signoff.rpt")
+# -----------------------------------------------------------------------------
+# Routed nets
+# -----------------------------------------------------------------------------
+if ("nets",) in summary and ("design_is_routed",) in summary:
+    signal, wired = (int(value) for value in summary[("nets",)])
+    routed = summary[("design_is_routed",)][0]
+    verdict("routed nets", signal > 0 and wired == signal and routed == "1",
+            f"{wired} of {signal} signal nets, design_is_routed {routed}")
 else:
-    missing("timing", f"6_ksl_signoff.rpt unreadable ({signoff})")
+    missing("routed nets", "no net lines in 6_ksl_signoff.rpt")
 
 # -----------------------------------------------------------------------------
 # Router DRC
@@ -177,8 +205,7 @@ if isinstance(final_sdc, str) and isinstance(netlist, str) and isinstance(source
 
         # The reference register stands for the block's insertion delay, so
         # its latency must lie within s/2 of the mean over all registers.
-        means = dict(re.findall(r"^latency (\S+) mean (\S+) min \S+ max \S+ pins \d+$",
-                                signoff if isinstance(signoff, str) else "", re.M))
+        means = {corner: summary[("latency", corner)][1] for corner in CORNERS if ("latency", corner) in summary}
         if passed and skew and all(corner in means for corner in CORNERS):
             offsets = {corner: shown[corner][0] - float(means[corner]) for corner in CORNERS}
             verdict("reference against mean", all(abs(value) <= float(skew[1]) / 2 for value in offsets.values()),
@@ -218,14 +245,22 @@ else:
 # -----------------------------------------------------------------------------
 # Run time
 # -----------------------------------------------------------------------------
-seconds = 0.0
-stage_logs = sorted(log for log in logs.glob("[1-6]_*.log") if not log.name.endswith(".tmp.log"))
+# A stage log without its elapsed time belongs to a stage that did not end.
+# The log of make pnr-latency comes from the flow's run target, which does
+# not time the script, so it is left out.
+seconds, unfinished = 0.0, []
+stage_logs = sorted(log for log in logs.glob("[1-6]_*.log")
+                    if not log.name.endswith(".tmp.log") and log.stem != "4_clock_latency")
 for log in stage_logs:
     match = re.search(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec", log.read_text(errors="replace"))
     if match:
         stage_seconds = int(match[1] or 0) * 3600 + int(match[2]) * 60 + float(match[3])
         seconds += stage_seconds
         print(f"INFO  {'stage ' + log.stem:<28} {stage_seconds / 60:.1f} minutes")
+    else:
+        unfinished.append(log.stem)
+verdict("stage logs", bool(stage_logs) and not unfinished,
+        f"{len(stage_logs)} stage logs, without elapsed time: {', '.join(unfinished) or 'none'}")
 print(f"INFO  {'wall time':<28} {seconds / 60:.1f} minutes over {len(stage_logs)} stage logs")
 
 if failures:
