@@ -154,8 +154,10 @@ pnr-clean:
 # The Verilator netlist keeps the SRAM model and runs one top-level test of
 # the build. Icarus starts the netlist from unknown values with the cell
 # models and no timing, and checks that the control outputs leave reset known.
+# Another netlist of the same build, such as the flow's 1_2_yosys.v, can be
+# given as GLS_NETLIST.
 GLS_DIR     := $(BUILD_ABS)/gls/$(TOP)
-GLS_NETLIST := $(PNR_ABS)/results/ihp-sg13g2/$(TOP)/base/6_final.v
+GLS_NETLIST ?= $(PNR_ABS)/results/ihp-sg13g2/$(TOP)/base/6_final.v
 GLS_CELLS   := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GLS_FLAGS   := --cc --exe --build -j 2 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
                --top-module $(TOP) $(abspath dv/gls/ksl_gls.vlt) \
