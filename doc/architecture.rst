@@ -3367,6 +3367,116 @@ reset still reaches every register unbuffered, the flow leaves ``rst_n`` out
 of timing, and it times the reset in full from placement on. Paths that fail
 inside the block are fixed in the RTL.
 
+Sign-off
+--------
+
+A layout is signed off when ``make pnr-check`` passes on both builds and
+``make gls`` passes on the routed netlist of each. ``make pnr-check`` runs
+``scripts/check_pnr.py`` on the run folders named by ``DUAL_PNR_HOME`` and
+``TRIPLE_PNR_HOME``, and a figure that is missing or does not parse fails
+the check like a figure out of its limit. The summary lines at the top of
+``6_ksl_signoff.rpt`` are written by ``syn/final_report.tcl`` at the end of
+the flow, followed by the worst paths and the worst port paths of each
+corner. A summary line that does not parse, or that appears twice, fails.
+The figures are read from the files in the following table, which are found
+in the flow's reports, logs and results folders of the build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 36 42
+
+   * - Check
+     - Read from
+     - Passes when
+   * - Report lines
+     - ``6_ksl_signoff.rpt``, lines ``corner``, ``latency``, ``nets``,
+       ``design_is_routed`` and ``cells``
+     - Every summary line parses and none is repeated
+   * - Size
+     - ``cells`` line, core area and utilisation in ``6_report.json``
+     - The layout holds one macro
+   * - Setup and hold
+     - ``corner`` line of each corner
+     - Worst slack is not negative and TNS is 0 for setup and for hold, at
+       the slow and at the fast corner
+   * - Routed nets
+     - ``nets`` and ``design_is_routed`` lines
+     - Every signal net with two or more pins has a wire and
+       ``design_is_routed`` is 1
+   * - Router DRC
+     - Last violation count in ``5_2_route.log``, entries of
+       ``5_route_drc.rpt``
+     - Both are 0
+   * - Clock
+     - ``create_clock`` in ``6_final.sdc``
+     - ``clk`` has the period *T*
+   * - Port delays
+     - ``6_final.sdc``, port list of ``6_final.v``, ``syn/ksl.sdc`` for *s*
+     - Every port bit but ``clk`` has a minimum and a maximum delay, all at
+       the values of the delay table above and from one reference pin
+   * - Reference pin latency
+     - Port paths in ``6_ksl_signoff.rpt``
+     - The four worst port paths of each corner show the same positive
+       clock arrival at the reference pin, within 5 ps
+   * - Reference against mean
+     - That arrival and the ``latency`` lines
+     - The reference lies within *s*/2 of the mean register latency at
+       both corners
+   * - Timing exceptions
+     - ``syn/ksl.sdc`` and ``6_final.sdc``
+     - Every exception in ``syn/ksl.sdc`` has a comment line above it, and
+       ``6_final.sdc`` holds the same number
+   * - Antenna
+     - Last net and pin counts in ``5_2_route.log``, ``drt_antennas.log``
+     - Reported only, because antenna repair is left out of the flow. A
+       missing count or report fails
+   * - Stage logs
+     - Every stage log ``1_*.log`` to ``6_*.log`` but the one of
+       ``make pnr-latency``
+     - Each holds its elapsed time. The stage times and their sum are
+       reported
+
+``make gls`` takes ``6_final.v`` of the build named by ``TOP`` from
+``PNR_HOME``, or any other netlist of that build given by ``GLS_NETLIST`` on
+the command line (for example the synthesized ``1_2_yosys.v``). The flow
+writes ``6_final.v`` without its physical-only cells (fill, decap and
+antenna diodes), and the PDK's rows have no tap cells, so only logic cells,
+tie cells and the SRAM macro are simulated. Both runs are without delays.
+The steps are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Step
+     - Run
+     - Passes when
+   * - Netlist for Verilator
+     - Yosys builds every cell from its function in the typical Liberty
+       file and the clock gate from ``dv/gls/sg13g2_lgcp_1.v``, connects the
+       signals that the dual harness reads inside the design to the Q pins
+       of their registers, and flattens the netlist
+     - Every probed register is found on exactly one net
+   * - Top-level test
+     - The netlist with the SRAM model in the Verilator harness of the
+       build, test ``top_r10_rollback_time`` (dual) or ``triple_smoke``
+       (triple), with random initial state
+     - The test passes against the reference model
+   * - Reset from unknown state
+     - Icarus with the PDK's cell models and ``-gno-specify``, every input
+       idle, ``rst_n`` low for 16 cycles and then high for 32
+       (``dv/gls/ksl_gls_reset_tb.v``)
+     - No control output (handshakes, core resets, halt, restore and resume
+       strobes, interrupts, ``fail_safe_o``, ``reset_req_o``) is unknown at
+       any falling edge after reset
+
+Note that without delays Icarus carries the clock down the buffers of the
+tree one event after another, so a register near the root can change before
+a register at a leaf has sampled. The reset check asks only for known values,
+which that order does not change, so the Icarus run is no functional check
+of the routed netlist. Verilator evaluates the whole clock tree before any
+register is clocked.
+
 Formal Proofs
 =============
 
