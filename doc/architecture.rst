@@ -3407,6 +3407,10 @@ in the flow's reports, logs and results folders of the build.
      - Last violation count in ``5_2_route.log``, entries of
        ``5_route_drc.rpt``
      - Both are 0
+   * - Ports
+     - Port lists of ``6_final.v`` and of the synthesized ``1_2_yosys.v``
+     - The layout has every port bit of the synthesized netlist and no
+       other
    * - Clock
      - ``create_clock`` in ``6_final.sdc``
      - ``clk`` has the period *T*

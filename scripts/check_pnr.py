@@ -33,6 +33,19 @@ def read(path):
         return error
 
 
+def port_bits(text, module):
+    """Input and output bits of one module of a netlist."""
+    bits = {"input": set(), "output": set()}
+    body = re.search(r"^module " + re.escape(module) + r"\b(.*?)^endmodule", text, re.M | re.S)
+    for kind, msb, lsb, name in re.findall(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+);",
+                                           body[1] if body else "", re.M):
+        if msb:
+            bits[kind].update(f"{name}[{i}]" for i in range(min(int(msb), int(lsb)), max(int(msb), int(lsb)) + 1))
+        else:
+            bits[kind].add(name)
+    return bits
+
+
 # -----------------------------------------------------------------------------
 # Inputs
 # -----------------------------------------------------------------------------
@@ -139,22 +152,37 @@ else:
     missing("router DRC", "5_route_drc.rpt or 5_2_route.log unreadable")
 
 # -----------------------------------------------------------------------------
+# Ports
+# -----------------------------------------------------------------------------
+# The layout must keep every port bit of the synthesized netlist. A port that
+# only a tie cell drives is lost if its net is removed, and no delay check
+# would miss it.
+netlist = read(results / "6_final.v")
+synthesized = read(results / "1_2_yosys.v")
+if isinstance(netlist, str) and isinstance(synthesized, str):
+    final_ports, synthesis_ports = port_bits(netlist, top), port_bits(synthesized, top)
+    lost = {kind: sorted(synthesis_ports[kind] - final_ports[kind]) for kind in final_ports}
+    added = {kind: sorted(final_ports[kind] - synthesis_ports[kind]) for kind in final_ports}
+    shown = [f"{kind} {', '.join(names[:8])}{' ...' if len(names) > 8 else ''}"
+             for kind, names in lost.items() if names]
+    verdict("ports", bool(synthesis_ports["input"]) and not any(lost.values()) and not any(added.values()),
+            f"{sum(len(names) for names in final_ports.values())} port bits in 6_final.v, "
+            f"{sum(len(names) for names in lost.values())} of 1_2_yosys.v lost, "
+            f"{sum(len(names) for names in added.values())} added" + (f": {'; '.join(shown)}" if shown else ""))
+else:
+    missing("ports", "6_final.v or 1_2_yosys.v unreadable")
+
+# -----------------------------------------------------------------------------
 # Clock, port delays and exceptions
 # -----------------------------------------------------------------------------
 final_sdc = read(results / "6_final.sdc")
-netlist = read(results / "6_final.v")
 source = read(source_sdc)
 if isinstance(final_sdc, str) and isinstance(netlist, str) and isinstance(source, str):
     period = re.search(r"^create_clock -name clk -period (\S+) \[get_ports \{clk\}\]$", final_sdc, re.M)
     verdict("clock", bool(period) and abs(float(period[1]) - CLOCK_PERIOD) < 1e-6,
             f"period {period[1] if period else 'not found'} ns")
 
-    bits = {"input": set(), "output": set()}
-    for kind, msb, lsb, name in re.findall(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+);", netlist, re.M):
-        if msb:
-            bits[kind].update(f"{name}[{i}]" for i in range(min(int(msb), int(lsb)), max(int(msb), int(lsb)) + 1))
-        else:
-            bits[kind].add(name)
+    bits = port_bits(netlist, top)
     bits["input"].discard("clk")
     # Every port has both delays against clk from the reference register's
     # clock pin, at exactly -s and a fifth of the period plus s.
