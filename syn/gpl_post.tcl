@@ -31,6 +31,12 @@ proc ksl_share_ties {} {
       set loads 0
       foreach inst $group_insts {
         set net [[$inst findITerm $port] getNet]
+
+        # A tie that drives a port keeps its own net, which the port needs
+        if {[llength [$net getBTerms]] > 0} {
+          continue
+        }
+
         set net_loads [expr {[llength [$net getITerms]] - 1}]
         if {$kept_net eq "" || $loads + $net_loads > $max_loads} {
           set kept_net $net
