@@ -3385,6 +3385,53 @@ reset still reaches every register unbuffered, the flow leaves ``rst_n`` out
 of timing, and it times the reset in full from placement on. Paths that fail
 inside the block are fixed in the RTL.
 
+Flow Settings
+-------------
+
+``make pnr`` runs the stock flow of the PDK's platform with
+``syn/config.mk``. The settings that depart from the platform's defaults
+and bear on the cell count or on routing are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
+     - 45 %, 0.60
+     - Room for the hold buffers of the port paths and for routing around
+       the SRAM macro
+   * - ``REMOVE_ABC_BUFFERS``
+     - 1
+     - Synthesis leaves about 8,500 buffers in the dual build, most of them
+       on register outputs. The floorplan removes them, and placement
+       buffers only the nets that need it
+   * - Tie sharing (``syn/gpl_post.tcl``)
+     - 12 loads per tie in a 25 um bin
+     - SG13G2 has no flop without a reset pin, so every register of the
+       synchronous design ties its ``RESET_B`` high, and the floorplan gives
+       each load a tie cell of its own (about 8,100 in the dual build).
+       After global placement the ties of one bin are merged, which removes
+       about 6,200 cells and their nets from routing. A tie that drives a
+       port keeps its own net
+   * - Clock tree
+     - sink clustering, macro clusters of 10 within 150 um
+     - The clock gates and the SRAM are macro sinks, and tight clusters of
+       them shorten the insertion delay
+   * - Timing repair
+     - after the clock tree in ``syn/cts_post.tcl``, and after global
+       routing, hold margin 0.2 ns
+     - The port delays need the reference register, which exists only
+       after the tree, and the clock nets come out longer on the global
+       route than estimated at placement
+   * - Antenna repair
+     - left out
+     - Its incremental reroute after global routing did not end within 15
+       minutes in either build, and after detailed routing every repair
+       pass runs the detailed router again
+
 Sign-off
 --------
 
