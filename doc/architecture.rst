@@ -3399,10 +3399,6 @@ and bear on the cell count or on routing are listed in the following table.
    * - Setting
      - Value
      - Reason
-   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
-     - 45 %, 0.60
-     - Room for the hold buffers of the port paths and for routing around
-       the SRAM macro
    * - ``REMOVE_ABC_BUFFERS``
      - 1
      - Synthesis leaves about 8,500 buffers in the dual build, most of them
