@@ -2810,7 +2810,12 @@ in the judgement cycle, so the check is repeated rather than failed.
 
 The ECC checks hold ``st_ecc_valid_o`` from a register until
 ``st_ecc_ready_i``, with ``st_ecc_flip_o`` stable, and judge the next
-``st_ecc_done_i`` pulse. The flip mask is a one-hot decode of the bit
+``st_ecc_done_i`` pulse one cycle late. The pass result of the answer is
+computed from ``st_ecc_ce_i``, ``st_ecc_ue_i`` and the pattern compare of
+``st_ecc_data_i`` and registered with the pulse, because the decoder's path
+from the shadow state does not meet 96 MHz with the judgement and report
+logic behind it. The abort flag therefore covers the cycle of the answer as
+well. The flip mask is a one-hot decode of the bit
 position, ORed with the same decode rotated by one for the detection check.
 The position register steps at the end of every round.
 

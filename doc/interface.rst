@@ -1171,7 +1171,7 @@ Comparator       In the first idle cycle *c* in which the        The compare (vo
                  compare cycle only.
 ECC correction   In the first idle cycle. The pattern            The answer carries the pattern,
                  ``0xA5C3_0F96`` is encoded, codeword bit *p*    correctable set and uncorrectable
-                 is flipped, and the word is written into        clear. Judged in the cycle of the
+                 is flipped, and the word is written into        clear. Judged in the cycle after the
                  shadow word 62, read back and decoded.          answer.
 ECC detection    As ECC correction, with codeword bits *p* and   The answer has uncorrectable set and
                  *(p+1) mod 39* flipped.                         correctable clear.
@@ -1260,7 +1260,7 @@ Round time
 ----------
 
 With every channel idle, no rollback and no alarm traffic, a dual-build round
-takes 95 + 2\ *E* + 128 (*L* + 1) cycles from its start to the cycle in
+takes 97 + 2\ *E* + 128 (*L* + 1) cycles from its start to the cycle in
 which the round count increments. *E* is the number of cycles from the
 acceptance of a self-test access by the shadow state to its answer, and *L*
 the number of cycles from a loopback request to its arrival at the
