@@ -84,6 +84,8 @@ module ksl_selftest #(
   reg [1:0] copy_reg;
   reg [TIMER_W-1:0] timer_reg;
   reg ecc_req_reg;
+  reg ecc_done_reg;
+  reg ecc_pass_reg;
   reg [5:0] bit_pos_reg;
   reg [15:0] rounds_reg;
   reg [FAIL_INFO_W-1:0] fail_info_reg;
@@ -129,12 +131,15 @@ module ksl_selftest #(
   // ===========================================================================
   // ECC checks
   // ===========================================================================
+  // The answer is judged one cycle after st_ecc_done_i, from a registered
+  // pass bit. The decoder sits in the far shadow state, and its path does not
+  // close at 96 MHz with the judgement and report logic behind it.
   wire issue_ecc = in_ecc & ~waiting_reg & go;
-  wire judge_ecc = in_ecc & waiting_reg & st_ecc_done_i;
+  wire judge_ecc = in_ecc & waiting_reg & ecc_done_reg;
   wire stall_ecc = ecc_req_reg & ~st_ecc_ready_i;
   wire ecc_double = (check_reg == `KSL_ST_CHECK_ECC_UE);
-  wire ecc_pass = ecc_double ? (st_ecc_ue_i & ~st_ecc_ce_i) :
-                               (st_ecc_ce_i & ~st_ecc_ue_i & (st_ecc_data_i == `KSL_ST_ECC_PATTERN));
+  wire ecc_pass_next = ecc_double ? (st_ecc_ue_i & ~st_ecc_ce_i) :
+                                    (st_ecc_ce_i & ~st_ecc_ue_i & (st_ecc_data_i == `KSL_ST_ECC_PATTERN));
 
   // Flip mask
   wire [`KSL_ECC_CODE_W-1:0] flip_first = FLIP_ONE << bit_pos_reg;
@@ -164,7 +169,7 @@ module ksl_selftest #(
   // ===========================================================================
   wire judge = judge_cmp | judge_ecc | judge_lb;
   wire discard = abort_reg | ~go;
-  wire pass = (in_cmp & st_hit_i) | (in_ecc & ecc_pass) | (in_lb & lb_match);
+  wire pass = (in_cmp & st_hit_i) | (in_ecc & ecc_pass_reg) | (in_lb & lb_match);
   wire judged = judge & ~discard;
   wire advance = judged | not_run;
   wire fail = judged & ~pass;
@@ -191,6 +196,7 @@ module ksl_selftest #(
       copy_reg      <= 2'd0;
       timer_reg     <= {TIMER_W{1'b0}};
       ecc_req_reg   <= 1'b0;
+      ecc_done_reg  <= 1'b0;
       bit_pos_reg   <= 6'd0;
       rounds_reg    <= 16'd0;
       fail_info_reg <= {FAIL_INFO_W{1'b0}};
@@ -223,6 +229,8 @@ module ksl_selftest #(
       end else if (st_ecc_ready_i | not_run) begin
         ecc_req_reg <= 1'b0;
       end
+
+      ecc_done_reg <= st_ecc_done_i;
 
       // Loopback time-out and wait bound share one timer
       if (issue_lb) begin
@@ -271,6 +279,11 @@ module ksl_selftest #(
         fail_info_reg <= {not_run, copy_reg, check_reg, fail_index};
       end
     end
+  end
+
+  // ECC answer
+  always @(posedge clk) begin
+    ecc_pass_reg <= ecc_pass_next;
   end
 
   // ===========================================================================

@@ -12,7 +12,7 @@ namespace {
 
 constexpr uint32_t CTRL_SELFTEST = 0x7;   // rollback, scrub and self-test enabled
 constexpr uint32_t ROUND_PERIOD = 0x800;
-constexpr unsigned ROUND_CYCLES = 2400;   // one round with margin, from 95 + 2E + 128 (L + 1)
+constexpr unsigned ROUND_CYCLES = 2400;   // one round with margin, from 97 + 2E + 128 (L + 1)
 
 struct Failures {
   std::vector<ProbeEvent> events;

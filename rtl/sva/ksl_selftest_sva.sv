@@ -56,6 +56,9 @@ module ksl_selftest_sva #(
   reg ecc_out_reg;
   reg ecc_abort_reg;
   reg [`KSL_ECC_CODE_W-1:0] ecc_flip_reg;
+  reg ecc_answer_reg;
+  reg ecc_answer_pass_reg;
+  reg ecc_answer_double_reg;
   reg lb_out_reg;
   reg lb_abort_reg;
   reg [9:0] lb_timer_reg;
@@ -66,9 +69,10 @@ module ksl_selftest_sva #(
   wire ecc_open = ecc_out_reg || st_ecc_valid_o;
   wire [`KSL_ECC_CODE_W-1:0] ecc_flip = ecc_out_reg ? ecc_flip_reg : st_ecc_flip_o;
   wire ecc_double = ($countones(ecc_flip) == 2);
-  wire outstanding = cmp_out_reg || ecc_open || lb_out_reg;
+  wire outstanding = cmp_out_reg || ecc_open || ecc_answer_reg || lb_out_reg;
 
-  wire ecc_judged = ecc_open && st_ecc_done_i;
+  // An ECC answer is judged in the cycle after st_ecc_done_i
+  wire ecc_answered = ecc_open && st_ecc_done_i;
   wire                        ecc_pass = ecc_double ? (st_ecc_ue_i && !st_ecc_ce_i) :
       (st_ecc_ce_i && !st_ecc_ue_i && (st_ecc_data_i == `KSL_ST_ECC_PATTERN));
   wire lb_match = loopback_valid_i && (loopback_src_i == lb_leaf_reg);
@@ -76,7 +80,7 @@ module ksl_selftest_sva #(
   wire lb_judged = lb_out_reg && (lb_match || lb_expired);
 
   wire cmp_missed = cmp_out_reg && go && !st_hit_i;
-  wire ecc_missed = ecc_judged && go && !ecc_abort_reg && !ecc_pass;
+  wire ecc_missed = ecc_answer_reg && go && !ecc_abort_reg && !ecc_answer_pass_reg;
   wire lb_missed = lb_judged && go && !lb_abort_reg && !lb_match;
   wire missed = cmp_missed || ecc_missed || lb_missed;
 
@@ -90,7 +94,10 @@ module ksl_selftest_sva #(
       expected_info = {cmp_copy_reg, `KSL_ST_CHECK_CMP, 2'b00, cmp_field_reg};
     end else if (ecc_missed) begin
       expected_info = {
-        2'b00, ecc_double ? `KSL_ST_CHECK_ECC_UE : `KSL_ST_CHECK_ECC_CE, 2'b00, `KSL_SRAM_TEST_WORD0
+        2'b00,
+        ecc_answer_double_reg ? `KSL_ST_CHECK_ECC_UE : `KSL_ST_CHECK_ECC_CE,
+        2'b00,
+        `KSL_SRAM_TEST_WORD0
       };
     end else begin
       expected_info = {2'b00, `KSL_ST_CHECK_LOOPBACK, 1'b0, lb_leaf_reg};
@@ -103,26 +110,34 @@ module ksl_selftest_sva #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cmp_out_reg   <= 1'b0;
-      cmp_field_reg <= '0;
-      cmp_copy_reg  <= 2'd0;
-      ecc_out_reg   <= 1'b0;
-      ecc_abort_reg <= 1'b0;
-      ecc_flip_reg  <= '0;
-      lb_out_reg    <= 1'b0;
-      lb_abort_reg  <= 1'b0;
-      lb_timer_reg  <= 10'd0;
-      lb_leaf_reg   <= '0;
-      ecc_wait_reg  <= 11'd0;
-      quiet_reg     <= 11'd0;
+      cmp_out_reg           <= 1'b0;
+      cmp_field_reg         <= '0;
+      cmp_copy_reg          <= 2'd0;
+      ecc_out_reg           <= 1'b0;
+      ecc_abort_reg         <= 1'b0;
+      ecc_flip_reg          <= '0;
+      ecc_answer_reg        <= 1'b0;
+      ecc_answer_pass_reg   <= 1'b0;
+      ecc_answer_double_reg <= 1'b0;
+      lb_out_reg            <= 1'b0;
+      lb_abort_reg          <= 1'b0;
+      lb_timer_reg          <= 10'd0;
+      lb_leaf_reg           <= '0;
+      ecc_wait_reg          <= 11'd0;
+      quiet_reg             <= 11'd0;
     end else begin
       cmp_out_reg   <= st_inj_valid_o;
       cmp_field_reg <= st_inj_field_o;
       cmp_copy_reg  <= st_inj_copy_o;
 
       ecc_out_reg   <= (ecc_out_reg || st_ecc_valid_o && st_ecc_ready_i) && !st_ecc_done_i;
-      ecc_abort_reg <= ecc_open && !st_ecc_done_i && !ecc_bound && (ecc_abort_reg || !go);
+      ecc_abort_reg <= ecc_open && !ecc_bound && (ecc_abort_reg || !go);
       ecc_wait_reg  <= ecc_stalled ? ecc_wait_reg + 11'd1 : 11'd0;
+
+      // ECC answer
+      ecc_answer_reg        <= ecc_answered;
+      ecc_answer_pass_reg   <= ecc_pass;
+      ecc_answer_double_reg <= ecc_double;
 
       // Cycles of a running round with no check issued or outstanding. The
       // cycle of a report counts, because the next check starts in it.

@@ -74,7 +74,7 @@ struct Issue {
 // -----------------------------------------------------------------------------
 class SelftestModel {
 public:
-    enum class State { Issue, WaitCmp, WaitAccept, WaitAnswer, WaitLoopback };
+    enum class State { Issue, WaitCmp, WaitAccept, WaitAnswer, WaitJudge, WaitLoopback };
 
     // Expected outputs of the current cycle, and whether each is decided.
     struct Expect {
@@ -181,11 +181,16 @@ public:
             case State::WaitAnswer:
                 if (!idle) abort_ = true;
                 if (in.ecc_done) {
-                    judged = true;
-                    if (abort_) repeat = true;
-                    else if (check_ == kEccCe) passed = in.ecc_data == kPattern && in.ecc_ce && !in.ecc_ue;
-                    else passed = in.ecc_ue && !in.ecc_ce;
+                    state_ = State::WaitJudge;
+                    if (check_ == kEccCe) answer_pass_ = in.ecc_data == kPattern && in.ecc_ce && !in.ecc_ue;
+                    else answer_pass_ = in.ecc_ue && !in.ecc_ce;
                 }
+                break;
+            case State::WaitJudge:
+                // the answer is judged in the cycle after it arrives
+                judged = true;
+                if (abort_ || !idle) repeat = true;
+                else passed = answer_pass_;
                 break;
             case State::WaitLoopback:
                 if (!idle) abort_ = true;
@@ -283,6 +288,7 @@ private:
     unsigned index_    = 0;
     unsigned copy_     = 0;
     bool     abort_    = false;
+    bool     answer_pass_ = false;
     unsigned stall_    = 0;
     uint64_t eligible_ = 0;
     uint64_t issued_at_ = 0;
@@ -566,7 +572,7 @@ static void check_order(Checker& check, const std::vector<Issue>& issued, unsign
 }
 
 static unsigned round_time(unsigned ecc_latency, unsigned lb_latency) {
-    return 95 + (kCopies == 3 ? 180 : 0) + 2 * ecc_latency + kLeafCount * (lb_latency + 1);
+    return 97 + (kCopies == 3 ? 180 : 0) + 2 * ecc_latency + kLeafCount * (lb_latency + 1);
 }
 
 // -----------------------------------------------------------------------------
