@@ -3255,16 +3255,16 @@ Timers and counters                                 277
 Buffers and other                                   55
 ==================================================  ======
 
-The self-test (621 cells) is mostly its timers and sequencing.
+The self-test (627 cells) is mostly its timers and sequencing.
 
 ==================================================  ======
 Group                                               Cells
 ==================================================  ======
-Flops                                               78
-Timers                                              204
-ECC flip decoder                                    113
-Sequencing and checks                               208
-Buffers                                             18
+Flops                                               80
+Timers                                              196
+ECC flip decoder                                    115
+Sequencing and checks                               216
+Buffers                                             20
 ==================================================  ======
 
 The alarm network (4,447 cells) is at its guide.
