@@ -3871,9 +3871,9 @@ Variant                       Counterexample                              Test
 ``late_log_response``         A device load retires before its data and   ``gate_committed_read_log``
                               commits, the log frees its entry, and the
                               response is written to that entry
-``late_log_response_frozen``  As ``late_log_response``, with the          Owed
+``late_log_response_frozen``  As ``late_log_response``, with the          ``top_late_log_response_frozen``
                               response arriving during a freeze
-``lost_log_response_frozen``  The response of a logged device read that   Owed
+``lost_log_response_frozen``  The response of a logged device read that   ``top_lost_log_response_frozen``
                               has not committed arrives during a freeze
                               and is dropped
 ``fetch_wait_all_liveness``   As ``fetch_wait_all``, found by the         ``top_fetch_store_ahead``
