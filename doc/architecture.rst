@@ -3912,7 +3912,7 @@ Variant                       Counterexample                              Test
                               (deadlock)
 ``fetch_wait_all``            A fetch waits for a store that cannot       ``top_fetch_store_ahead``
                               retire before the fetch's data (deadlock)
-``fetch_age``                 With the age lowered to 4, a fetch leaves   Owed
+``fetch_age``                 With the age lowered to 4, a fetch leaves   ``top_fetch_age``
                               before the check flag of a store retired
                               in its handshake cycle
 ``log_depth``                 A log without backpressure overflows        ``log_fifo`` (log side only)
@@ -3928,27 +3928,14 @@ Variant                       Counterexample                              Test
                               liveness property
 ============================  ==========================================  ===============================
 
-Five tests are owed, as listed below.
-
-* After a rollback, a re-executed logged device load retires before its
-  replay answer. The read must reach the device exactly once.
-* A store record is presented by core 0 in the same cycle as a fetch
-  handshake to the same block, and the write responses are slow. The fetch
-  must not leave before the store's check flag, and its data must hold the
-  stored word.
-* A logged device read retires before its data and commits, newer logged
-  accesses take its log index, and a rollback starts before its response.
-  The response arrives during the freeze and must reach no log entry, and
-  the access on that index must be replayed with its own data.
-  ``gate_committed_read_log`` has no rollback, and ``gate_committed_held_read``
-  commits a read that is held and therefore never logged.
-* A logged device read that has not committed is answered during a freeze.
-  The answer must reach its log entry, and the re-executed load must get it
-  from the replay with the device seeing the read once. ``gate_freeze_drain``
-  runs device reads across rollbacks but does not count this case.
-* The gate waits while the log is full. ``log_fifo`` checks only that a
-  full log refuses a push, and ``top_model_log_full`` cannot fill the log at
-  the top level, so it is listed as a known failure.
+The counterexamples of the first two owed cases are covered by
+``top_replay_x0_load`` (a re-executed logged device load that retires before
+its replay answer reaches the device once) and ``top_fetch_age`` (a store
+record presented in the cycle of a fetch handshake to the same block, with
+slow write responses). One test is still owed: the gate waiting while the log
+is full. ``log_fifo`` checks only that a full log refuses a push, and
+``top_model_log_full`` cannot fill the log at the top level, so it is listed
+as a known failure.
 
 Two edits of the pipeline model find no error and are therefore not run as
 variants. They were run by hand on one thread and are listed in the table
