@@ -299,9 +299,9 @@ Halt               On halt request the core stops at an instruction boundary,
                    on resume. A core held in halt request through its reset
                    leaves reset halted.
 Traps              Trap entry and ``mret`` follow the RISC-V machine-mode rules.
-                   A load access fault (``mcause`` 5) is raised only for a load
-                   whose request Kaslo-DCLS answered with an error, so a core
-                   with memory protection of its own is outside this contract.
+                   A load access fault (``mcause`` 5) may follow an error
+                   answer or be raised before any request, as by a core with
+                   memory protection of its own.
 Interrupts         The 64 lines are level sensitive and held by their sources
                    until serviced.
 Response readies   RREADY of the instruction port is high in every cycle
@@ -523,11 +523,10 @@ the system keeps the write, and the write keeps its order whatever the
 system's latency.
 
 The shadow state counts committed memory instructions, which are committed
-loads and stores and load-access-fault trap records of loads that Kaslo-DCLS
-answered with an error. The error flag of a number is cleared only when the
-number is given to a request, which is why the contract's Traps rule allows
-a load access fault only after an error answer. A fault raised without a
-request would be counted by the flag of the request 16 numbers earlier. The I/O log
+loads and stores and load-access-fault trap records. A load-access-fault
+record counts as a memory instruction exactly when its load's request was
+answered with an error, so a fault raised before any request is not counted.
+The I/O log
 records every write and device read released before its instruction commits,
 with its response data. An entry is freed when its instruction commits. The
 log holds seven entries, which cores keeping the core contract never exceed,
