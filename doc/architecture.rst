@@ -738,26 +738,28 @@ An illegal read is answered with ARLEN+1 beats of SLVERR, data 0 and RLAST on
 the last beat. A read is answered with a non-OKAY response when the system
 returns one, when its logged response was an error, or when it was answered
 locally. In each case bit ``seq mod 16`` of ``load_err_vec_o`` is set in the
-cycle after the core accepts the first beat of the response. The bit is
-cleared when the sequence number is given to a new request. The head slot
-drives the core response signals directly, from registers that do not change
-while the beat waits.
+cycle after the core accepts the first beat of the response, unless the read
+has committed by then. The head slot drives the core response signals
+directly, from registers that do not change while the beat waits.
 
-Each bit serves every sixteenth number. An uncommitted number lies fewer than
-16 behind the next one, because the contract's four requests in flight and the
-shadow state's nine records bound it (see Data-port acceptance). A number is
-therefore given only after the number 16 before it has committed
-(``a_load_err_span``), and the bit of a load that can still trap is set by its
-own answer and kept until the shadow state has counted the load. A read that
-has committed can still be answered much later, for example a load that retired
-before its data while younger stores completed. Its error then sets the bit of
-a younger number with the same index. No record reads that bit in error. A
-load-access-fault record belongs to a load answered with an error, and answers
-reach the core in acceptance order, so that load's own answer comes after the
-older one and sets the bit again. The bit is read for no other record. Unit
-test ``gate_load_err_reuse`` drives this case, and the gate proof shows at
-reduced size that the bit of an uncommitted read is kept until its number
-commits (``a_load_error_kept``, see Formal Proofs).
+Each bit serves every sixteenth number, and it is set exactly when an
+uncommitted number with its index was answered with an error. The bit is
+cleared when its number is given to a request, in the cycle after the number
+commits, and at resume, when every uncommitted request has been discarded.
+The committed count moves by at most one per cycle, so the gate finds the
+number that committed from its registered copy of the count's low four bits.
+An uncommitted number lies fewer than 16 behind the next one, because the
+contract's four requests in flight and the shadow state's nine records bound
+it (see Data-port acceptance), so a number is given only after the number 16
+before it has committed (``a_load_err_span``). A load that faults before any
+request reads the bit of the committed count, a number no request holds, and
+finds it clear (``a_load_err_none_open``). A committed read that is answered
+late, such as a load that retired before its data, sets no bit. Unit tests
+``gate_load_err_reuse``, ``gate_load_err_early_fault``,
+``gate_load_err_rollback`` and ``gate_load_err_late`` drive these cases, and
+the gate proof shows at reduced size that the bit of an uncommitted read is
+kept until its number commits (``a_load_error_kept``) and that no other bit
+is set (``a_load_error_only``, see Formal Proofs).
 
 Instruction port
 ----------------
@@ -966,7 +968,8 @@ on no request at or after the replay entry being sent during replay, on the
 response order toward the core, on the hold buffer's head lying less than 128
 numbers behind the next sequence number (``a_seq_window``), on a number being
 given only after the number 16 before it has committed (``a_load_err_span``),
-on no system read being open once a frozen gate reports its drain done
+on a clear load error bit at the committed count while no later number is
+given (``a_load_err_none_open``), on no system read being open once a frozen gate reports its drain done
 (``a_drain_reads_closed``), and on the log response path. For the last, the
 checker follows every system data read from the request queue to its
 response, with the sequence number and index of a logged one. A log write
@@ -3481,9 +3484,11 @@ accepted before it since the last resume. The assertions are:
   committed (read from the hold buffer's release signals);
 * at reduced size, the load error flag of a read answered with an error
   before it committed, chosen by a second free input, stays set until the
-  commit count passes the read's number (``a_load_error_kept``). The
-  full-size task lets 63 numbers be in flight, where the number 16 after the
-  read may take its bit legally, so the check is made at reduced size only.
+  commit count passes the read's number (``a_load_error_kept``), and a bit
+  is set only when its index lies between the committed count of the
+  previous cycle and the next number (``a_load_error_only``). The full-size
+  task lets 63 numbers be in flight, where the number 16 after the read may
+  take its bit legally, so both checks are made at reduced size only.
 
 The assumptions are listed below.
 

@@ -463,10 +463,31 @@ module ksl_commit_gate (
     end
   end
 
+  // A flag is cleared when its number is given and one cycle after the
+  // number commits, so a load that faults without a request never reads the
+  // flag of an older number. The committed count moves by at most one per
+  // cycle.
+  reg  [3:0] commit_idx_reg;
+  wire       commit_step;
+
+  assign commit_step = (commit_mem_count_i[3:0] != commit_idx_reg);
+
   always @(posedge clk) begin
     if (!rst_n) begin
+      commit_idx_reg <= 4'd0;
+    end else begin
+      commit_idx_reg <= commit_mem_count_i[3:0];
+    end
+  end
+
+  // every uncommitted request is gone at resume
+  always @(posedge clk) begin
+    if (!rst_n || resume_i) begin
       load_err_reg <= {`KSL_ERR_VEC_W{1'b0}};
     end else begin
+      if (commit_step) begin
+        load_err_reg[commit_idx_reg] <= 1'b0;
+      end
       if (ar_take || store_start) begin
         load_err_reg[next_seq_reg[3:0]] <= 1'b0;
       end

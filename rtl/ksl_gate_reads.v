@@ -295,7 +295,9 @@ module ksl_gate_reads (
   assign s_data_rresp = resp_reg[head_reg];
   assign s_data_rlast = head_last;
 
-  assign err_set_o = resp_handshake && (resp_reg[head_reg] != `KSL_RESP_OKAY);
+  // A committed read answered late with an error sets no flag.
+  assign err_set_o = resp_handshake && (resp_reg[head_reg] != `KSL_RESP_OKAY) &&
+      !slot_committed[head_reg];
   assign err_idx_o = slot_seq[head_reg][3:0];
 
   // ---------------------------------------------------------------------------

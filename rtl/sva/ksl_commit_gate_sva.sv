@@ -78,6 +78,7 @@ module ksl_commit_gate_sva (
     input wire [        `KSL_SEQ_W-1:0] replay_seq_i,
     input wire [        `KSL_SEQ_W-1:0] commit_mem_count_i,
     input wire [        `KSL_SEQ_W-1:0] next_seq_o,
+    input wire [    `KSL_ERR_VEC_W-1:0] load_err_vec_o,
     input wire                          drain_done_o,
     input wire                          rq_valid_o,
     input wire [       `KSL_KIND_W-1:0] rq_kind_o,
@@ -475,6 +476,12 @@ module ksl_commit_gate_sva (
   a_load_err_span :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_ar_hs || store_start |-> uncommitted_span < 8'd16);
+
+  // With no number given past the committed count, a load that faults
+  // without a request reads the flag bit of a number that no request holds.
+  a_load_err_none_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_seq_o == commit_mem_count_i |-> !load_err_vec_o[commit_mem_count_i[3:0]]);
 
   // a drained gate has no system read left to answer
   a_drain_reads_closed :
