@@ -207,6 +207,8 @@ public:
     std::vector<int64_t> number_cycle;
     // committed loads answered with an error, each a load-access-fault record
     uint64_t load_faults_counted = 0;
+    uint64_t stale_flags_seen = 0;
+    int64_t  last_commit_cycle = -1;
     // per program request: cycle of first presentation and of each half's handshake
     std::vector<int64_t> present_cycle, aw_cycle, w_cycle, w_shown_cycle;
     // loads taken in the same cycle as a store's first half
@@ -307,8 +309,6 @@ public:
         log_resp_expected_ = log_resp_pending_ = false;
         left_reads_.clear();
         replay_pos_ = replay_end_ = 0;
-        pending_err_checks_.clear();
-        std::fill(std::begin(err_model_), std::end(err_model_), false);
         expected_buserr_.clear();
         frozen_since_ = UINT64_MAX;
         mm_valid_ = freeze_ = core_flush_ = resume_ = core_halted_ = false;
@@ -454,17 +454,6 @@ private:
     bool instr_arready_ = true;
     int  instr_r_job_ = -1;
 
-    // checks deferred to a later cycle
-    struct ErrCheck {
-        unsigned bit;
-        uint64_t when;
-    };
-    std::vector<ErrCheck> pending_err_checks_;
-    // Load error flags by the rules of the specification: the bit of a number
-    // is cleared when the number is given and set in the cycle after the core
-    // takes the first beat of an error answer, so the late error of an older
-    // read with the same bit sets it again. A set wins in a common cycle.
-    bool err_model_[16] = {};
     size_t writes_answered_ = 0;
     std::deque<uint32_t> expected_buserr_;
     Memory accepted_image_;
@@ -791,14 +780,16 @@ void GateBench::drive_sequencer_and_shadow() {
                                        (options.early_load_commit && !r.retire_with_data &&
                                         t >= accept_cycle[commit_ptr_] + 5));
         if (eligible && rng_.pct(options.commit_pct)) {
-            // A load that retires with an error answer is a load-access-fault record,
-            // which the shadow state counts only with its flag set in the cycle it commits.
+            // The flag of a number, read when it commits, is set exactly when the number
+            // is a read answered with an error. Such a load retires as a load-access-fault
+            // record, which the shadow state counts only with its flag set.
             bool fault = !r.write && answered_[commit_ptr_] && (r.illegal || r.error || clashed[commit_ptr_]);
-            if (fault) {
-                unsigned bit = (seq_base_ + commit_ptr_) & 15;
-                check_.eq("load_err_vec_o bit of a faulting load at its commit", (d.load_err_vec_o >> bit) & 1, 1);
-                load_faults_counted++;
-            }
+            unsigned bit = (seq_base_ + commit_ptr_) & 15;
+            check_.eq(fault ? "load_err_vec_o bit of a faulting load at its commit"
+                            : "load_err_vec_o bit of a number without an error answer at its commit",
+                      (d.load_err_vec_o >> bit) & 1, fault);
+            if (fault) load_faults_counted++;
+            last_commit_cycle = t;
             commit_ptr_++;
             commit_count_ = (commit_count_ + 1) & 0xFF;
         }
@@ -939,11 +930,17 @@ void GateBench::update_models() {
     bool aw_hs = d.s_data_awvalid && d.s_data_awready;
     bool w_hs  = d.s_data_wvalid && d.s_data_wready;
     bool first_half = (aw_hs || w_hs) && !aw_taken_ && !w_taken_;
-    std::vector<unsigned> err_clears, err_sets;
+
+    // A load that faults without a request at the committed count reads the
+    // flag of that number, which was never given, so it must be clear.
+    if (commit_count_ == next_seq_) {
+        bool flag = (d.load_err_vec_o >> (commit_count_ & 15)) & 1;
+        check_.eq("load_err_vec_o bit of the committed count with no request open", flag, 0);
+        if (flag) stale_flags_seen++;
+    }
+
     if (ar_hs || first_half) {
         int index = ar_hs ? ar_waiting_ : aw_waiting_;
-        err_clears.push_back(next_seq_ & 15);
-        if (ar_hs && first_half) err_clears.push_back((next_seq_ + 1) & 15);
         check_.eq("next_seq_o at acceptance", d.next_seq_o, next_seq_);
         check_.eq("sequence number is the program position", next_seq_, (seq_base_ + index) & 0xFF);
         next_seq_ = (next_seq_ + (ar_hs && first_half ? 2 : 1)) & 0xFF;
@@ -991,7 +988,6 @@ void GateBench::update_models() {
             const DataRequest& r = program_[index];
             unsigned beat = read_beats_[index]++;
             unsigned beats = r.illegal ? r.len + 1 : 1;
-            if (beat == 0 && (r.illegal || r.error || clashed[index])) err_sets.push_back((seq_base_ + index) & 15);
             check_.eq("rlast", d.s_data_rlast, beat + 1 == beats);
             if (r.illegal || clashed[index]) {
                 check_.eq("illegal or clashing read answered with SLVERR", d.s_data_rresp, kSlvErr);
@@ -1015,8 +1011,6 @@ void GateBench::update_models() {
                 answered_[index] = true;
                 answer_cycle[index] = static_cast<int64_t>(now());
                 outstanding_reads_.erase(std::find(outstanding_reads_.begin(), outstanding_reads_.end(), index));
-                // the error flag of this load, seen from the next cycle
-                pending_err_checks_.push_back({(seq_base_ + index) & 15, now() + 1});
             }
         }
     }
@@ -1032,16 +1026,6 @@ void GateBench::update_models() {
             answer_cycle[index] = static_cast<int64_t>(now());
         }
     }
-    for (auto it = pending_err_checks_.begin(); it != pending_err_checks_.end();) {
-        if (it->when == now()) {
-            check_.eq("load_err_vec_o bit", (d.load_err_vec_o >> it->bit) & 1, err_model_[it->bit]);
-            it = pending_err_checks_.erase(it);
-        } else {
-            ++it;
-        }
-    }
-    for (unsigned bit : err_clears) err_model_[bit] = false;
-    for (unsigned bit : err_sets) err_model_[bit] = true;
 
     // ----- core instruction port -----
     if (d.s_instr_arvalid && d.s_instr_arready) {
@@ -2309,6 +2293,91 @@ KSL_TEST(gate_load_err_reuse, 200000) {
         }
         check.eq("faulting load 32 counted", bench.load_faults_counted - faults, uint64_t(1));
     }
+}
+
+// A load answered with SLVERR retires as a fault record, and fifteen stores
+// follow, so the committed count reaches number 16 with no request open. A
+// load that faults there without a request reads the flag bit of number 0,
+// which must be clear. The bench checks the bit in every cycle with the count
+// at the next number, and here once the program has committed.
+KSL_TEST(gate_load_err_early_fault, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 100;
+    bench.reset();
+    for (unsigned round = 0; round < 8; round++) {
+        std::vector<DataRequest> program;
+        uint32_t base = (round & 1) ? kDeviceBase : kNormalBase;
+        program.push_back(make_access(rng, false, base + kErrorPage + 4 * rng.below(4), 2));
+        program.back().retire_with_data = true;
+        for (unsigned n = 1; n < 16; n++) program.push_back(normal_store(rng, n));
+        bench.load_program(program);
+        uint64_t faults = bench.load_faults_counted;
+        bench.run_to_completion(4000);
+        bench.final_checks();
+        check.eq("error load counted as a fault", bench.load_faults_counted - faults, uint64_t(1));
+        check.eq("flag bit of number 16 clear before it is given", (bench.dut().load_err_vec_o >> (bench.dut().next_seq_o & 15)) & 1, 0);
+    }
+    check.eq("stale flag bits seen at the committed count", bench.stale_flags_seen, uint64_t(0));
+}
+
+// A load is answered with SLVERR and rolled back before it commits. After the
+// resume the committed count is its number again, and no request is open, so
+// a load that faults there without a request must read a clear flag bit.
+KSL_TEST(gate_load_err_rollback, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 0;
+    bench.reset();
+    for (unsigned round = 0; round < 8; round++) {
+        bench.options.commit_pct = 0;
+        std::vector<DataRequest> program;
+        uint32_t base = (round & 1) ? kDeviceBase : kNormalBase;
+        program.push_back(make_access(rng, false, base + kErrorPage + 4 * rng.below(4), 2));
+        program.back().retire_with_data = true;
+        program.push_back(normal_store(rng, 1));
+        bench.load_program(program);
+        uint64_t start = bench.now();
+        while (bench.answer_cycle[0] < 0 && bench.now() - start < 400) bench.cycle();
+        check.expect(bench.answer_cycle[0] >= 0 && bench.commit_point() == 0, "error load answered and not committed");
+        bench.cycle();
+        check.eq("flag bit of the answered load set", (bench.dut().load_err_vec_o >> (bench.dut().commit_mem_count_i & 15)) & 1, 1);
+        bench.rollback();
+        check.eq("flag bit of the discarded load clear after the resume", (bench.dut().load_err_vec_o >> (bench.dut().commit_mem_count_i & 15)) & 1, 0);
+        bench.options.commit_pct = 100;
+        bench.run_to_completion(4000);
+        bench.final_checks();
+    }
+    check.eq("stale flag bits seen at the committed count", bench.stale_flags_seen, uint64_t(0));
+}
+
+// A load to the error page retires before its data, and its SLVERR arrives
+// after the fifteen stores behind it have committed, so number 16 is not
+// given yet. The late answer of a committed read must set no flag bit.
+KSL_TEST(gate_load_err_late, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 150;
+    bench.options.data_sys.write_latency = 2;
+    bench.options.early_load_commit = true;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 100;
+    bench.reset();
+    for (unsigned round = 0; round < 4; round++) {
+        std::vector<DataRequest> program;
+        program.push_back(make_access(rng, false, kNormalBase + kErrorPage + 4 * rng.below(4), 2));
+        for (unsigned n = 1; n < 16; n++) program.push_back(normal_store(rng, n));
+        bench.load_program(program);
+        uint64_t faults = bench.load_faults_counted;
+        bench.run_to_completion(4000);
+        bench.final_checks();
+        check.expect(bench.answer_cycle[0] > bench.last_commit_cycle, "read 0 answered after the program committed");
+        check.eq("committed read counted as a load, not a fault", bench.load_faults_counted - faults, uint64_t(0));
+        check.eq("flag bit of number 16 clear before it is given", (bench.dut().load_err_vec_o >> (bench.dut().next_seq_o & 15)) & 1, 0);
+    }
+    check.eq("stale flag bits seen at the committed count", bench.stale_flags_seen, uint64_t(0));
 }
 
 int main(int argc, char** argv) { return run_unit_main(argc, argv); }
