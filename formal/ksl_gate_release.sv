@@ -814,13 +814,24 @@ module ksl_gate_release (
   // rollback drops the record. The small task's span of 8 keeps the number
   // 16 after it from being given meanwhile. The full task allows 63 numbers
   // in flight, where that number may be given legally, so the flag is
-  // checked in the small task only.
+  // checked in the small task only. A set bit must also belong to a number
+  // in flight, so a load that faults without a request finds its bit clear.
   logic             error_live_reg;
   logic [SEQ_W-1:0] error_seq_reg;
   logic [SEQ_W-1:0] error_head_seq;
   logic             error_track;
 
   assign error_head_seq = u_gate.u_reads.slot_seq[u_gate.u_reads.head_reg];
+
+  // bits of the numbers from the count of the previous cycle to the next one
+  logic [15:0] error_in_flight;
+  always_comb begin
+    logic [3:0] distance;
+    for (int i = 0; i < 16; i++) begin
+      distance = 4'(i) - commit_prev_reg[3:0];
+      error_in_flight[i] = SEQ_W'(distance) < SEQ_W'(accept_seq_reg - commit_prev_reg);
+    end
+  end
   assign error_track = u_gate.err_set && error_pick_i && !error_live_reg &&
       !u_gate.u_reads.slot_committed[u_gate.u_reads.head_reg];
 
@@ -850,6 +861,12 @@ module ksl_gate_release (
         if (SPAN < SEQ_W'(16)) begin
           a_load_error_kept : assert (load_err_vec_o[error_seq_reg[3:0]]);
         end
+      end
+      // A set bit names a number between the count of the previous cycle,
+      // whose bit is cleared one cycle late, and the next number.
+      assert (u_gate.commit_idx_reg == commit_prev_reg[3:0]);
+      if (SPAN < SEQ_W'(16)) begin
+        a_load_error_only : assert ((load_err_vec_o & ~error_in_flight) == '0);
       end
       c_load_error_kept : cover (error_live_reg && older(error_seq_reg, commit_mem_count_i));
     end
