@@ -23,7 +23,8 @@ working the self-test's, and the rows T1 to T4 from the triple build's
 directed tests, random tests and upset campaign. The row R23 comes from a
 hang of the dual upset campaign. The row R24 comes from an induction
 counterexample of the gate proof, and R25 from working the discard rule
-through a load that retires before its data. Each finding below was worked
+through a load that retires before its data. The row R30 comes from a
+top-level test of a load that faults without a request. Each finding below was worked
 through the plan with a concrete case, and the plan now carries the fix.
 
 The last column names the test or run that exercises the failing case. Only
@@ -375,10 +376,25 @@ The findings are listed in the table below.
      - Each input queue counts its entries and the readies of the last two
        cycles against four entries, so the queues never set the rate, and
        the specification states the rate reached.
-     - ``skid_rate``, ``triple_rate_stores``, ``triple_rate_lw_sw``.
-       ``triple_rate_loads`` and ``triple_rate_mixed`` are listed as failing,
-       because core 0's first fetch beat after reset comes 3 cycles later
-       than in the tests' model of the specification's latencies.
+     - ``skid_rate``, ``triple_rate_stores``, ``triple_rate_lw_sw``,
+       ``triple_rate_loads`` and ``triple_rate_mixed``, whose model takes
+       the first instruction beat after reset from the reset rule of the
+       interface specification.
+   * - R30
+     - A device load answered with SLVERR traps, and 15 memory instructions
+       later a load takes its access fault before any request. The shadow
+       state reads the load-error flag of the fault's number, which still
+       holds the error of the number 16 earlier, and counts the fault as a
+       memory instruction. The committed count is one too high, and after
+       the next rollback a logged store is released again.
+     - high
+     - A flag is set only by the error answer of a read that has not
+       committed, and it is cleared when its number is given, in the cycle
+       after its number commits, and at resume. A fault record counts
+       exactly when its own request was answered with an error.
+     - ``top_load_err_early_fault``, ``gate_load_err_early_fault``,
+       ``gate_load_err_rollback``, ``gate_load_err_late``, and the checker
+       assertion ``a_load_err_none_open``
    * - M1
      - An illegal-shape read with ARID 0 is answered locally while the core
        holds RREADY low, and a younger normal load with ARID 0 goes out and
