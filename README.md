@@ -49,8 +49,8 @@ Both builds contain:
   the pc, count, mtvec and mstatus, background scrub, a restore read-out and
   a self-test port, which commits a record when it is checked and confirmed
   and writes the SRAM behind that point;
-- an alarm network of 128 leaves with synchronizers and 43 four-input
-  routers with valid/ack links and round-robin arbitration, in which levels 1
+- an alarm network of 128 leaves with synchronizers and 43 routers of four
+  inputs (two at the root) with valid/ack links and round-robin arbitration, in which levels 1
   and 2 hold no packet, with packet parity, heartbeats that carry a level
   report of a high pin, and dead-link detection per level-1 subtree;
 - a fault collector with a reaction per source (code 0 disables a source),
@@ -65,8 +65,8 @@ Both builds contain:
   and compared every cycle, and software error injection;
 - registered port timing: no output depends combinationally on an input
   port, and core 0's data port still takes a load or a store (AW and W
-  together) in every cycle that the hold buffer and the core contract
-  allow.
+  together) in every cycle except the refusals listed in the Port timing
+  section of the interface specification.
 
 The dual build (`ksl_dual_top`, file list `rtl/ksl_dual.f`) adds:
 
@@ -106,14 +106,14 @@ make lint elab test coverage mutants formal
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds, with and without the bound checkers. Waivers are in `rtl/lint/ksl_waivers.vlt`, each with its reason. |
+| `make lint` | Verilator `-Wall` on both builds with and without the bound checkers, and slang on both builds without them. Waivers are in `rtl/lint/ksl_waivers.vlt`, each with its reason. |
 | `make elab` | Yosys reads each build and fails on a latch, a combinational loop, or an undriven or multiply driven net. |
 | `make test` | Unit tests (`dv/unit`), directed top-level tests of both builds (`dv/tb`), the reference model's self-check, random tests and the two upset campaigns (`dv/model`), through `scripts/run_tests.sh`, on models built with coverage. Tests in `dv/known_failures.txt` are reported and do not fail the run. |
 | `make coverage` | Line and branch coverage of each build's design files from the unit, directed and random runs of `make test` (the upset campaigns are not counted), against 90% of each, and the cover points of the test plan. Exclusions are in `dv/coverage_exclusions.txt`, each with its reason. |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/table.csv`, each applied to a copy of `rtl/` and run against its unit tests. |
 | `make formal` | SymbiYosys proofs of the gate's release rule and the log's single replay (`formal/`), by k-induction at reduced and at full sizes. |
 | `make model` | The two Murphi models in `model/` with rumur, outside CI. |
-| `make synth` | Yosys against the SG13G2 slow corner, then OpenSTA at 10.417 ns, for `TOP=ksl_dual_top` (default) or `TOP=ksl_triple_top`. Needs `PDK_ROOT`. |
+| `make synth` | Yosys against the SG13G2 slow corner, then OpenSTA at 10.417 ns with the port delays of `syn/ksl.sdc`, for `TOP=ksl_dual_top` (default) or `TOP=ksl_triple_top`. Fails when OpenSTA fails, when the setup slack is negative or when an output depends combinationally on an input. Needs `PDK_ROOT`. |
 | `make synth-units` | The cells of each unit of the last `make synth`, from its hierarchy-kept netlist, sorted into flop banks and the logic that each bank and output reaches (`scripts/unit_cells.py`). |
 | `make pnr` | The OpenROAD flow (`$FLOW_HOME`, platform `ihp-sg13g2`) on the whole build named by `TOP`, from `syn/config.mk` and `syn/ksl.sdc`, at the slow and fast corners, in `PNR_HOME` (a folder beside the clone by default), outside CI, then the check of that build. `make pnr-check` reads both builds' reports with `scripts/check_pnr.py` and fails on a missing or unparsed figure, an unrouted net, a router DRC violation, a negative slack or a port delay not taken from the reference register; it reports the antenna count. `make pnr-latency` reports the clock latency per corner after the clock tree. |
 | `make gls` | The netlist of `make pnr` in one top-level test of the Verilator harness, and in Icarus from unknown values through reset, checking that every control output is known (`dv/gls/`). |
