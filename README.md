@@ -135,30 +135,31 @@ says otherwise. Each names the make target that measured it.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Detection latency, dual build | 2 cycles after the trailing core presents the difference, worst over the directed tests, the random tests and the upset campaign | within 4 cycles | `make test` (top-level tests, `top_random`, `top_upset_campaign`) |
-| Rollback time, dual build | 137 cycles worst over the directed tests whose memory answers within 32 cycles (`top_r6_store_commit`, device writes answered after 32 cycles), and 193 in `top_fb_throttle_bound`, whose memory refuses fetch addresses for 100 cycles at a time; 56 cycles over the random tests; 84 over the upset campaign | under 200 cycles | `make test` |
-| Recovery rate, dual build | 10,000 single-bit upsets into core 0's stand-in on fixed seeds, self-test on for half of them: 9,308 changed a compared output and all 9,308 recovered by one rollback with memory image and device traffic equal to the fault-free run (100.00%) | at least 99% | `make test` (`top_upset_campaign`) |
-| All alarms at once | 132 cycles from the pins changing to the collector accepting the last of 128, with heartbeats and a loopback in flight and the collector acknowledging every cycle; the design bound is 154 cycles plus one per stalled acknowledge | within 160 cycles | `make test` (`top_alarm_all_latency`) |
-| Disagreement report, triple build | 2 cycles after the trailing core presents the difference, worst over the directed tests and the upset campaign | within 4 cycles | `make test` (`test-triple`, `triple_upset_campaign`) |
-| Restore time, triple build | 155 cycles worst over the directed tests (`triple_core_reset_mid_traffic`, memory writes answered after 80 cycles), 130 over the upset campaign, from the disagreement to the resume | under 200 cycles | `make test` (`test-triple`, `triple_upset_campaign`) |
-| Recovery rate, triple build | 10,000 single-bit upsets into core 0's stand-in on fixed seeds: 9,351 changed a voted output and all 9,351 were masked and restored with memory image and device traffic equal to the fault-free run (100.00%) | at least 99% | `make test` (`triple_upset_campaign`) |
+| Detection latency, dual build | PENDING_DETECT | within 4 cycles | `make test` (top-level tests, `top_random`, `top_upset_campaign`) |
+| Rollback time, dual build | PENDING_ROLLBACK | under 200 cycles | `make test` |
+| Recovery rate, dual build | PENDING_DUAL_CAMPAIGN | at least 99% | `make test` (`top_upset_campaign`) |
+| All alarms at once | PENDING_ALARMS | within 160 cycles | `make test` (`top_alarm_all_latency`) |
+| Disagreement report, triple build | PENDING_TRIPLE_DETECT | within 4 cycles | `make test` (`test-triple`, `triple_upset_campaign`) |
+| Restore time, triple build | PENDING_RESTORE; the tests print it and check no bound | none in the requirements | `make test` (`test-triple`, `triple_upset_campaign`) |
+| Recovery rate, triple build | PENDING_TRIPLE_CAMPAIGN | at least 99% | `make test` (`triple_upset_campaign`) |
 | Data-port rate, dual build | with an always-ready system, loads are taken back to back, 4.0 per read round trip of 6 and 11 cycles (read latency 3 and 8) with no cycle lost to the ready registers; every store with AW and W together is taken in the cycle it is presented while the hold buffer has room (64 of 64, and bursts of four in four consecutive cycles), 0.35 stores per cycle in a long stream; every refusal is one that the Port timing section lists | loads back to back while fewer than four are in flight, a store in the cycle it is presented | `make test` (`top_rate_data_port`) |
-| Data-port rate, triple build | with an always-ready system and one-cycle memory, the input queues refuse no request: 0.563 loads per cycle (3.38 per read round trip of 6 cycles), 0.558 stores, 0.249 in lw/sw pairs and 0.453 and 0.474 in two mixed streams, each within 3 cycles over 400 accesses of a model of the specification's latencies (`triple_rate_loads` and `triple_rate_mixed` fail by those 3 cycles) | queues that never set the rate | `make test` (`test-triple`) |
+| Data-port rate, triple build | with an always-ready system and one-cycle memory, 0.563 loads per cycle (3.38 per read round trip of 6 cycles), 0.558 stores, 0.249 in lw/sw pairs and 0.453 and 0.474 in two mixed streams, each stream taking exactly as many cycles as a model of the specification's latencies and reset rule, over 400 accesses; the tests print the cycles in which an input queue refused a request (none) | queues that never set the rate | `make test` (`test-triple`, `triple_rate_*`) |
 | Occupancy reached | hold buffer 4 of 4, I/O log 5 of 7 (random tests; 7 of 7 in the log unit test `log_replay_hold`), four data requests and four fetch bursts outstanding in the stand-ins, 4 records after a fetch beat | | `make test` |
-| Tests | 329 passed, 5 failed (`top_model_log_full`, `top_rst_apb_in_reset`, `triple_core_reset_mid_traffic`, `triple_rate_loads` and `triple_rate_mixed`, listed below), from a clean clone by `.ci/run` on the final RTL | | `make test` |
-| Coverage, dual build | 99.4% of lines (1,741 of 1,752), 98.1% of branches (667 of 680) | 90% of lines and of branches | `make coverage` |
-| Coverage, triple build | 98.2% of lines (1,653 of 1,684), 97.6% of branches (655 of 671) | 90% of lines and of branches | `make coverage` |
-| Cover points | 56 of 56 hit | every point of the test plan | `make coverage` |
-| Mutants | 45 rows: 41 killed, 4 survived (rows 18 and 24 waived as equivalent by inspection, rows 27 and 39 proved equivalent by `dv/mutants/proofs/voter_encoder.sh` and `dv/mutants/proofs/gate_order_regs.sh`, which each run repeats) | | `make mutants` |
-| Formal | the gate's release rule and the log's single replay are proved unbounded by k-induction, each at reduced and at full size (gate 30 s reduced and 97 s full at depth 8, log 5 s reduced and 24 s full, each with a cover task), on a machine with other runs in progress | | `make formal` |
-| Area, dual build | 30,099 standard cells and 1 SRAM macro (`RM_IHPSG13_1P_64x64_c2_bm_bist`) | under 30,000 cells and one macro | `make synth` |
-| Area, triple build | 32,926 standard cells and 1 SRAM macro | under 38,000 cells and one macro | `make synth TOP=ksl_triple_top` |
-| Timing, synthesis | worst setup slack +1.23 ns (dual) and +1.91 ns (triple) at 10.417 ns, slow corner (1.08 V, 125 C), before placement, no wire load, ideal clock | 96 MHz | `make synth` |
+| Tests | PENDING_TESTS | | `make test` |
+| Coverage, dual build | PENDING_COV_DUAL | 90% of lines and of branches | `make coverage` |
+| Coverage, triple build | PENDING_COV_TRIPLE | 90% of lines and of branches | `make coverage` |
+| Cover points | PENDING_COVER_POINTS | every point of the test plan | `make coverage` |
+| Mutants | PENDING_MUTANTS | | `make mutants` |
+| Formal | PENDING_FORMAL | | `make formal` |
+| Area, dual build | 29,969 standard cells and 1 SRAM macro (`RM_IHPSG13_1P_64x64_c2_bm_bist`) | under 30,000 cells and one macro | `make synth` |
+| Area, triple build | 33,341 standard cells and 1 SRAM macro | under 38,000 cells and one macro | `make synth TOP=ksl_triple_top` |
+| Timing, synthesis | worst setup slack +1.821 ns (dual) and +1.584 ns (triple) at 10.417 ns, slow corner (1.08 V, 125 C), with the port delays of `syn/ksl.sdc`, before placement, no wire load, ideal clock | 96 MHz | `make synth` |
 | Input-to-output paths | none in either build: no output port depends combinationally on an input port | none | `make synth` (`syn/io_paths.tcl`) |
-| Alarm network paths | leaf pending bit to a level-3 register 5.35 ns (slack +4.85 ns), leaf valid up and acknowledge down 3.59 ns (slack +6.62 ns), collector acknowledge to a leaf 2.42 ns (slack +7.80 ns), OpenSTA path queries on an earlier netlist of `make synth` at the slow corner; the alarm network has not changed since | 96 MHz | `make synth` |
-| Layout | not closed. After global routing, on the RTL before this version's port-rate, area and gate changes, with no overflow, the worst setup slack is +0.27 ns (dual) and +0.12 ns (triple) at the slow corner and the worst hold slack +0.10 ns (dual) and +0.17 ns (triple) at the fast corner. Detailed routing had not finished its first pass in either build. Layout cells 36,568 logic and 8,177 tie (dual) and 41,249 and 8,739 (triple), with 2,530 and 3,203 hold buffers after the clock tree | every net routed, no DRC violation, no negative slack at either corner | `make pnr`, `make pnr-check` |
-| Gate-level checks | not run on this version. On netlists after global routing of an earlier version, `top_r10_rollback_time` (dual) and `triple_smoke` (triple) passed and reset from X left every control output known | | `make gls` |
-| Protocol models | `ksl_messages` 2,125,254 states in 70 s and `ksl_pipeline` 796,799 states in 88 s, no error; each of the 14 rule variants that must fail stops on its expected counterexample; the whole target took 14 min 44 s on one to two threads | under 5 minutes each | `make model` |
+| Alarm network paths | leaf pending bit to a level-3 register 5.35 ns (slack +4.85 ns), leaf valid up and acknowledge down 3.59 ns (slack +6.62 ns), collector acknowledge to a leaf 2.42 ns (slack +7.80 ns), from OpenSTA path queries by hand on an earlier netlist of `make synth` at the slow corner, which no make target repeats; the alarm network has not changed since | 96 MHz | OpenSTA by hand |
+| Layout | PENDING_LAYOUT | every net routed, no DRC violation, no negative slack at either corner | `make pnr`, `make pnr-check` |
+| Gate-level checks | PENDING_GLS | | `make gls` |
+| Protocol models | `ksl_messages` 2,125,254 states in 76 s and `ksl_pipeline` 920,217 states in 168 s, no error; each of the 18 rule variants that must fail stops on its expected counterexample; the whole target took 24 minutes on a loaded machine | under 5 minutes each | `make model` |
+| CI time | PENDING_CI | within 120 minutes on two cores | `.ci/run` |
 
 The cell counts per unit with the hierarchy kept are listed below against
 the guide per unit that the area target sets. They are upper bounds,
@@ -167,104 +168,75 @@ pass, and they add up to more than the flat total.
 
 | Unit | Cells, dual (`make synth-units`) | Cells, triple (`make synth-units TOP=ksl_triple_top`) | Guide |
 |---|---|---|---|
-| Alarm network | 4,464 | 4,442 | 4,450 |
-| Configuration | 5,784 | 5,764 | 5,800 |
-| Shadow state (with the SRAM macro as one cell) | 5,275 | 5,267 | 5,300 |
-| Commit gate | 5,659 | 5,656 | 5,000 |
+| Alarm network | 4,428 | 4,466 | 4,450 |
+| Configuration | 5,681 | 5,712 | 5,800 |
+| Shadow state (with the SRAM macro as one cell) | 5,269 | 5,267 | 5,300 |
+| Commit gate | 5,712 | 5,713 | 5,000 |
 | Compare | 2,593 | | 2,550 |
-| Fault collector | 2,374 | 2,379 | 2,250 |
-| I/O log | 1,681 | | 1,150 |
+| Fault collector | 2,375 | 2,379 | 2,250 |
+| I/O log | 1,662 | | 1,150 |
 | Input fan-out | 1,222 | 1,236 | 1,160 |
-| Rollback sequencer | 929 | | 900 |
-| Self-test | 621 | 622 | 620 |
+| Rollback sequencer | 924 | | 900 |
+| Self-test | 627 | 657 | 620 |
 | Voter | | 6,255 | 6,300 |
 | Input queues | | 1,542 | |
-| Restore controller | | 1,138 | |
-
-`.ci/run` has not been timed in one piece on this version. A run from a
-clean clone with an empty HOME, pinned to two cores while two layouts,
-other builds and tests used the other six, took 64 minutes from its start
-to the start of the triple build's upset campaign, the last part of the
-test step; the earlier version took 67 minutes in all under the same
-load.
+| Restore controller | | 1,125 | |
 
 ## Known Issues
 
 Each line below is a missing feature, a missed or unshown target, a failing
 test or a weakness, with its reason.
 
-- The dual build misses its area target by 99 cells: 30,099 cells against
-  under 30,000 (`make synth`), and the plan's margin of 300 cells is not
-  reached. The per-unit study is in the Area section of the architecture
-  specification (`make synth-units`). The levers of this version, each
-  measured by `make synth` on its own branch from 31,066 cells, were the
-  shadow state's record queue read at the seal point for its kind and
-  next-pc flag only, with the protected registers updated from the head
-  (shadow state 6,006 to 5,269 cells, flat 30,354), and the configuration,
-  collector and log changes (flat 30,519: command data without reset or
-  enable -181, masked-word copy compare and one-hot P2 read -208, one alarm
-  source decode in the collector -234, injection target in the P2 index
-  -192, the setup-phase read index +72, the log depth of 7 +20, injection
-  bit without reset or enable +176). Together they gave 29,895. The gate's
-  readies at one request per cycle added 210 cells to the gate instead of
-  removing the 315 that its guide assumed, because the store halves need
-  their own clock gates and compare tracking, and the drop of a committed
-  read's log response added about 200 more. Above their guides are the
-  gate (5,659 against 5,000), the I/O log (1,681 against 1,150, the wrap
-  logic of a depth of 7 costing as much as its 83 fewer flops saved), the
-  collector (2,374 against 2,250), the compare, the fan-out, the sequencer
-  and the alarm network. Flat counts move by up to about 200 cells with
-  small changes elsewhere. The triple build meets its target (32,926).
-- `make pnr` does not close, so this version is not released. With the
-  port delays taken from a reference register within a skew window at each
-  corner, both builds meet setup and hold at both corners after global
-  routing with no overflow, on the RTL before this version's port-rate,
-  area and gate changes. Detailed routing had not finished its first pass
-  in either build when this version was cut (dual 19,127 violations at 70%,
-  triple 10,766 at 50%, after about 45 minutes), so there is no DRC,
-  routed-net, antenna or sign-off slack figure, `make pnr-check` fails on
-  missing figures, and `make gls` has not run on a routed netlist. No run
-  has used the final RTL.
-- The closest paths after global routing are the triple build's APB read
-  multiplexer from the registered address to `s_apb_prdata` (+0.12 ns at
-  the slow corner, before the setup-phase read index of this version) and
-  the dual build's input cone from `s_c1_data_arvalid` into the compare's
-  any-difference register (+0.27 ns after repair, -0.02 ns before it, with
-  a weak cell driving a long wire).
+- PENDING_LAYOUT_ISSUE
+- The dual build meets its area target by 31 cells (29,969 against under
+  30,000, `make synth`), which is inside the variation of the flat count:
+  small changes elsewhere in the design moved it by up to about 200 cells
+  in either direction, and the RTL before the self-test and load-error
+  changes of this version measured 30,160. The plan's margin of
+  300 cells is not reached. Above their guides are the commit gate (5,712
+  against 5,000), the I/O log (1,662 against 1,150), the collector, the
+  compare, the fan-out, the sequencer and the self-test. The per-unit study
+  is in the Area section of the architecture specification.
+- After global routing of the final RTL, the closest paths are an internal
+  path of the dual build from the rollback sequencer's busy register
+  through the gate's hold-buffer allocation into a payload clock-gate
+  enable (+0.26 ns, slow corner) and an input path of the triple build
+  from `s_c2_data_wdata` into the input queues' order count (+0.06 ns).
+  The dual path is a deep control cone inside the gate and was not cut in
+  this version.
 - The block's own clock tree spans about 0.19 ns either side of its mean
   insertion delay at the slow corner, more than the skew allowance of
   0.15 ns in the constraints, so a neighbour clocked at the tree's extremes
   is not covered. The window is placed by a reference register, not by the
   latency of a virtual clock, because one SDC of this OpenSTA cannot set a
   clock latency per corner.
-- `make mutants` and `make formal` ran on the final RTL apart from the
-  `.ci/run` of its test and coverage steps, and `make coverage` was rerun by
-  hand there after its unit-bench fix, so no single `.ci/run` finished on
-  the final commit.
-- `.ci/run` was not timed in one piece on two cores for this version, so
-  whether it finishes within 120 minutes on a two-core machine is not
-  shown. The test step alone took over an hour there under load, and
-  `make mutants` took 24 minutes with two jobs on a loaded machine.
 - The layout flow leaves out antenna repair and global routing's own
-  pin-access pass, so that both builds route in the time of a run.
-- Each flop's asynchronous reset pin in the layout is tied off by a tie cell
-  of its own, because SG13G2 has no flop without a reset pin. There are
-  8,177 tie cells in the dual build and 8,739 in the triple build.
-- The gate-level checks of `make gls` ran last on netlists after global
-  routing of an earlier version, and run one test per build. Tests that
-  read the collector probe or bind test-only faults cannot run on a
-  netlist, which keeps the default NMI and reset vectors. The netlist model
-  uses a behavioural model of `sg13g2_lgcp_1`, because Yosys does not read
-  that cell's Liberty state table.
-- `top_model_log_full` fails. The I/O log's depth of 7 is the bound derived
-  from the core contract, the seal timing and the record-queue throttle
-  (architecture specification, I/O log depth). The case without a replay
-  reaches the derived 5 entries, but the replay cases reach 3 and 2 of the
-  7, because the stand-ins' re-execution of the test program does not
-  present four device reads in the four cycles after the replayed store is
-  taken. The log unit test `log_replay_hold` fills the log to 7 at its
-  ports. At the depth, a push that meets a full log in the cycle its head
-  leaves waits one cycle.
+  pin-access pass, so that both builds route in the time of a run. The
+  antenna violations after routing are counted by `make pnr-check`.
+- In the triple build, a fetch outside every window and a device read pass
+  the gate's three-cycle compare stage, which the voted stream does not
+  need, so they leave three cycles later than the voted path allows (a
+  fetch outside every window in *t+8*). The interface specification states
+  this timing. Bypassing the stage needs a build parameter of the gate.
+- `triple_load_error_seq_wrap` and `triple_load_error_restore` fail on the
+  gate checker's `a_load_err_span`, which fires when more than 15 sequence
+  numbers are given past the committed count while an early-retired load's
+  error answer is still owed. The tests' own checks of answers, trap
+  counts, memory and traffic pass. Whether a load that can still trap can
+  lose its error flag to a younger request this way is not shown.
+- A load that takes its access fault without a request is counted by the
+  load-error flag of its own number, which is clear because no request has
+  that number. This holds only while no younger data request has taken the
+  number before the fault, as in an in-order core; the interface
+  specification does not state it as a rule of the core contract.
+- `top_model_log_full` fails. The I/O log's depth of 7 is derived in the
+  architecture specification's I/O log depth section, but its worst
+  sequence cannot occur under the Port timing rules: every read is held
+  during a replay and ARREADY stays low from a held read's acceptance to the
+  cycle after its release, so device reads are taken at most one in five
+  cycles. The case without a replay reaches the derived 5 entries and the
+  replay cases reach 3 and 2. The log unit test `log_replay_hold` fills the
+  log to 7 at its ports. The depth is therefore an upper bound and is kept.
 - `top_rst_apb_in_reset` fails, and its stimulus is outside the
   specification. The system-side AXI4 subordinates and the APB4 manager
   share `rst_n` with the block, and a transfer presented while `rst_n` is
@@ -277,13 +249,6 @@ test or a weakness, with its reason.
   that arrives after the reset. Only the escalations of
   `triple_drain_timeout` and `triple_three_restores` reset the cores with a
   system transaction owed.
-- `triple_rate_loads` and `triple_rate_mixed` fail by 3 cycles over streams
-  of 400 accesses (709 against 706 cycles for loads). The input queues
-  refuse no request and the steady rate matches the specification's
-  latencies, but the first instruction beat after reset reaches core 0 66
-  cycles after its reset, where the test's model of the shadow state's
-  64-word reset fill gives 63. The specification states no cycle for the
-  first instruction beat after reset.
 - Core 0's data port refuses a request by a conservative ready where
   registered state cannot place it (interface specification, Port timing).
   Any held read refuses every load, because a load's ID is known only at its
@@ -293,7 +258,7 @@ test or a weakness, with its reason.
   because each hold-buffer entry lives until its system write response.
 - A load and a store that a core presents first in the same cycle, which
   the contract forbids, are both taken. The load is answered with SLVERR,
-  but no protocol source is raised and the store's load-error bit is not
+  but no protocol source is raised and the store's load-error flag is not
   cleared.
 - A write that the system neither takes nor answers stalls core 0's data
   port after 126 younger requests, for as long as the system keeps it,
@@ -302,13 +267,10 @@ test or a weakness, with its reason.
   entries stay within half the sequence range follows from the core
   contract's limit on requests in flight, the shadow state's nine records
   and the log freeing one committed entry per cycle, and is not asserted.
-- The load-error bit of a read is indexed by its sequence number modulo 16,
-  so it could be cleared and reused while a committed read's system response
-  is still outstanding, if 16 or more newer requests are numbered before
-  that response arrives. This was found by reasoning and has no test.
 - The gate unit bench expects a fetch to return every write accepted before
   it, which the fetch rule promises only for stores retired before the
-  fetch's handshake. It passed at seeds 1 to 6.
+  fetch's handshake. `make test` runs the bench at seed 1; it also passed at
+  seeds 2 to 6 (`make -C dv/unit unit SEED=n`).
 - The core contract check does not see the first cycle of a stand-in that
   is parked by a test, and a test that breaks the contract on purpose must
   name the break, which the run then requires to be flagged.
@@ -324,26 +286,30 @@ test or a weakness, with its reason.
   units proved together. The gate proof also assumes that the system
   answers a held access before a quarter of the sequence range of younger
   requests is accepted, that a load retires only with its data, that a load
-  and a store are never first presented in the same cycle, and that an
-  incomplete store is never committed. The full-size gate task runs to
-  depth 8, which its induction needs. The sequence window and the drain of
-  a committed held read are therefore checked only by `a_seq_window` and
+  and a store are never first presented in the same cycle, that an
+  incomplete store is never committed and that the committed count moves by
+  at most one per cycle. The load-error properties are proved at the
+  reduced size only, because the full-size harness allows more numbers in
+  flight than the flags distinguish. The full-size gate task runs to depth
+  8, which its induction needs. The sequence window and the drain of a
+  committed held read are therefore checked only by `a_seq_window` and
   `a_drain_reads_closed` in simulation and by the unit tests
   `gate_seq_window` and `gate_committed_held_read`.
 - The protocol models leave out the sequence window, because showing its
-  wrap needs more than 127 younger requests. The pipeline model checks
-  progress by rumur's stuck-state check in place of a liveness property,
-  which holds only if the model has no loop of cycles that change
-  something; this was argued from the rules and is not checked by the tool.
-  The message model presents no W before its AW and retires no load before
-  its data, so the drain of a committed held read is modelled only in the
-  pipeline model. In the pipeline model, a committed device load that
-  retired before its data and whose answer arrives during a freeze is
-  marked done, and no check covers whether its data reaches the core.
+  wrap needs more than 127 younger requests. The pipeline model's progress
+  property asks that every state can reach the end of its program or a rise
+  of its progress measure, so it does not exclude a system or core that
+  never answers. At three log entries no log index is reused, so the
+  invariant that every answered log entry holds its own read's answer has
+  no variant that breaks it. The message model presents no W before its AW
+  and retires no load before its data, so the drain of a committed held
+  read is modelled only in the pipeline model.
 - Rows 18 and 24 of the mutant table are waived as equivalent by
-  inspection (no proof of row 24 completed). The draw over the lines
-  changed in this version placed no row in the triple build's input queues,
-  and the I/O log was left out of it while its depth changed.
+  inspection (no proof of row 24 completed). Rows 27 and 39 are proved
+  equivalent by Yosys `sat` miters, not by eqy or mcy. The draw over the
+  lines changed in the earlier version placed no row in the triple build's
+  input queues, and the I/O log was left out of it while its depth changed.
+  No row was drawn over the RTL changed in this version.
 - The self-test flips only bit 0 of each compared field, so a compare bit
   stuck at equal above bit 0 stays latent. Walking the bit through every
   field would cost about 1,000 cells, which the area target does not allow.
@@ -364,9 +330,8 @@ test or a weakness, with its reason.
   it never made, so the campaigns do not check what a diverged core does
   with them. The restore replaces its state.
 - `triple_late_device_read` depends on the stand-ins' timing to the cycle
-  to reach its case, and the `msip_read`
-  case of `top_irq_at_mismatch` runs with the stand-ins' per-instruction
-  delays off to reach it.
+  to reach its case, and the `msip_read` case of `top_irq_at_mismatch` runs
+  with the stand-ins' per-instruction delays off to reach it.
 - The held fetch's class flags and its answer beat counter in the commit gate
   carry no reset, because each is loaded before it is read.
 - The stand-ins take an interrupt only where Spike takes one, so a pending
@@ -377,3 +342,13 @@ test or a weakness, with its reason.
 - The data port answers strictly in acceptance order, so a slow device read
   delays younger reads of other IDs. Stores wait until every older memory
   instruction has committed, which lengthens store latency.
+- The gate-level checks of `make gls` run one test per build. Tests that
+  read the collector probe or bind test-only faults cannot run on a
+  netlist, which keeps the default reset and NMI vectors (the RTL tests set
+  others), so a netlist test that takes an NMI or rolls back before the
+  first commit would diverge. The Icarus run has no delays and clocks the
+  registers behind the clock tree's buffers one level after another, so it
+  checks only that reset leaves every control output known, and it skips
+  the last, lock and `pslverr` outputs. The netlist model uses a
+  behavioural model of `sg13g2_lgcp_1`, because Yosys does not read that
+  cell's Liberty state table.
