@@ -748,10 +748,18 @@ cleared when its number is given to a request, in the cycle after the number
 commits, and at resume, when every uncommitted request has been discarded.
 The committed count moves by at most one per cycle, so the gate finds the
 number that committed from its registered copy of the count's low four bits.
-An uncommitted number lies fewer than 16 behind the next one, because the
-contract's four requests in flight and the shadow state's nine records bound
-it (see Data-port acceptance), so a number is given only after the number 16
-before it has committed (``a_load_err_span``). A load that faults before any
+At most 12 numbers younger than a load that can still trap are given before
+that load commits, so no younger number shares its bit. Before the load
+retires, only the other three requests in flight of the contract can be
+younger, because records retire in program order. Once its trap record has
+retired, no request after the load was accepted, and the younger numbers
+belong to at most eight records behind it in the shadow state's nine records
+and to four requests in flight. The checker keeps every uncommitted number
+that was answered with an error until it commits, and checks that its bit
+stays set (``a_load_err_kept``) and that no number is given on that bit
+meanwhile (``a_load_err_span``). In the triple build the committed count can
+run ahead of ``next_seq_o``, because the shadow state counts a request in the
+data input queue as taken. A load that faults before any
 request reads the bit of the committed count, a number no request holds, and
 finds it clear (``a_load_err_none_open``). A committed read that is answered
 late, such as a load that retired before its data, sets no bit. Unit tests
@@ -966,8 +974,10 @@ release while frozen, on device releases behind older write responses, on a
 write leaving only in its commit turn, on every read being held during replay,
 on no request at or after the replay entry being sent during replay, on the
 response order toward the core, on the hold buffer's head lying less than 128
-numbers behind the next sequence number (``a_seq_window``), on a number being
-given only after the number 16 before it has committed (``a_load_err_span``),
+numbers behind the next sequence number (``a_seq_window``), on no number
+being given on the bit of an uncommitted number answered with an error, and
+on that bit staying set until the number commits (``a_load_err_span``,
+``a_load_err_kept``),
 on a clear load error bit at the committed count while no later number is
 given (``a_load_err_none_open``), on no system read being open once a frozen gate reports its drain done
 (``a_drain_reads_closed``), and on the log response path. For the last, the

@@ -466,16 +466,74 @@ module ksl_commit_gate_sva (
       reads_valid
   ) && reads_count <= 3'd4);
 
-  // A number is given only after the number 16 before it has committed, so
-  // the error bit of a load that may still trap is not cleared by a younger
-  // request before the shadow state counts the load. The bound comes from
-  // the core contract and the shadow state's record queue, not from the gate.
-  wire [`KSL_SEQ_W-1:0] uncommitted_span;
-  assign uncommitted_span = next_seq_o - commit_mem_count_i;
+  // ---------------------------------------------------------------------------
+  // Load error flags
+  // ---------------------------------------------------------------------------
+  // The checker keeps the number of every accepted read in response order,
+  // and for each flag the uncommitted number last answered with an error.
+  // Such a number can still trap, so its flag must stay set until it
+  // commits, whatever number is given meanwhile.
+  reg  [    `KSL_SEQ_W-1:0] err_read_seq_reg [0:7];
+  reg  [               2:0] err_read_head_reg;
+  reg  [               2:0] err_read_tail_reg;
+  reg  [`KSL_ERR_VEC_W-1:0] err_owed_reg;
+  reg  [    `KSL_SEQ_W-1:0] err_owed_seq_reg [0:`KSL_ERR_VEC_W-1];
+  reg  [`KSL_ERR_VEC_W-1:0] err_open;
+
+  wire [    `KSL_SEQ_W-1:0] err_head_seq;
+  wire [    `KSL_SEQ_W-1:0] store_take_seq;
+  wire                      err_answer;
+
+  assign err_head_seq   = err_read_seq_reg[err_read_head_reg];
+  assign store_take_seq = next_seq_o + {{(`KSL_SEQ_W - 1) {1'b0}}, s_ar_hs};
+  assign err_answer     = s_data_rvalid && s_data_rready && s_data_rresp != `KSL_RESP_OKAY &&
+      !ksl_seq_older(err_head_seq, commit_mem_count_i);
+
+  always @(posedge clk) begin
+    if (!rst_n || frozen || core_flush_i) begin
+      err_read_head_reg <= 3'd0;
+      err_read_tail_reg <= 3'd0;
+    end else begin
+      if (s_ar_hs) begin
+        err_read_seq_reg[err_read_tail_reg] <= next_seq_o;
+        err_read_tail_reg                   <= err_read_tail_reg + 1'b1;
+      end
+      if (s_r_last_hs) begin
+        err_read_head_reg <= err_read_head_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin : err_open_flags
+    integer k;
+    for (k = 0; k < `KSL_ERR_VEC_W; k = k + 1) begin
+      err_open[k] = err_owed_reg[k] && !ksl_seq_older(err_owed_seq_reg[k], commit_mem_count_i);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || resume_i) begin
+      err_owed_reg <= {`KSL_ERR_VEC_W{1'b0}};
+    end else begin
+      err_owed_reg <= err_owed_reg & err_open;
+      if (err_answer) begin
+        err_owed_reg[err_head_seq[3:0]]     <= 1'b1;
+        err_owed_seq_reg[err_head_seq[3:0]] <= err_head_seq;
+      end
+    end
+  end
+
+  // The flag of a number answered with an error is kept until the number
+  // commits, and no number is given on it meanwhile. The count of numbers
+  // given past the committed count is not bounded here, because the triple
+  // build's shadow state counts a request in the data input queue as taken,
+  // so its committed count can run ahead of next_seq_o by the queue fill.
+  a_load_err_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(err_open & ~load_err_vec_o)));
 
   a_load_err_span :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_ar_hs || store_start |-> uncommitted_span < 8'd16);
+      (!s_ar_hs || !err_open[next_seq_o[3:0]]) && (!store_start || !err_open[store_take_seq[3:0]]));
 
   // With no number given past the committed count, a load that faults
   // without a request reads the flag bit of a number that no request holds.
