@@ -218,17 +218,15 @@ test or a weakness, with its reason.
   need, so they leave three cycles later than the voted path allows (a
   fetch outside every window in *t+8*). The interface specification states
   this timing. Bypassing the stage needs a build parameter of the gate.
-- `triple_load_error_seq_wrap` and `triple_load_error_restore` fail on the
-  gate checker's `a_load_err_span`, which fires when more than 15 sequence
-  numbers are given past the committed count while an early-retired load's
-  error answer is still owed. The tests' own checks of answers, trap
-  counts, memory and traffic pass. Whether a load that can still trap can
-  lose its error flag to a younger request this way is not shown.
 - A load that takes its access fault without a request is counted by the
   load-error flag of its own number, which is clear because no request has
   that number. This holds only while no younger data request has taken the
   number before the fault, as in an in-order core; the interface
-  specification does not state it as a rule of the core contract.
+  specification does not state it as a rule of the core contract. That no
+  younger request clears the flag of a load that can still trap rests on a
+  bound of 12 younger numbers (architecture specification, commit gate),
+  which is reasoned and checked by `a_load_err_span` in simulation, not
+  proved.
 - `top_model_log_full` fails. The I/O log's depth of 7 is derived in the
   architecture specification's I/O log depth section, but its worst
   sequence cannot occur under the Port timing rules: every read is held
