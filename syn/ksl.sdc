@@ -33,10 +33,10 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # out:
 #
 #   build            corner  Lb (ns)  register mean  min    max
-#   ksl_dual_top     slow    1.770    1.769          1.560  1.945
-#   ksl_dual_top     fast    1.041    1.042          0.879  1.187
-#   ksl_triple_top   slow    1.760    1.761          1.616  1.913
-#   ksl_triple_top   fast    1.034    1.032          0.938  1.132
+#   ksl_dual_top     slow    1.760    1.760          1.535  1.934
+#   ksl_dual_top     fast    1.003    1.004          0.823  1.260
+#   ksl_triple_top   slow    1.790    1.791          1.644  1.956
+#   ksl_triple_top   fast    1.065    1.064          0.969  1.232
 set skew_allowance 0.15
 set reference_name {u_collector.wdg_count_reg[0]}
 

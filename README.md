@@ -204,8 +204,9 @@ test or a weakness, with its reason.
   from `s_c2_data_wdata` into the input queues' order count (+0.06 ns).
   The dual path is a deep control cone inside the gate and was not cut in
   this version.
-- The block's own clock tree spans about 0.19 ns either side of its mean
-  insertion delay at the slow corner, more than the skew allowance of
+- The block's own clock tree spans from 0.23 ns below to 0.17 ns above its
+  mean insertion delay at the slow corner in the dual build (0.15 and 0.17
+  in the triple build, `make pnr-latency`), more than the skew allowance of
   0.15 ns in the constraints, so a neighbour clocked at the tree's extremes
   is not covered. The window is placed by a reference register, not by the
   latency of a virtual clock, because one SDC of this OpenSTA cannot set a
