@@ -10,8 +10,8 @@ collector, which takes a configured reaction per source and drives a
 dual-rail fail-safe pin pair. A second build runs three cores with a
 two-of-three voter in place of the compare and the rollback.
 
-This version is not released: release 1.0 waits for `make pnr` to close on
-both builds (see Known Issues).
+The RTL of this version is 1.0, and the ID register reads version 1.0, but
+the release waits for `make pnr` to close on both builds (see Known Issues).
 
 ```
                     +----------------------- ksl_dual_top ------------------------+
@@ -135,31 +135,31 @@ says otherwise. Each names the make target that measured it.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Detection latency, dual build | PENDING_DETECT | within 4 cycles | `make test` (top-level tests, `top_random`, `top_upset_campaign`) |
-| Rollback time, dual build | PENDING_ROLLBACK | under 200 cycles | `make test` |
-| Recovery rate, dual build | PENDING_DUAL_CAMPAIGN | at least 99% | `make test` (`top_upset_campaign`) |
-| All alarms at once | PENDING_ALARMS | within 160 cycles | `make test` (`top_alarm_all_latency`) |
-| Disagreement report, triple build | PENDING_TRIPLE_DETECT | within 4 cycles | `make test` (`test-triple`, `triple_upset_campaign`) |
-| Restore time, triple build | PENDING_RESTORE; the tests print it and check no bound | none in the requirements | `make test` (`test-triple`, `triple_upset_campaign`) |
-| Recovery rate, triple build | PENDING_TRIPLE_CAMPAIGN | at least 99% | `make test` (`triple_upset_campaign`) |
+| Detection latency, dual build | 2 cycles after the trailing core presents the difference, worst over the directed tests, the random tests and the upset campaign | within 4 cycles | `make test` (top-level tests, `top_random`, `top_upset_campaign`) |
+| Rollback time, dual build | 137 cycles worst over the directed tests whose memory answers within 32 cycles (`top_r6_store_commit`, device writes answered after 32 cycles), and 193 in `top_fb_throttle_bound`, whose memory refuses fetch addresses for 100 cycles at a time; 56 cycles over the random tests; 84 over the upset campaign | under 200 cycles | `make test` |
+| Recovery rate, dual build | 10,000 single-bit upsets into core 0's stand-in on fixed seeds, self-test on for half of them: 9,308 changed a compared output and all 9,308 recovered by one rollback with memory image and device traffic equal to the fault-free run (100.00%) | at least 99% | `make test` (`top_upset_campaign`) |
+| All alarms at once | 132 cycles from the pins changing to the collector accepting the last of 128, with heartbeats and a loopback in flight and the collector acknowledging every cycle; the design bound is 154 cycles plus one per stalled acknowledge | within 160 cycles | `make test` (`top_alarm_all_latency`) |
+| Disagreement report, triple build | 2 cycles after the trailing core presents the difference, worst over the directed tests and the upset campaign | within 4 cycles | `make test` (`test-triple`, `triple_upset_campaign`) |
+| Restore time, triple build | 147 cycles worst over the passing directed tests (`triple_halt_timeout`), 155 in `triple_core_reset_mid_traffic` (listed as failing), 130 over the upset campaign, from the disagreement to the resume; the tests print it and check no bound | none in the requirements | `make test` (`test-triple`, `triple_upset_campaign`) |
+| Recovery rate, triple build | 10,000 single-bit upsets into core 0's stand-in on fixed seeds: 9,351 changed a voted output and all 9,351 were masked and restored with memory image and device traffic equal to the fault-free run (100.00%) | at least 99% | `make test` (`triple_upset_campaign`) |
 | Data-port rate, dual build | with an always-ready system, loads are taken back to back, 4.0 per read round trip of 6 and 11 cycles (read latency 3 and 8) with no cycle lost to the ready registers; every store with AW and W together is taken in the cycle it is presented while the hold buffer has room (64 of 64, and bursts of four in four consecutive cycles), 0.35 stores per cycle in a long stream; every refusal is one that the Port timing section lists | loads back to back while fewer than four are in flight, a store in the cycle it is presented | `make test` (`top_rate_data_port`) |
 | Data-port rate, triple build | with an always-ready system and one-cycle memory, 0.563 loads per cycle (3.38 per read round trip of 6 cycles), 0.558 stores, 0.249 in lw/sw pairs and 0.453 and 0.474 in two mixed streams, each stream taking exactly as many cycles as a model of the specification's latencies and reset rule, over 400 accesses; the tests print the cycles in which an input queue refused a request (none) | queues that never set the rate | `make test` (`test-triple`, `triple_rate_*`) |
 | Occupancy reached | hold buffer 4 of 4, I/O log 5 of 7 (random tests; 7 of 7 in the log unit test `log_replay_hold`), four data requests and four fetch bursts outstanding in the stand-ins, 4 records after a fetch beat | | `make test` |
-| Tests | PENDING_TESTS | | `make test` |
-| Coverage, dual build | PENDING_COV_DUAL | 90% of lines and of branches | `make coverage` |
-| Coverage, triple build | PENDING_COV_TRIPLE | 90% of lines and of branches | `make coverage` |
-| Cover points | PENDING_COVER_POINTS | every point of the test plan | `make coverage` |
-| Mutants | PENDING_MUTANTS | | `make mutants` |
-| Formal | PENDING_FORMAL | | `make formal` |
+| Tests | 354 passed, 3 failed (`top_model_log_full`, `top_rst_apb_in_reset` and `triple_core_reset_mid_traffic`, listed below), from a clean clone by `.ci/run` on the final RTL | | `make test` |
+| Coverage, dual build | 99.4% of lines (1,752 of 1,763), 98.1% of branches (671 of 684) | 90% of lines and of branches | `make coverage` |
+| Coverage, triple build | 98.2% of lines (1,664 of 1,695), 97.6% of branches (659 of 675) | 90% of lines and of branches | `make coverage` |
+| Cover points | 56 of 56 hit | every point of the test plan | `make coverage` |
+| Mutants | 45 rows: 41 killed, 4 survived (rows 18 and 24 waived as equivalent by inspection, rows 27 and 39 proved equivalent by `dv/mutants/proofs/voter_encoder.sh` and `dv/mutants/proofs/gate_order_regs.sh`, which each run repeats) | | `make mutants` |
+| Formal | the gate's release rule and the log's single replay are proved unbounded by k-induction, each at reduced and at full size, and the gate's load-error properties at reduced size (gate 26 s reduced and 78 s full at depth 8, log 3 s reduced and 18 s full, each with a cover task), on two cores | | `make formal` |
 | Area, dual build | 29,969 standard cells and 1 SRAM macro (`RM_IHPSG13_1P_64x64_c2_bm_bist`) | under 30,000 cells and one macro | `make synth` |
 | Area, triple build | 33,341 standard cells and 1 SRAM macro | under 38,000 cells and one macro | `make synth TOP=ksl_triple_top` |
 | Timing, synthesis | worst setup slack +1.821 ns (dual) and +1.584 ns (triple) at 10.417 ns, slow corner (1.08 V, 125 C), with the port delays of `syn/ksl.sdc`, before placement, no wire load, ideal clock | 96 MHz | `make synth` |
 | Input-to-output paths | none in either build: no output port depends combinationally on an input port | none | `make synth` (`syn/io_paths.tcl`) |
 | Alarm network paths | leaf pending bit to a level-3 register 5.35 ns (slack +4.85 ns), leaf valid up and acknowledge down 3.59 ns (slack +6.62 ns), collector acknowledge to a leaf 2.42 ns (slack +7.80 ns), from OpenSTA path queries by hand on an earlier netlist of `make synth` at the slow corner, which no make target repeats; the alarm network has not changed since | 96 MHz | OpenSTA by hand |
-| Layout | PENDING_LAYOUT | every net routed, no DRC violation, no negative slack at either corner | `make pnr`, `make pnr-check` |
-| Gate-level checks | PENDING_GLS | | `make gls` |
+| Layout | not closed. On the final RTL, both builds reach detailed routing with no global-routing overflow (Metal2 and Metal3 31 to 33% used, Metal4 and Metal5 under 4%) and meet setup and hold at both corners after global routing: worst setup slack +0.26 ns (dual) and +0.06 ns (triple) at the slow corner, worst hold slack +0.19 ns and +0.20 ns at the fast corner. Layout cells after global routing 38,683 (dual) and 43,331 (triple), with 2,798 and 3,734 hold buffers. The first pass of detailed routing took 47 and 46 minutes on four threads and left 53,609 and 54,448 violations, most of them shorts and spacing on Metal2; the runs were stopped in the second pass at 47,488 and 47,502, so there is no routed-net, DRC, antenna or sign-off slack figure | every net routed, no DRC violation, no negative slack at either corner | `make pnr`, `make pnr-check` |
+| Gate-level checks | not run on a routed netlist. On the flow's synthesized netlists (`1_2_yosys.v`) of both builds, of the RTL before this version's load-error and self-test changes, `top_r10_rollback_time` (dual) and `triple_smoke` (triple) passed and reset from X left every control output known (1,312 and 1,792 checks), in 8 and 6.5 minutes | | `make gls` |
 | Protocol models | `ksl_messages` 2,125,254 states in 76 s and `ksl_pipeline` 920,217 states in 168 s, no error; each of the 18 rule variants that must fail stops on its expected counterexample; the whole target took 24 minutes on a loaded machine | under 5 minutes each | `make model` |
-| CI time | PENDING_CI | within 120 minutes on two cores | `.ci/run` |
+| CI time | not timed in one piece on two cores for this version. Pinned to two cores from a clean clone with an empty HOME, while a layout ran on the other six, the run took 72 minutes from its start to the end of `make test` (on a commit whose gate checker was corrected afterwards, so that 15 triple-build runs failed on it and the run stopped there), and `make coverage mutants formal` then took 26 minutes on the same two cores, 98 minutes for the two pieces together | within 120 minutes on two cores | `.ci/run` |
 
 The cell counts per unit with the hierarchy kept are listed below against
 the guide per unit that the area target sets. They are upper bounds,
@@ -187,7 +187,20 @@ pass, and they add up to more than the flat total.
 Each line below is a missing feature, a missed or unshown target, a failing
 test or a weakness, with its reason.
 
-- PENDING_LAYOUT_ISSUE
+- `make pnr` does not close, so this version is not released. The first
+  run of both builds on the final RTL reached detailed routing, but its
+  first pass left about 54,000 violations in each build, most of them
+  shorts and spacing on Metal2, and the runs were stopped in the second
+  pass at about 47,500. The global router puts nearly all wiring on Metal2
+  and Metal3 (31 to 33% of their capacity) and leaves Metal4 and Metal5
+  under 4% used, so the detailed router works in crowded lower layers. A
+  layer adjustment that moves wiring up, or a lower placement density, was
+  not tried. `make pnr-check` therefore fails on missing figures, and
+  `make gls` has not run on a routed netlist.
+- `.ci/run` was timed on two cores only in two pieces, 72 minutes to the
+  end of `make test` and 26 minutes for the rest, 98 minutes in all (CI
+  time row), so the one-piece figure that the limit of 120 minutes asks for
+  is not measured.
 - The dual build meets its area target by 31 cells (29,969 against under
   30,000, `make synth`), which is inside the variation of the flat count:
   small changes elsewhere in the design moved it by up to about 200 cells
