@@ -8,11 +8,16 @@
 
 #include "Vksl_dual_top.h"
 #include "ksl_harness.h"
+#include "ksl_model_check.h"
 #include "ksl_output_compare.h"
 #include "ksl_ref_model.h"
 #include "ksl_scoreboard.h"
 
 namespace {
+
+using ksl_check::DifferenceTracker;
+using ksl_check::ModelRun;
+using ksl_check::read_register;
 
 // ----------------------------------------------------------------------------
 // Constants
@@ -33,13 +38,6 @@ std::string hex(uint32_t value) {
 uint32_t symbol(KslHarness& harness, const char* name) {
   if (!harness.trace().has_symbol(name)) throw std::runtime_error(std::string("symbol missing: ") + name);
   return harness.trace().symbol(name);
-}
-
-uint32_t read_register(KslHarness& harness, uint16_t address, TestResult& result) {
-  uint32_t value = 0;
-  if (!harness.apb_read(address, value))
-    result.failures.push_back("APB read of register " + hex(address) + " answered PSLVERR");
-  return value;
 }
 
 LatencyRule fixed_latency(uint32_t low, uint32_t high, int read) {
@@ -64,112 +62,10 @@ Upset upset_at(int core, UpsetTarget target, int bit, uint32_t pc, int delay = 0
 // ----------------------------------------------------------------------------
 // Reference model of the run
 // ----------------------------------------------------------------------------
-// Windows as the harness sets them
-ksl_model::Config model_config(const HarnessConfig& config) {
-  ksl_model::Config model;
-  model.windows[0] = {ksl::RAM_BASE, ~(ksl::RAM_SIZE - 1u), true};
-  for (const auto& write : config.setup_writes) {
-    if (write.first < ksl_reg::WIN_BASE0 || write.first >= ksl_reg::WIN_BASE0 + 8 * ksl_model::kWindowCount) continue;
-    ksl_model::Window& window = model.windows[(write.first - ksl_reg::WIN_BASE0) / 8];
-    if ((write.first & 4u) == 0) {
-      window.base = write.second & PAGE_MASK;
-      window.enable = write.second & 1u;
-    } else {
-      window.mask = write.second & PAGE_MASK;
-    }
-  }
-  model.nmi_vector = ksl::NMI_VECTOR;
-  return model;
-}
-
-struct ModelRun {
-  ksl_model::Config config;
-  ksl_model::Prediction prediction;
-  std::string error;
-};
-
-// Prediction from the Spike run, with the rollbacks that the tracked output differences start
-bool predict(const HarnessConfig& config, const std::vector<ksl_model::FaultEvent>& plan, ModelRun& run) {
-  ksl_model::ElfImage elf;
-  ksl_model::Trace trace;
-  std::string base = config.program_dir + "/" + config.program;
-  if (!ksl_model::load_elf(base + ".elf", elf, run.error)) return false;
-  if (!ksl_model::parse_spike_log(base + ".log", elf.entry, trace, run.error)) return false;
-  run.config = model_config(config);
-  ksl_model::RefModel model(run.config);
-  model.set_initial_memory(elf.memory);
-  model.add_error_rule({ERROR_WORD, ksl_dev::BASE + ksl_dev::SIZE, true, true});
-  for (const auto& range : config.system.error_ranges) model.add_error_rule({range.low, range.high, true, true});
-  for (uint32_t pc : config.core.faults_before_access) model.add_fault_before_access(pc);
-  if (!model.predict(trace, run.prediction, run.error)) return false;
-  model.predict_collector(plan, run.prediction);
-  return true;
-}
-
-// Output differences of core 0 at t against core 1 at t+2, one per fault until core 1 has been reset
-struct DifferenceTracker {
-  std::deque<CoreOutputs> leading;
-  bool open = false;
-  uint64_t resets_at_open = 0;
-  std::vector<ksl_model::FaultEvent> plan;
-
-  void sample(KslHarness& harness) {
-    leading.push_back(harness.core(0).outputs());
-    if (leading.size() > 3) leading.pop_front();
-    if (leading.size() < 3) return;
-    if (open && harness.resets_seen(1) > resets_at_open) open = false;
-    if (open) return;
-    int field = ksl_model::first_differing_field(leading.front(), harness.core(1).outputs());
-    if (field < 0) return;
-    ksl_model::FaultEvent event;
-    event.kind = ksl_model::FaultEvent::Kind::kUpset;
-    event.cycle = harness.cycle();
-    event.first_code = ksl_model::field_code(field);
-    plan.push_back(event);
-    open = true;
-    resets_at_open = harness.resets_seen(1);
-  }
-};
-
 // System traffic, collector state and dropped errors against the model
 void check_with_model(KslHarness& harness, const DifferenceTracker& tracker, TestResult& part) {
   ModelRun run;
-  if (!predict(harness.config(), tracker.plan, run)) {
-    part.failures.push_back("reference model: " + run.error);
-    return;
-  }
-  ksl_model::Observation observation;
-  for (const auto& access : harness.system().data_log) {
-    ksl_model::ObservedAccess seen;
-    seen.cycle = access.cycle;
-    seen.write = access.write;
-    seen.addr = access.addr;
-    seen.size = access.size;
-    seen.strobe = access.strb;
-    seen.data = access.data;
-    seen.resp = access.resp;
-    seen.resp_seen = access.resp_seen;
-    observation.traffic.push_back(seen);
-  }
-  ksl_model::CollectorReadback& registers = observation.registers;
-  registers.mm_status = read_register(harness, ksl_reg::MM_STATUS, part);
-  registers.rb_status = read_register(harness, ksl_reg::RB_STATUS, part);
-  registers.occ_status = read_register(harness, ksl_reg::OCC_STATUS, part);
-  registers.ff_source = read_register(harness, ksl_reg::FF_SOURCE, part);
-  registers.ff_info = read_register(harness, ksl_reg::FF_INFO, part);
-  registers.fault_status = read_register(harness, ksl_reg::FAULT_STATUS, part);
-  registers.src_int = read_register(harness, ksl_reg::SRC_INT, part);
-  registers.valid = true;
-  observation.fail_safe = harness.fail_safe_history();
-  observation.irq_fault = harness.irq_fault();
-  observation.reset_request = harness.reset_request();
-  // Rollback time is checked by the harness in every run
-  observation.timing_bounded = false;
-
-  for (const auto& check : {ksl_model::check_traffic(run.prediction, run.config, observation),
-                            ksl_model::check_collector(run.prediction, observation)})
-    for (const auto& text : check.failures) part.failures.push_back("model: " + text);
-  for (const auto& note : run.prediction.notes) part.failures.push_back("model: " + note);
+  if (!ksl_check::check_with_model(harness, tracker.plan, part, run)) return;
   for (int index = 0; index < 2; index++)
     part.expect(harness.core(index).late_errors() == run.prediction.errors_dropped,
                 "core " + std::to_string(index) + " took " + std::to_string(harness.core(index).late_errors()) +

@@ -9,19 +9,21 @@
 
 #include "Vksl_dual_top.h"
 #include "ksl_harness.h"
+#include "ksl_model_check.h"
 #include "ksl_output_compare.h"
 #include "ksl_ref_model.h"
 #include "ksl_scoreboard.h"
 
 namespace {
 
+using ksl_check::DifferenceTracker;
+using ksl_check::read_register;
+
 // ----------------------------------------------------------------------------
 // Constants
 // ----------------------------------------------------------------------------
 constexpr uint32_t RX_FIFO = ksl_dev::BASE + ksl_dev::RX_FIFO;
 constexpr uint32_t TX_FIFO = ksl_dev::BASE + ksl_dev::TX_FIFO;
-constexpr uint32_t ERROR_WORD = ksl_dev::BASE + ksl_dev::ERROR_FIRST;
-constexpr uint32_t PAGE_MASK = 0xFFFFF000u;
 constexpr int LOG_DEPTH = 7;            // KSL_LOG_DEPTH
 constexpr int LATE_STORES = 7;          // logged device stores behind the late read
 constexpr uint64_t HOLD_LIMIT = 1500;   // cycles a held beat waits at most
@@ -35,13 +37,6 @@ std::string hex(uint32_t value) {
 }
 
 std::string at(uint64_t cycle) { return std::to_string(cycle); }
-
-uint32_t read_register(KslHarness& harness, uint16_t address, TestResult& result) {
-  uint32_t value = 0;
-  if (!harness.apb_read(address, value))
-    result.failures.push_back("APB read of register " + hex(address) + " answered PSLVERR");
-  return value;
-}
 
 LatencyRule fixed_latency(uint32_t low, uint32_t high, int read, int write) {
   LatencyRule rule;
@@ -62,104 +57,13 @@ uint32_t next_pc(const Trace& trace, uint32_t pc) {
 // ----------------------------------------------------------------------------
 // Reference model of the run
 // ----------------------------------------------------------------------------
-ksl_model::Config model_config(const HarnessConfig& config) {
-  ksl_model::Config model;
-  model.windows[0] = {ksl::RAM_BASE, ~(ksl::RAM_SIZE - 1u), true};
-  for (const auto& write : config.setup_writes) {
-    if (write.first < ksl_reg::WIN_BASE0 || write.first >= ksl_reg::WIN_BASE0 + 8 * ksl_model::kWindowCount) continue;
-    ksl_model::Window& window = model.windows[(write.first - ksl_reg::WIN_BASE0) / 8];
-    if ((write.first & 4u) == 0) {
-      window.base = write.second & PAGE_MASK;
-      window.enable = write.second & 1u;
-    } else {
-      window.mask = write.second & PAGE_MASK;
-    }
-  }
-  model.nmi_vector = ksl::NMI_VECTOR;
-  return model;
-}
-
-// Output differences of core 0 at t against core 1 at t+2, one per fault until core 1 has been reset
-struct DifferenceTracker {
-  std::deque<CoreOutputs> leading;
-  bool open = false;
-  uint64_t resets_at_open = 0;
-  std::vector<ksl_model::FaultEvent> plan;
-
-  void sample(KslHarness& harness) {
-    leading.push_back(harness.core(0).outputs());
-    if (leading.size() > 3) leading.pop_front();
-    if (leading.size() < 3) return;
-    if (open && harness.resets_seen(1) > resets_at_open) open = false;
-    if (open) return;
-    int field = ksl_model::first_differing_field(leading.front(), harness.core(1).outputs());
-    if (field < 0) return;
-    ksl_model::FaultEvent event;
-    event.kind = ksl_model::FaultEvent::Kind::kUpset;
-    event.cycle = harness.cycle();
-    event.first_code = ksl_model::field_code(field);
-    plan.push_back(event);
-    open = true;
-    resets_at_open = harness.resets_seen(1);
-  }
-};
-
 // System traffic and collector state against the model's prediction from the Spike run
 void check_with_model(KslHarness& harness, const std::vector<ksl_model::FaultEvent>& plan, TestResult& part) {
-  const HarnessConfig& config = harness.config();
-  ksl_model::ElfImage elf;
-  ksl_model::Trace trace;
-  ksl_model::Prediction prediction;
-  std::string error;
-  std::string base = config.program_dir + "/" + config.program;
-  ksl_model::Config model_settings = model_config(config);
-  ksl_model::RefModel model(model_settings);
-  bool loaded = ksl_model::load_elf(base + ".elf", elf, error) &&
-                ksl_model::parse_spike_log(base + ".log", elf.entry, trace, error);
-  if (loaded) {
-    model.set_initial_memory(elf.memory);
-    model.add_error_rule({ERROR_WORD, ksl_dev::BASE + ksl_dev::SIZE, true, true});
-    loaded = model.predict(trace, prediction, error);
-  }
-  if (!loaded) {
-    part.failures.push_back("reference model: " + error);
-    return;
-  }
-  model.predict_collector(plan, prediction);
-
-  ksl_model::Observation observation;
-  for (const auto& access : harness.system().data_log) {
-    ksl_model::ObservedAccess seen;
-    seen.cycle = access.cycle;
-    seen.write = access.write;
-    seen.addr = access.addr;
-    seen.size = access.size;
-    seen.strobe = access.strb;
-    seen.data = access.data;
-    seen.resp = access.resp;
-    seen.resp_seen = access.resp_seen;
-    observation.traffic.push_back(seen);
-  }
-  ksl_model::CollectorReadback& registers = observation.registers;
-  registers.mm_status = read_register(harness, ksl_reg::MM_STATUS, part);
-  registers.rb_status = read_register(harness, ksl_reg::RB_STATUS, part);
-  registers.occ_status = read_register(harness, ksl_reg::OCC_STATUS, part);
-  registers.ff_source = read_register(harness, ksl_reg::FF_SOURCE, part);
-  registers.ff_info = read_register(harness, ksl_reg::FF_INFO, part);
-  registers.fault_status = read_register(harness, ksl_reg::FAULT_STATUS, part);
-  registers.src_int = read_register(harness, ksl_reg::SRC_INT, part);
-  registers.valid = true;
-  observation.fail_safe = harness.fail_safe_history();
-  observation.irq_fault = harness.irq_fault();
-  observation.reset_request = harness.reset_request();
-  observation.timing_bounded = false;
-
-  for (const auto& check : {ksl_model::check_traffic(prediction, model_settings, observation),
-                            ksl_model::check_collector(prediction, observation)})
-    for (const auto& text : check.failures) part.failures.push_back("model: " + text);
-  for (const auto& note : prediction.notes) part.failures.push_back("model: " + note);
+  ksl_check::ModelRun run;
+  if (!ksl_check::check_with_model(harness, plan, part, run)) return;
   std::printf("NOTE %s: model predicts %zu system accesses, %u..%u rollbacks\n", part.name.c_str(),
-              prediction.traffic.size(), prediction.collector.rollbacks_min, prediction.collector.rollbacks_max);
+              run.prediction.traffic.size(), run.prediction.collector.rollbacks_min,
+              run.prediction.collector.rollbacks_max);
 }
 
 // ----------------------------------------------------------------------------
