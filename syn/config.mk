@@ -51,6 +51,7 @@ export CORE_UTILIZATION   ?= 45
 export CORE_MARGIN         = 20
 export PLACE_DENSITY      ?= 0.60
 export PDN_TCL             = $(KSL_ROOT)/syn/pdn.tcl
+export MAKE_TRACKS         = $(KSL_ROOT)/syn/make_tracks.tcl
 export MACRO_PLACEMENT_TCL = $(KSL_ROOT)/syn/macro_place.tcl
 
 # The reset input reaches every register unbuffered until placement, so the
@@ -67,6 +68,11 @@ export REMOVE_ABC_BUFFERS = 1
 # -----------------------------------------------------------------------------
 # Placement
 # -----------------------------------------------------------------------------
+# The SRAM lies along the bottom edge from x = 60 to 845 um, 40 um above it.
+# Ports on that stretch of edge reach the core only around the macro's ends,
+# so the pin placer keeps off the bottom edge up to x = 900 um.
+export PLACE_PINS_ARGS = -exclude bottom:0-900
+
 export POST_GLOBAL_PLACE_TCL = $(KSL_ROOT)/syn/gpl_post.tcl
 
 # -----------------------------------------------------------------------------
