@@ -2380,4 +2380,30 @@ KSL_TEST(gate_load_err_late, 200000) {
     check.eq("stale flag bits seen at the committed count", bench.stale_flags_seen, uint64_t(0));
 }
 
+// A load to the error page retires before its data, and 140 stores behind it
+// commit before its SLVERR arrives, so the committed count lies more than half
+// the sequence range past the read at its answer. The slot's committed flag
+// keeps the read committed, and its answer must set no flag bit.
+KSL_TEST(gate_load_err_late_half_range, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.data_sys.latency_min = bench.options.data_sys.latency_max = 1200;
+    bench.options.data_sys.write_latency = 2;
+    bench.options.early_load_commit = true;
+    bench.options.checked_pct = 100;
+    bench.options.commit_pct = 100;
+    bench.reset();
+    std::vector<DataRequest> program;
+    program.push_back(make_access(rng, false, kNormalBase + kErrorPage + 4 * rng.below(4), 2));
+    for (unsigned n = 1; n <= 140; n++) program.push_back(normal_store(rng, n & 15));
+    bench.load_program(program);
+    uint64_t faults = bench.load_faults_counted;
+    bench.run_to_completion(6000);
+    bench.final_checks();
+    check.expect(bench.answer_cycle[0] > bench.last_commit_cycle, "read 0 answered after the program committed");
+    check.eq("committed read counted as a load, not a fault", bench.load_faults_counted - faults, uint64_t(0));
+    check.eq("flag bits after the late answer", bench.dut().load_err_vec_o, 0u);
+    check.eq("stale flag bits seen at the committed count", bench.stale_flags_seen, uint64_t(0));
+}
+
 int main(int argc, char** argv) { return run_unit_main(argc, argv); }
