@@ -474,6 +474,7 @@ module ksl_commit_gate_sva (
   // Such a number can still trap, so its flag must stay set until it
   // commits, whatever number is given meanwhile.
   reg  [    `KSL_SEQ_W-1:0] err_read_seq_reg [0:7];
+  reg  [               7:0] err_read_done_reg;
   reg  [               2:0] err_read_head_reg;
   reg  [               2:0] err_read_tail_reg;
   reg  [`KSL_ERR_VEC_W-1:0] err_owed_reg;
@@ -487,7 +488,7 @@ module ksl_commit_gate_sva (
   assign err_head_seq   = err_read_seq_reg[err_read_head_reg];
   assign store_take_seq = next_seq_o + {{(`KSL_SEQ_W - 1) {1'b0}}, s_ar_hs};
   assign err_answer     = s_data_rvalid && s_data_rready && s_data_rresp != `KSL_RESP_OKAY &&
-      !ksl_seq_older(err_head_seq, commit_mem_count_i);
+      !err_read_done_reg[err_read_head_reg] && !ksl_seq_older(err_head_seq, commit_mem_count_i);
 
   always @(posedge clk) begin
     if (!rst_n || frozen || core_flush_i) begin
@@ -501,6 +502,21 @@ module ksl_commit_gate_sva (
       if (s_r_last_hs) begin
         err_read_head_reg <= err_read_head_reg + 1'b1;
       end
+    end
+  end
+
+  // A read whose answer comes after the count has moved half the sequence
+  // range past it looks uncommitted to the modular order, so each tracked
+  // read keeps a sticky committed bit, like the read tracker's own flag.
+  always @(posedge clk) begin : err_read_done
+    integer k;
+    for (k = 0; k < 8; k = k + 1) begin
+      if (ksl_seq_older(err_read_seq_reg[k], commit_mem_count_i)) begin
+        err_read_done_reg[k] <= 1'b1;
+      end
+    end
+    if (s_ar_hs) begin
+      err_read_done_reg[err_read_tail_reg] <= 1'b0;
     end
   end
 

@@ -239,8 +239,9 @@ test or a weakness, with its reason.
   specification does not state it as a rule of the core contract. That no
   younger request clears the flag of a load that can still trap rests on a
   bound of 12 younger numbers (architecture specification, commit gate),
-  which is reasoned and checked by `a_load_err_span` in simulation, not
-  proved.
+  which is reasoned, not proved. The gate checker's `a_load_err_span`
+  checks in simulation only its consequence, that no number is given on a
+  flag that holds an uncommitted error.
 - `top_model_log_full` fails. The I/O log's depth of 7 is derived in the
   architecture specification's I/O log depth section, but its worst
   sequence cannot occur under the Port timing rules: every read is held
