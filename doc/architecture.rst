@@ -4106,8 +4106,11 @@ operators. The first 30 rows were drawn across the units in proportion to
 their lines, half of them on control lines (a condition, a selection or a
 register update). Further rows are drawn over given line ranges, or over the
 lines changed since a revision, with the same filter, operators and random
-source. The table is committed before a run, rows are only added, and a row
-leaves only when it no longer builds or its line is gone.
+source. A line that was only realigned does not count as changed. A define
+line of a shared header is drawn for the units whose files use its macro, and
+its row names the tests of all of them. The table is committed before a run,
+rows are only added, and a row leaves only when it no longer builds or its
+line is gone.
 
 ``make mutants`` applies each row to a copy of ``rtl/`` and runs its tests.
 A row is killed when a test reports a failure, which includes the bench's

@@ -8,7 +8,7 @@
 #        scripts/mutants.sh --prune [UNIT...]    (drop rows whose line is gone)
 #        scripts/mutants.sh --update UNIT...     (relocate, prune, then draw those units)
 #        scripts/mutants.sh --lines COUNT RANGE... (draw COUNT more rows over FILE or FILE:FIRST-LAST)
-#        scripts/mutants.sh --changed REV        (print the RANGEs of rtl/ changed since REV)
+#        scripts/mutants.sh --changed REV        (print the RANGEs of rtl/ changed since REV, realignment aside)
 # Rows are only added, up to each unit's share; existing rows are never changed.
 # Survivor entries follow their row when a pruned row renumbers the table.
 set -euo pipefail
@@ -55,6 +55,9 @@ declare -A FILE_BENCHES=(
     [rtl/ksl_alarm_leaf.v]=tree
     [rtl/ksl_alarm_tree.v]=tree
 )
+# Shared headers. A define line is drawn for the units whose files use its
+# macro, and its row names the benches of all of them.
+HEADERS="rtl/include/ksl_defs.vh rtl/include/ksl_field_lsb.vh rtl/include/ksl_seq.vh"
 declare -A TOP=(
     [gate]=ksl_commit_gate [log]=ksl_io_log [shadow]=ksl_shadow [compare]=ksl_compare
     [fanout]=ksl_fanout [rollback]=ksl_rollback [collector]=ksl_fault_collector [config]=ksl_config
@@ -127,10 +130,15 @@ candidates() {
             while (match(rest, "[^A-Za-z0-9_]" word "[^A-Za-z0-9_]")) { n++; rest = substr(rest, RSTART + RLENGTH - 1) }
             return n
         }
-        BEGIN { body = 0; always = 0; depth = 0; seen = 0 }
+        BEGIN { body = 0; always = 0; depth = 0; seen = 0; header = (file ~ /\.vh$/) }
         {
             line = $0
             sub(/\/\/.*/, "", line)
+            if (header) {
+                if (line ~ /^`define[ \t]+[A-Za-z_][A-Za-z0-9_]*[ \t]+[^ \t]/ && line !~ /\\[ \t]*$/ && line ~ /[0-9]/)
+                    printf "%s\t%d\tother\n", file, NR
+                next
+            }
             if (!body) { if (line ~ /^\);/) body = 1; next }
             if (line ~ /^[ \t]*$/) next
             if (line ~ /^[ \t]*always/) { always = 1; depth = 0; seen = 0 }
@@ -424,13 +432,26 @@ unit_of() {
     done
 }
 
-# Ranges of the files in scope that changed since a revision, one a line.
+# Units whose files use the macro of a header's define line, space separated.
+define_units() {
+    local name unit f units=""
+    name=$(sed -n "${2}p" "$ROOT/$1" | awk '{ print $2 }')
+    for unit in $ORDER skid; do
+        for f in ${FILES[$unit]}; do
+            if grep -q "\`$name\b" "$ROOT/$f"; then units+=" $unit"; break; fi
+        done
+    done
+    echo $units
+}
+
+# Ranges of the files in scope that changed since a revision, one a line. A
+# line that was only realigned has not changed.
 changed_ranges() {
     git -C "$ROOT" rev-parse --verify -q "$1^{commit}" > /dev/null || { echo "unknown revision $1" >&2; exit 2; }
     local files
-    files=$(printf '%s\n' ${FILES[@]} | sort -u)
+    files=$(printf '%s\n' ${FILES[@]} $HEADERS | sort -u)
     # shellcheck disable=SC2086
-    git -C "$ROOT" diff -U0 "$1" HEAD -- $files | awk '
+    git -C "$ROOT" diff -U0 -w "$1" HEAD -- $files | awk '
         /^\+\+\+ / { file = substr($2, 3); next }
         /^@@ / {
             split($3, part, ",")
@@ -444,6 +465,7 @@ changed_ranges() {
 # unit are used, and a kind that runs short is made up from the other.
 draw_lines() {
     local count=$1 spec pool="" range file first last unit kind want got class line old order result new
+    local f one benches built
     shift
     spec="$*"
     for range in "$@"; do
@@ -453,9 +475,18 @@ draw_lines() {
             first=${range#*:}; first=${first%-*}
             last=${range##*-}
         fi
+        [[ "$first" =~ ^[0-9]+$ && "$last" =~ ^[0-9]+$ ]] || { echo "bad range $range" >&2; exit 2; }
+        if [[ " $HEADERS " == *" $file "* ]]; then
+            # a define line no unit uses is left out
+            while IFS=$'\t' read -r f line class; do
+                [ -n "$f" ] || continue
+                unit=$(define_units "$file" "$line")
+                [ -n "$unit" ] && pool+="$unit"$'\t'"$f"$'\t'"$line"$'\t'"$class"$'\n'
+            done < <(candidates "$file" | awk -F'\t' -v a="$first" -v b="$last" '$2 >= a && $2 <= b')
+            continue
+        fi
         unit=$(unit_of "$file")
         [ -n "$unit" ] || { echo "$file is in no unit" >&2; exit 2; }
-        [[ "$first" =~ ^[0-9]+$ && "$last" =~ ^[0-9]+$ ]] || { echo "bad range $range" >&2; exit 2; }
         pool+=$(candidates "$file" | awk -F'\t' -v u="$unit" -v a="$first" -v b="$last" \
                 '$2 >= a && $2 <= b { print u "\t" $0 }')$'\n'
     done
@@ -480,8 +511,15 @@ draw_lines() {
                 order=$(printf '%s\n' $OPERATORS | shuf --random-source=<(random_source "$unit $file $line"))
                 result=$(mutate "$old" "$(echo $order)") || continue
                 new=$(printf '%s\n' "$result" | tail -n +2)
-                elaborates "$unit" "$file" "$line" "$new" || continue
-                echo "$file,$line,$(csv_quote "$old"),$(csv_quote "$new"),$(bench_tests "${FILE_BENCHES[$file]:-${BENCHES[$unit]}}")" >> "$TABLE"
+                # a header line names several units
+                benches=""
+                built=1
+                for one in $unit; do
+                    elaborates "$one" "$file" "$line" "$new" || built=0
+                    benches+=" ${FILE_BENCHES[$file]:-${BENCHES[$one]}}"
+                done
+                [ "$built" = 1 ] || continue
+                echo "$file,$line,$(csv_quote "$old"),$(csv_quote "$new"),$(bench_tests "$(printf '%s\n' $benches | awk '!seen[$0]++')")" >> "$TABLE"
                 echo "drew $file:$line ($kind)"
                 got=$((got + 1))
             done < <(printf '%s\n' "$pool" | awk -F'\t' -v k="$kind" '$4 == k' |
