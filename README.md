@@ -149,7 +149,7 @@ says otherwise. Each names the make target that measured it.
 | Coverage, dual build | 99.4% of lines (1,752 of 1,763), 98.1% of branches (671 of 684) | 90% of lines and of branches | `make coverage` |
 | Coverage, triple build | 98.2% of lines (1,664 of 1,695), 97.6% of branches (659 of 675) | 90% of lines and of branches | `make coverage` |
 | Cover points | 56 of 56 hit | every point of the test plan | `make coverage` |
-| Mutants | 45 rows: 41 killed, 4 survived (rows 18 and 24 waived as equivalent by inspection, rows 27 and 39 proved equivalent by `dv/mutants/proofs/voter_encoder.sh` and `dv/mutants/proofs/gate_order_regs.sh`, which each run repeats) | | `make mutants` |
+| Mutants | 45 rows: 41 killed, 4 survived (rows 18 and 24 waived as equivalent by inspection, rows 27 and 39 proved equivalent by `dv/mutants/proofs/voter_encoder.sh` and `dv/mutants/proofs/gate_order_regs.sh`, which each run repeats). Rows 45 to 51, drawn over the RTL changed in this version and run on their own: 5 killed, rows 47 and 49 proved equivalent by `dv/mutants/proofs/reset_guard.sh`. The seven rows took 2 min 50 s one row at a time after the baseline, and the proofs take 7 s | | `make mutants` (`ROWS="45 46 47 48 49 50 51"` for the new rows) |
 | Formal | the gate's release rule and the log's single replay are proved unbounded by k-induction, each at reduced and at full size, and the gate's load-error properties at reduced size (gate 26 s reduced and 78 s full at depth 8, log 3 s reduced and 18 s full, each with a cover task), on two cores | | `make formal` |
 | Area, dual build | 29,969 standard cells and 1 SRAM macro (`RM_IHPSG13_1P_64x64_c2_bm_bist`) | under 30,000 cells and one macro | `make synth` |
 | Area, triple build | 33,341 standard cells and 1 SRAM macro | under 38,000 cells and one macro | `make synth TOP=ksl_triple_top` |
@@ -321,7 +321,11 @@ test or a weakness, with its reason.
   equivalent by Yosys `sat` miters, not by eqy or mcy. The draw over the
   lines changed in the earlier version placed no row in the triple build's
   input queues, and the I/O log was left out of it while its depth changed.
-  No row was drawn over the RTL changed in this version.
+  Rows 47 and 49 are proved by Yosys `equiv_induct`, which shows that the
+  two copies stay equal once they are equal. That they start equal rests on
+  both copies having the same power-up state, which the script states but
+  does not check. The whole `make mutants` target was not run again after
+  rows 45 to 51 were added.
 - The self-test flips only bit 0 of each compared field, so a compare bit
   stuck at equal above bit 0 stays latent. Walking the bit through every
   field would cost about 1,000 cells, which the area target does not allow.
