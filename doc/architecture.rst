@@ -3430,6 +3430,23 @@ and bear on the cell count or on routing are listed in the following table.
        After global placement the ties of one bin are merged, which removes
        about 6,200 cells and their nets from routing. A tie that drives a
        port keeps its own net
+   * - Routing tracks (``syn/make_tracks.tcl``)
+     - Metal2 and Metal4 at 0.48 um, Metal1, Metal3 and Metal5 at 0.42 um
+     - The pitches of the technology LEF. The platform's track script
+       swaps them, which puts the vertical Metal2 tracks off the cell
+       site's 0.48 um grid, on which the cells' Metal1 pins are drawn. The
+       detailed router's first pass then left about 53,000 Metal2 shorts
+       and spacing violations in each build
+   * - Port placement
+     - none on the bottom edge up to x = 900 um
+     - The SRAM lies on the core's bottom edge from x = 60 to 845 um, so
+       ports on that stretch reach the core only around the macro's ends
+   * - SRAM placement (``syn/macro_place.tcl``)
+     - on the core's bottom edge at x = 60.48 um, pins facing the core
+     - Cells placed in a channel below the macro reach the core only around
+       its ends. With a 40 um channel, the ECC decode of the SRAM read was
+       spread across it, with wires of up to 0.15 pF, and failed setup by
+       0.08 ns after global routing
    * - Clock tree
      - sink clustering, macro clusters of 10 within 150 um
      - The clock gates and the SRAM are macro sinks, and tight clusters of

@@ -68,9 +68,9 @@ export REMOVE_ABC_BUFFERS = 1
 # -----------------------------------------------------------------------------
 # Placement
 # -----------------------------------------------------------------------------
-# The SRAM lies along the bottom edge from x = 60 to 845 um, 40 um above it.
-# Ports on that stretch of edge reach the core only around the macro's ends,
-# so the pin placer keeps off the bottom edge up to x = 900 um.
+# The SRAM lies on the bottom edge of the core from x = 60 to 845 um. Ports
+# on that stretch of edge reach the core only around the macro's ends, so the
+# pin placer keeps off the bottom edge up to x = 900 um.
 export PLACE_PINS_ARGS = -exclude bottom:0-900
 
 export POST_GLOBAL_PLACE_TCL = $(KSL_ROOT)/syn/gpl_post.tcl
