@@ -20,13 +20,15 @@ constexpr uint64_t FAIL_SAFE_RUN_ON = 3000;
 constexpr int APB_LIMIT = 1000;
 constexpr size_t FRAME_LIMIT = 4096;
 
-std::string hex(uint32_t value) {
+}  // namespace
+
+using ksl_triple::hex;
+
+std::string ksl_triple::hex(uint32_t value) {
   char text[16];
   std::snprintf(text, sizeof text, "0x%08x", value);
   return text;
 }
-
-}  // namespace
 
 // ----------------------------------------------------------------------------
 // Compare fields

@@ -37,6 +37,8 @@ constexpr int SRC_DISAGREE = 16, SRC_NO_MAJORITY = 17, SRC_RESTORE_TMO = 19, SRC
 // Detection limit of the specification, cycles after the trailing core presents the output
 constexpr int DETECTION_LIMIT = 4;
 
+std::string hex(uint32_t value);
+
 // Field values of one output bundle, in the compare table order
 void field_values(const CoreOutputs& out, uint64_t values[FIELDS]);
 const char* field_name(int field);

@@ -12,6 +12,7 @@
 #include <stdexcept>
 
 #include "ksl_triple_harness.h"
+#include "ksl_triple_traffic.h"
 #include "verilated.h"
 
 namespace {
@@ -56,12 +57,6 @@ uint32_t read_register(KslTripleHarness& harness, uint16_t address, TestResult& 
   if (!harness.apb_read(address, value))
     result.failures.push_back("APB read of register " + std::to_string(address) + " answered PSLVERR or timed out");
   return value;
-}
-
-std::string hex(uint32_t value) {
-  char text[16];
-  std::snprintf(text, sizeof text, "0x%08x", value);
-  return text;
 }
 
 LatencyRule slow_range(uint32_t low, uint32_t high, int read, int write) {
@@ -925,24 +920,8 @@ void triple_rst_first_cycle(const std::string& dir, TestResult& result) {
         out = CoreOutputs();
         out.rready = out.irready = out.bready = true;
         if (!start(h, core)) return;
-        if (probe->data_pending[core]) {
-          out.arvalid = true;
-          out.arid = DATA_ID;
-          out.araddr = PROBE_ADDRESS;
-          out.arsize = 2;
-          out.arburst = 1;
-          out.arcache = 2;
-        }
-        if (probe->fetch_pending[core]) {
-          out.iarvalid = true;
-          out.iarid = FETCH_ID;
-          out.iaraddr = ksl::RESET_PC;
-          out.iarlen = FETCH_BEATS - 1;
-          out.iarsize = 2;
-          out.iarburst = 1;
-          out.iarcache = 2;
-          out.iarprot = 4;
-        }
+        if (probe->data_pending[core]) present_read(out, DATA_ID, PROBE_ADDRESS);
+        if (probe->fetch_pending[core]) present_fetch(out, FETCH_ID, ksl::RESET_PC, FETCH_BEATS);
       };
       harness.on_inputs = [probe, start](KslTripleHarness& h, const CoreInputs* in) {
         for (int core = 0; core < COPIES; core++) {

@@ -6,8 +6,7 @@
 #include <memory>
 
 #include "Vksl_triple_top.h"
-#include "ksl_traffic_core.h"
-#include "ksl_triple_harness.h"
+#include "ksl_triple_traffic.h"
 
 namespace {
 
@@ -32,12 +31,6 @@ constexpr int START_DELAY = 40;
 constexpr int DATA_LATENCY = 16;
 constexpr int SLOW_LATENCY = 150;
 
-std::string hex(uint32_t value) {
-  char text[16];
-  std::snprintf(text, sizeof text, "0x%08x", value);
-  return text;
-}
-
 // Response of the system model for a single-word read: memory and devices answer OKAY, the error ranges
 // SLVERR and an address with nothing behind it DECERR
 uint8_t system_response(uint32_t address) {
@@ -48,17 +41,10 @@ uint8_t system_response(uint32_t address) {
 }
 
 HarnessConfig error_system(const std::string& dir, uint32_t seed) {
-  HarnessConfig config;
-  config.program_dir = dir;
-  config.program = "ldst";
-  config.seed = seed;
-  config.park_cores = true;
+  HarnessConfig config = parked_system(dir, seed);
   config.setup_writes = {{WIN_BASE1, UNMAPPED_BASE | 1u}, {WIN_MASK1, 0xFFFF0000u}};
   config.system.read_min = config.system.read_max = 2;
   config.system.write_min = config.system.write_max = 2;
-  config.system.ready_percent = 100;
-  config.system.valid_percent = 100;
-  config.system.reorder = false;
   config.system.error_ranges = {{ERROR_BASE, SLOW_BASE + 0x100u}};
   LatencyRule data;
   data.range = {DATA_BASE, DATA_BASE + 0x1000u};
@@ -89,53 +75,20 @@ MemoryOp store(uint32_t address, uint32_t data) {
 // ----------------------------------------------------------------------------
 // Three trapping traffic stand-ins
 // ----------------------------------------------------------------------------
-struct ErrorBench {
-  std::vector<MemoryOp> ops;
-  std::vector<uint32_t> values;
-  std::unique_ptr<TrafficCore> cores[COPIES];
-  ContractMonitor contract[COPIES] = {ContractMonitor(0), ContractMonitor(1), ContractMonitor(2)};
-  CoreOutputs driven[COPIES];
+struct ErrorBench : TripleTraffic {
   std::vector<ResponseBeat> beats[COPIES];   // data read beats at each copy
   uint64_t core_reset = 0;                   // first cycle of core 0's reset in a restore
-  std::vector<std::string> reset_takes;
-
-  bool finished() const {
-    for (const auto& core : cores)
-      if (!core->finished()) return false;
-    return true;
-  }
 };
 
 std::shared_ptr<ErrorBench> attach(KslTripleHarness& harness, std::vector<MemoryOp> ops) {
   auto bench = std::make_shared<ErrorBench>();
-  bench->ops = std::move(ops);
-  op_values(bench->ops, harness.trace().image, bench->values);
-  for (int index = 0; index < COPIES; index++) {
-    bench->cores[index] = std::make_unique<TrafficCore>(&bench->ops, &bench->values, START_DELAY, true);
-    bench->contract[index].check_ports(true, true);
-  }
-  harness.drive_override = [bench](KslTripleHarness&, int index, CoreOutputs& out) {
-    out = bench->cores[index]->outputs();
-    bench->driven[index] = out;
-  };
-  harness.on_inputs = [bench](KslTripleHarness& h, const CoreInputs* in) {
-    bool block_reset = !h.dut()->rst_n;
-    for (int index = 0; index < COPIES; index++) {
-      CoreInputs inputs = in[index];
-      if (block_reset) inputs.rst_n = inputs.halt_req = false;
-      const CoreOutputs& out = bench->driven[index];
-      bench->contract[index].clock(out, inputs, !inputs.rst_n, false, h.cycle());
-      if (!inputs.rst_n && ((out.arvalid && inputs.arready) || (out.awvalid && inputs.awready) ||
-                            (out.wvalid && inputs.wready) || (out.iarvalid && inputs.iarready)) &&
-          bench->reset_takes.size() < 8)
-        bench->reset_takes.push_back("core " + std::to_string(index) + " had a request taken in its reset in cycle " +
-                                     std::to_string(h.cycle()));
-      if (index == 0 && !block_reset && !inputs.rst_n && !h.restores().empty() && !bench->core_reset)
-        bench->core_reset = h.cycle();
-      if (inputs.rst_n && inputs.rvalid && bench->beats[index].size() < 4096)
-        bench->beats[index].push_back({h.cycle(), inputs.rid, inputs.rresp, inputs.rdata, inputs.rlast});
-      bench->cores[index]->clock(inputs, h.cycle());
-    }
+  attach_traffic(harness, bench, std::move(ops), START_DELAY, true);
+  ErrorBench* self = bench.get();
+  bench->watch_copy = [self](KslTripleHarness& h, int index, const CoreOutputs&, const CoreInputs& inputs) {
+    if (index == 0 && h.dut()->rst_n && !inputs.rst_n && !h.restores().empty() && !self->core_reset)
+      self->core_reset = h.cycle();
+    if (inputs.rst_n && inputs.rvalid && self->beats[index].size() < 4096)
+      self->beats[index].push_back({h.cycle(), inputs.rid, inputs.rresp, inputs.rdata, inputs.rlast});
   };
   return bench;
 }
@@ -148,17 +101,7 @@ std::shared_ptr<ErrorBench> attach(KslTripleHarness& harness, std::vector<Memory
 // access reached the system exactly once and in program order per direction, the last store of each word is in
 // memory, and no collector source was raised.
 void check_errors(KslTripleHarness& harness, ErrorBench& bench, TestResult& part, int restores) {
-  harness.check_run(part, false);
-  for (int index = 0; index < COPIES; index++) {
-    for (const auto& text : bench.cores[index]->errors()) part.failures.push_back("core " + std::to_string(index) + ": " + text);
-    for (const auto& text : bench.contract[index].errors()) part.failures.push_back("core contract: " + text);
-    part.expect(bench.cores[index]->finished(), "core " + std::to_string(index) + " retired " +
-                                                    std::to_string(bench.cores[index]->retired()) + " of " +
-                                                    std::to_string(bench.ops.size()) + " accesses");
-  }
-  for (const auto& text : bench.reset_takes) part.failures.push_back(text);
-  part.expect(harness.frames().empty(), "the traffic stand-ins differed");
-  part.expect(!harness.fail_safe_seen(), "fail-safe entered");
+  check_traffic_run(harness, bench, part);
   for (int source = 0; source < 32; source++)
     part.expect(harness.sources(source).empty(), "source " + std::to_string(source) + " raised");
   int resumed = 0;
@@ -213,17 +156,7 @@ void check_errors(KslTripleHarness& harness, ErrorBench& bench, TestResult& part
   part.expect(write == writes.size() || !part.failures.empty(),
               std::to_string(writes.size() - write) + " system writes beyond the program's stores");
 
-  std::vector<uint32_t> seen;
-  for (size_t index = bench.ops.size(); index-- > 0;) {
-    const MemoryOp& op = bench.ops[index];
-    if (!op.store || op.address - ksl::RAM_BASE >= ksl::RAM_SIZE) continue;
-    uint32_t word = op.address & ~3u;
-    if (std::find(seen.begin(), seen.end(), word) != seen.end()) continue;
-    seen.push_back(word);
-    uint32_t memory = ksl::read_image_word(harness.system().ram, word);
-    part.expect(memory == bench.values[index], "memory at " + hex(word) + " holds " + hex(memory) +
-                                                   ", the last store wrote " + hex(bench.values[index]));
-  }
+  check_last_stores(harness, bench, part);
 }
 
 // Responses of the faulting loads at core 0, against the system's codes

@@ -8,8 +8,7 @@
 #include <stdexcept>
 
 #include "Vksl_triple_top.h"
-#include "ksl_traffic_core.h"
-#include "ksl_triple_harness.h"
+#include "ksl_triple_traffic.h"
 
 namespace {
 
@@ -45,23 +44,10 @@ constexpr int START_DELAY = 40;     // cycles out of reset before the accesses, 
 constexpr uint32_t DATA_BASE = ksl::RAM_BASE + 0xC000u;
 constexpr uint32_t JUNK_ADDRESS = ksl::RAM_BASE + 0xF000u;
 
-std::string hex(uint32_t value) {
-  char text[16];
-  std::snprintf(text, sizeof text, "0x%08x", value);
-  return text;
-}
-
 HarnessConfig fast_system(const std::string& dir, uint32_t seed) {
-  HarnessConfig config;
-  config.program_dir = dir;
-  config.program = "ldst";
-  config.seed = seed;
-  config.park_cores = true;
+  HarnessConfig config = parked_system(dir, seed);
   config.system.read_min = config.system.read_max = MEMORY_LATENCY;
   config.system.write_min = config.system.write_max = 1;
-  config.system.ready_percent = 100;
-  config.system.valid_percent = 100;
-  config.system.reorder = false;
   return config;
 }
 
@@ -73,101 +59,43 @@ bool dut_core_rst_n(KslTripleHarness& harness, int core) {
 // ----------------------------------------------------------------------------
 // Three traffic stand-ins in place of the parked Spike stand-ins
 // ----------------------------------------------------------------------------
-struct TrafficBench {
-  std::vector<MemoryOp> ops;
-  std::vector<uint32_t> values;
-  std::unique_ptr<TrafficCore> cores[COPIES];
-  ContractMonitor contract[COPIES] = {ContractMonitor(0), ContractMonitor(1), ContractMonitor(2)};
-  CoreOutputs driven[COPIES];
-  std::function<void(KslTripleHarness&, int, CoreOutputs&)> also_drive;
-  std::function<void(KslTripleHarness&, const CoreInputs*)> also_watch;
-
+struct TrafficBench : TripleTraffic {
   // core 0's data port
   uint64_t request_cycles = 0;   // cycles with a data request presented
   uint64_t refused_cycles = 0;   // of those, cycles in which no half was taken
   uint64_t first_fetch_beat = 0;
   std::vector<int> words_ahead;   // SRAM words of core 0's records before its first fetch beat
   bool late_record = false;       // one of them reached the shadow state after the reset fill
-  std::vector<std::string> reset_takes;
-
-  bool finished() const {
-    for (const auto& core : cores)
-      if (!core->finished()) return false;
-    return true;
-  }
 };
 
 std::shared_ptr<TrafficBench> attach_traffic(KslTripleHarness& harness, std::vector<MemoryOp> ops) {
   auto bench = std::make_shared<TrafficBench>();
-  bench->ops = std::move(ops);
-  op_values(bench->ops, harness.trace().image, bench->values);
-  for (int index = 0; index < COPIES; index++) {
-    bench->cores[index] = std::make_unique<TrafficCore>(&bench->ops, &bench->values, START_DELAY);
-    bench->contract[index].check_ports(true, true);
-  }
-  harness.drive_override = [bench](KslTripleHarness& h, int index, CoreOutputs& out) {
-    out = bench->cores[index]->outputs();
-    if (bench->also_drive) bench->also_drive(h, index, out);
-    bench->driven[index] = out;
-  };
-  harness.on_inputs = [bench](KslTripleHarness& h, const CoreInputs* in) {
-    bool block_reset = !h.dut()->rst_n;
-    for (int index = 0; index < COPIES; index++) {
-      CoreInputs inputs = in[index];
-      if (block_reset) inputs.rst_n = inputs.halt_req = false;
-      const CoreOutputs& out = bench->driven[index];
-      bench->contract[index].clock(out, inputs, !inputs.rst_n, false, h.cycle());
-      if (!inputs.rst_n && ((out.arvalid && inputs.arready) || (out.awvalid && inputs.awready) ||
-                            (out.wvalid && inputs.wready) || (out.iarvalid && inputs.iarready)) &&
-          bench->reset_takes.size() < 8)
-        bench->reset_takes.push_back("core " + std::to_string(index) + " had a request taken in its reset in cycle " +
-                                     std::to_string(h.cycle()));
-      if (index == 0 && inputs.rst_n && inputs.irvalid && !bench->first_fetch_beat) bench->first_fetch_beat = h.cycle();
-      if (index == 0 && inputs.rst_n && out.retire_valid && !bench->first_fetch_beat) {
-        bench->words_ahead.push_back(record_words(out));
-        uint64_t arrival = h.cycle() - bench->cores[0]->first_cycle_out_of_reset() + RESET_FILL.core_out_of_reset +
-                           RESET_FILL.record_arrival;
-        if (arrival > static_cast<uint64_t>(RESET_FILL.last_word)) bench->late_record = true;
-      }
-      if (index == 0 && inputs.rst_n && (out.arvalid || out.awvalid || out.wvalid)) {
-        bench->request_cycles++;
-        bool taken = (out.arvalid && inputs.arready) || (out.awvalid && inputs.awready) || (out.wvalid && inputs.wready);
-        if (!taken) bench->refused_cycles++;
-      }
-      bench->cores[index]->clock(inputs, h.cycle());
+  ::attach_traffic(harness, bench, std::move(ops), START_DELAY);
+  TrafficBench* self = bench.get();
+  bench->watch_copy = [self](KslTripleHarness& h, int index, const CoreOutputs& out, const CoreInputs& inputs) {
+    if (index != 0 || !inputs.rst_n) return;
+    if (inputs.irvalid && !self->first_fetch_beat) self->first_fetch_beat = h.cycle();
+    if (out.retire_valid && !self->first_fetch_beat) {
+      self->words_ahead.push_back(record_words(out));
+      uint64_t arrival = h.cycle() - self->cores[0]->first_cycle_out_of_reset() + RESET_FILL.core_out_of_reset +
+                         RESET_FILL.record_arrival;
+      if (arrival > static_cast<uint64_t>(RESET_FILL.last_word)) self->late_record = true;
     }
-    if (bench->also_watch) bench->also_watch(h, in);
+    if (out.arvalid || out.awvalid || out.wvalid) {
+      self->request_cycles++;
+      bool taken = (out.arvalid && inputs.arready) || (out.awvalid && inputs.awready) || (out.wvalid && inputs.wready);
+      if (!taken) self->refused_cycles++;
+    }
   };
   return bench;
 }
 
 // Checks shared by every run of the traffic stand-ins
 void check_traffic(KslTripleHarness& harness, TrafficBench& bench, TestResult& part) {
-  harness.check_run(part, false);
-  for (int index = 0; index < COPIES; index++) {
-    for (const auto& text : bench.cores[index]->errors()) part.failures.push_back("core " + std::to_string(index) + ": " + text);
-    for (const auto& text : bench.contract[index].errors()) part.failures.push_back("core contract: " + text);
-    part.expect(bench.cores[index]->finished(), "core " + std::to_string(index) + " retired " +
-                                                    std::to_string(bench.cores[index]->retired()) + " of " +
-                                                    std::to_string(bench.ops.size()) + " accesses");
-  }
-  for (const auto& text : bench.reset_takes) part.failures.push_back(text);
-  part.expect(harness.frames().empty(), "the traffic stand-ins differed");
-  part.expect(!harness.fail_safe_seen(), "fail-safe entered");
+  check_traffic_run(harness, bench, part);
   for (int source : {SRC_ESCALATION, SRC_DISAGREE, SRC_NO_MAJORITY, SRC_RESTORE_TMO, SRC_DRAIN_TMO, SRC_HALT_TMO})
     part.expect(harness.sources(source).empty(), "source " + std::to_string(source) + " raised");
-
-  // Every store reached memory, the youngest per word last
-  std::vector<uint32_t> seen;
-  for (size_t index = bench.ops.size(); index-- > 0;) {
-    if (!bench.ops[index].store) continue;
-    uint32_t word = bench.ops[index].address & ~3u;
-    if (std::find(seen.begin(), seen.end(), word) != seen.end()) continue;
-    seen.push_back(word);
-    uint32_t memory = ksl::read_image_word(harness.system().ram, word);
-    part.expect(memory == bench.values[index], "memory at " + hex(word) + " holds " + hex(memory) + ", the last store wrote " +
-                                                   hex(bench.values[index]));
-  }
+  check_last_stores(harness, bench, part);
 }
 
 // Hold entries that the writes of a run occupy at once, with every queue empty
@@ -500,24 +428,8 @@ void triple_rst_first_cycle_ports(const std::string& dir, TestResult& result) {
       out.rready = out.irready = out.bready = true;
       if (!dut_core_rst_n(h, core)) return;
       Copy& copy = (*copies)[core];
-      if (!copy.fetch_taken) {
-        out.iarvalid = true;
-        out.iarid = FETCH_ID;
-        out.iaraddr = ksl::RESET_PC;
-        out.iarlen = FETCH_BEATS - 1;
-        out.iarsize = 2;
-        out.iarburst = 1;
-        out.iarcache = 2;
-        out.iarprot = 4;
-      }
-      if (!store && !copy.data_taken) {
-        out.arvalid = true;
-        out.arid = DATA_ID;
-        out.araddr = PROBE_ADDRESS;
-        out.arsize = 2;
-        out.arburst = 1;
-        out.arcache = 2;
-      }
+      if (!copy.fetch_taken) present_fetch(out, FETCH_ID, ksl::RESET_PC, FETCH_BEATS);
+      if (!store && !copy.data_taken) present_read(out, DATA_ID, PROBE_ADDRESS);
       if (store && !copy.aw_taken) {
         out.awvalid = true;
         out.awid = DATA_ID;
