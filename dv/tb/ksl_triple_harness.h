@@ -239,3 +239,4 @@ struct TripleTestCase {
 const std::vector<TripleTestCase>& triple_tests();
 const std::vector<TripleTestCase>& triple_port_tests();
 const std::vector<TripleTestCase>& triple_error_tests();
+const std::vector<TripleTestCase>& triple_config_tests();

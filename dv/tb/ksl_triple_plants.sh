@@ -13,8 +13,8 @@ TB=$(cd "$(dirname "$0")" && pwd)
 MODEL=$BUILD/triple
 WORK=$BUILD/plants
 VINC=$(verilator --getenv VERILATOR_ROOT)/include
-SOURCES="ksl_triple_tests.cc ksl_triple_tests_ports.cc ksl_triple_tests_errors.cc ksl_triple_harness.cc ksl_triple_probe.cc
-         ksl_triple_traffic.cc ksl_traffic_core.cc ksl_core.cc ksl_trace.cc ksl_system.cc"
+SOURCES="ksl_triple_tests.cc ksl_triple_tests_ports.cc ksl_triple_tests_errors.cc ksl_triple_tests_config.cc
+         ksl_triple_harness.cc ksl_triple_probe.cc ksl_triple_traffic.cc ksl_traffic_core.cc ksl_core.cc ksl_trace.cc ksl_system.cc"
 LINK="$MODEL/verilated.o $MODEL/verilated_dpi.o $MODEL/verilated_threads.o $MODEL/Vksl_triple_top__ALL.a"
 failed=0
 

@@ -1065,6 +1065,7 @@ const std::vector<TripleTestCase>& triple_tests() {
   if (!joined) {
     tests.insert(tests.end(), triple_port_tests().begin(), triple_port_tests().end());
     tests.insert(tests.end(), triple_error_tests().begin(), triple_error_tests().end());
+    tests.insert(tests.end(), triple_config_tests().begin(), triple_config_tests().end());
     joined = true;
   }
   return tests;
