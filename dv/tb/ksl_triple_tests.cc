@@ -11,6 +11,7 @@
 #include <memory>
 #include <stdexcept>
 
+#include "Vksl_triple_top.h"
 #include "ksl_triple_harness.h"
 #include "ksl_triple_traffic.h"
 #include "verilated.h"
@@ -509,6 +510,71 @@ void triple_no_majority(const std::string& dir, TestResult& result) {
   run_scenario(dir, result, scenario);
 }
 
+// ----------------------------------------------------------------------------
+// Restore failures
+// ----------------------------------------------------------------------------
+constexpr uint16_t INJ_ECC = 0x068, ECC_STATUS = 0x07C;
+constexpr uint64_t DRAIN_TMO = 0x100, HALT_TMO = 0x40;
+constexpr uint32_t CAUSE_WINDOW = 1, CAUSE_RESTORE_UE = 2, CAUSE_DRAIN = 3, CAUSE_RESTORE_TMO = 5;
+constexpr uint32_t FF_VALID = 1u << 31;
+
+// First-fault capture that the rules give for a test: source, information word and multiple-fault flag
+struct FirstFault {
+  uint32_t source;
+  uint32_t info;
+  bool multiple;
+};
+
+// The first fault of a restore started by a disagreement is that disagreement, named by the testbench's own vote
+FirstFault first_disagreement(KslTripleHarness& harness) {
+  if (harness.frames().empty()) return {SRC_DISAGREE, 0xFFFFFFFFu, true};
+  const VoteFrame& frame = harness.frames().front();
+  return {SRC_DISAGREE, static_cast<uint32_t>(frame.field) | (static_cast<uint32_t>(frame.copy) << 8), true};
+}
+
+// Escalation leaves fail-safe and the cores held in reset and halted, with no resume after it
+void check_escalation(KslTripleHarness& harness, TestResult& part, uint32_t cause, uint32_t count, int resumed,
+                      const FirstFault& first) {
+  auto escalations = harness.sources(SRC_ESCALATION);
+  part.expect(escalations.size() == 1, "source 1 pulsed " + std::to_string(escalations.size()) + " times, expected 1");
+  uint32_t want = (count << 16) | cause;
+  if (!escalations.empty())
+    part.expect(escalations[0].info == want, "source 1 information " + hex(escalations[0].info) + ", expected cause " +
+                                                 std::to_string(cause) + " with a restore count of " +
+                                                 std::to_string(count) + " (" + hex(want) + ")");
+  part.expect(harness.fail_safe_seen(), "fail-safe not taken after the escalation");
+
+  // cores' state
+  int finished = 0;
+  for (const auto& restore : harness.restores()) finished += restore.resume != 0;
+  part.expect(!harness.restores().empty() && harness.restores().back().resume == 0 && finished == resumed,
+              std::to_string(finished) + " restores resumed, expected " + std::to_string(resumed) +
+                  " and none after the escalation");
+  for (int index = 0; index < COPIES; index++)
+    part.expect(static_cast<int>(harness.core(index).rewinds().size()) == resumed,
+                "core " + std::to_string(index) + " resumed " + std::to_string(harness.core(index).rewinds().size()) +
+                    " times, expected " + std::to_string(resumed));
+  part.expect(!harness.dut_core_reset_released(), "the cores are not held in reset after the escalation");
+  Vksl_triple_top* top = harness.dut();
+  part.expect(top->c0_halt_req_o && top->c1_halt_req_o && top->c2_halt_req_o,
+              "the cores' halt requests are not all high after the escalation");
+
+  // status and first fault
+  uint32_t status = read_register(harness, ksl_reg::FAULT_STATUS, part);
+  uint32_t source = read_register(harness, ksl_reg::FF_SOURCE, part);
+  uint32_t info = read_register(harness, ksl_reg::FF_INFO, part);
+  uint32_t sticky = read_register(harness, ksl_reg::SRC_INT, part);
+  uint32_t restores = read_register(harness, ksl_reg::RB_STATUS, part) & 0xFFFFu;
+  part.expect((sticky & (1u << SRC_ESCALATION)) != 0, "SRC_INT bit 1 clear: " + hex(sticky));
+  part.expect(restores == count, "RB_STATUS counts " + std::to_string(restores) + " restores, expected " +
+                                     std::to_string(count));
+  uint32_t flags = 2u | (first.multiple ? 1u : 0u);
+  part.expect(source == (FF_VALID | first.source) && info == first.info && (status & 3u) == flags,
+              "FF_SOURCE " + hex(source) + ", FF_INFO " + hex(info) + ", FAULT_STATUS " + hex(status) +
+                  ", expected source " + std::to_string(first.source) + " with information " + hex(first.info) +
+                  " and FAULT_STATUS[1:0] " + std::to_string(flags));
+}
+
 // Three disagreements, each in another copy, each armed once the previous restore resumed
 void triple_three_restores(const std::string& dir, TestResult& result) {
   Scenario scenario{"", base_config(dir, "arith", 60)};
@@ -538,19 +604,7 @@ void triple_three_restores(const std::string& dir, TestResult& result) {
     part.expect(plan->armed == 3, "only " + std::to_string(plan->armed) + " upsets were armed");
     auto reports = harness.sources(SRC_DISAGREE);
     part.expect(reports.size() >= 3, "source 16 pulsed " + std::to_string(reports.size()) + " times, expected 3 upsets");
-    auto escalations = harness.sources(SRC_ESCALATION);
-    part.expect(escalations.size() == 1, "source 1 pulsed " + std::to_string(escalations.size()) + " times, expected 1");
-    if (!escalations.empty()) {
-      part.expect((escalations[0].info & 0xFu) == 1u, "escalation cause " + std::to_string(escalations[0].info & 0xF) +
-                                                          ", expected 1 (third restore in the window)");
-      part.expect((escalations[0].info >> 16) == 3u,
-                  "escalation count " + std::to_string(escalations[0].info >> 16) + ", expected 3");
-    }
-    part.expect(harness.fail_safe_seen(), "fail-safe not taken on the third restore");
-    int resumed = 0;
-    for (const auto& restore : harness.restores())
-      if (restore.resume) resumed++;
-    part.expect(resumed == 2, std::to_string(resumed) + " restores resumed, expected 2 before the escalation");
+    check_escalation(harness, part, CAUSE_WINDOW, 3, 2, first_disagreement(harness));
   };
   run_scenario(dir, result, scenario);
 }
@@ -569,11 +623,8 @@ void triple_restore_timeout(const std::string& dir, TestResult& result) {
   scenario.verify = [](KslTripleHarness& harness, TestResult& part) {
     auto timeouts = harness.sources(SRC_RESTORE_TMO);
     part.expect(timeouts.size() == 1, "source 19 pulsed " + std::to_string(timeouts.size()) + " times, expected 1");
-    auto escalations = harness.sources(SRC_ESCALATION);
-    part.expect(escalations.size() == 1 && (escalations[0].info & 0xFu) == 5u,
-                "source 1 with cause 5 not raised once");
-    part.expect(harness.fail_safe_seen(), "fail-safe not taken after the restore time-out");
-    part.expect(harness.restores().size() == 1 && harness.restores()[0].resume == 0, "a resume was given");
+    check_escalation(harness, part, CAUSE_RESTORE_TMO, 1, 0, first_disagreement(harness));
+    part.expect(harness.restores().size() == 1, std::to_string(harness.restores().size()) + " restores, expected 1");
     if (!timeouts.empty() && !harness.restores().empty()) {
       // RESTORE_TMO is 256 cycles after reset, counted from the restore step, which follows the halt request
       uint64_t start = harness.restores()[0].halt_request;
@@ -599,30 +650,6 @@ void triple_inj_cmp(const std::string& dir, TestResult& result) {
                 "INJ_CMP of field 38 did not raise source 16 for copy 1");
   };
   run_scenario(dir, result, scenario);
-}
-
-// ----------------------------------------------------------------------------
-// Restore failures
-// ----------------------------------------------------------------------------
-constexpr uint16_t INJ_ECC = 0x068, ECC_STATUS = 0x07C;
-constexpr uint64_t DRAIN_TMO = 0x100, HALT_TMO = 0x40;
-constexpr uint32_t CAUSE_RESTORE_UE = 2, CAUSE_DRAIN = 3;
-
-// Escalation leaves fail-safe and the cores held in reset, with no resume
-void check_escalation(KslTripleHarness& harness, TestResult& part, uint32_t cause) {
-  auto escalations = harness.sources(SRC_ESCALATION);
-  part.expect(escalations.size() == 1, "source 1 pulsed " + std::to_string(escalations.size()) + " times, expected 1");
-  if (!escalations.empty())
-    part.expect(escalations[0].info == ((1u << 16) | cause),
-                "source 1 information " + hex(escalations[0].info) + ", expected cause " + std::to_string(cause) +
-                    " with a restore count of 1");
-  part.expect(harness.fail_safe_seen(), "fail-safe not taken after the escalation");
-  part.expect(harness.restores().size() == 1 && harness.restores()[0].resume == 0, "the cores were resumed");
-  for (int index = 0; index < COPIES; index++)
-    part.expect(harness.core(index).rewinds().empty(), "core " + std::to_string(index) + " resumed after the escalation");
-  part.expect(!harness.dut_core_reset_released(), "the cores are not held in reset after the escalation");
-  uint32_t status = read_register(harness, ksl_reg::FAULT_STATUS, part);
-  part.expect((status & 2u) != 0, "FAULT_STATUS does not show fail-safe: " + hex(status));
 }
 
 // A device read answered after more than DRAIN_TMO cycles keeps its load uncommitted, so the quiesce point is
@@ -670,7 +697,8 @@ void triple_drain_timeout(const std::string& dir, TestResult& result) {
           owed = true;
       part.expect(owed, "no device read was outstanding at the time-out, so the case was not exercised");
     }
-    check_escalation(harness, part, CAUSE_DRAIN);
+    check_escalation(harness, part, CAUSE_DRAIN, 1, 0, first_disagreement(harness));
+    part.expect(harness.restores().size() == 1, std::to_string(harness.restores().size()) + " restores, expected 1");
   };
   run_scenario(dir, result, scenario);
 }
@@ -751,9 +779,263 @@ void triple_restore_ecc(const std::string& dir, TestResult& result) {
     part.expect(from_restore, "source 4 never reported word 31 with origin 1 (restore)");
     uint32_t ecc = read_register(harness, ECC_STATUS, part);
     part.expect((ecc >> 16) >= 1, "ECC_STATUS counts no uncorrectable word: " + hex(ecc));
-    check_escalation(harness, part, CAUSE_RESTORE_UE);
+    // The injection's own check read reports the word first, with origin 2
+    check_escalation(harness, part, CAUSE_RESTORE_UE, 1, 0, {SRC_ECC_UE, kWord | (2u << 6), true});
+    part.expect(harness.restores().size() == 1, std::to_string(harness.restores().size()) + " restores, expected 1");
   };
   run_scenario(dir, result, scenario);
+}
+
+// A software restore in which copy 2 never raises its halt acknowledge after the core reset. Each halt time-out
+// restarts the restore from the reset step and counts, so the second restart is the third restore inside
+// RB_WINDOW and escalates with cause 1 before a third reset step ends. With source 11 disabled the escalation is
+// the first fault.
+void triple_window_restarts(const std::string& dir, TestResult& result) {
+  constexpr uint16_t kReactInt1 = 0x104;
+  constexpr uint32_t kReactInt1Reset = 0x11141551u;
+  constexpr uint64_t kRequest = 600;
+  const struct {
+    const char* label;
+    bool disabled;
+  } cases[] = {{"halt_timeout_interrupt", false}, {"halt_timeout_disabled", true}};
+  for (const auto& item : cases) {
+    Scenario scenario{item.label, base_config(dir, "arith", 82)};
+    scenario.complete = false;
+    scenario.disagreements = 0;
+    bool disabled = item.disabled;
+    if (disabled) scenario.config.setup_writes.push_back({kReactInt1, kReactInt1Reset & ~(7u << (4 * 3))});
+    struct Plan {
+      bool reset_last = true;
+      std::vector<uint64_t> reset_ends;
+    };
+    auto plan = std::make_shared<Plan>();
+    scenario.prepare = [plan](KslTripleHarness& harness) {
+      harness.on_cycle = [](KslTripleHarness& h) {
+        if (h.cycle() == kRequest) h.queue_write(SW_CMD, 1);
+      };
+      harness.on_inputs = [plan](KslTripleHarness& h, const CoreInputs* in) {
+        if (in[0].rst_n && !plan->reset_last && !h.restores().empty()) plan->reset_ends.push_back(h.cycle());
+        plan->reset_last = in[0].rst_n;
+      };
+      harness.drive_override = [plan](KslTripleHarness&, int index, CoreOutputs& out) {
+        if (index == 2 && !plan->reset_ends.empty()) out.halt_ack = false;
+      };
+    };
+    scenario.verify = [plan, disabled](KslTripleHarness& harness, TestResult& part) {
+      auto timeouts = harness.sources(SRC_HALT_TMO);
+      part.expect(timeouts.size() == 2, "source 11 pulsed " + std::to_string(timeouts.size()) + " times, expected 2");
+      part.expect(plan->reset_ends.size() == 2, "core 0 left a restore's reset " +
+                                                    std::to_string(plan->reset_ends.size()) + " times, expected 2");
+      for (size_t index = 0; index < timeouts.size() && index < plan->reset_ends.size(); index++) {
+        uint64_t end = plan->reset_ends[index];
+        part.expect(timeouts[index].cycle >= end + HALT_TMO && timeouts[index].info == 0,
+                    "halt time-out " + std::to_string(index) + " in cycle " + std::to_string(timeouts[index].cycle) +
+                        " with information " + hex(timeouts[index].info) + ", the reset step ended in " +
+                        std::to_string(end));
+      }
+      for (int source : {SRC_DRAIN_TMO, SRC_RESTORE_TMO, SRC_RESTORE_DISAGREE})
+        part.expect(harness.sources(source).empty(), "source " + std::to_string(source) + " raised");
+      auto escalations = harness.sources(SRC_ESCALATION);
+      if (!escalations.empty() && timeouts.size() == 2)
+        part.expect(escalations[0].cycle >= timeouts[1].cycle, "the escalation came before the second halt time-out");
+      uint32_t sticky = read_register(harness, ksl_reg::SRC_INT, part);
+      part.expect((sticky & (1u << SRC_HALT_TMO)) != 0, "SRC_INT bit 11 clear: " + hex(sticky));
+      part.expect(harness.irq_fault() == !disabled, std::string("irq_fault_o is ") +
+                                                        (harness.irq_fault() ? "high" : "low") + " with source 11 " +
+                                                        (disabled ? "disabled" : "on its interrupt"));
+      FirstFault first = disabled ? FirstFault{SRC_ESCALATION, (3u << 16) | CAUSE_WINDOW, false}
+                                  : FirstFault{SRC_HALT_TMO, 0, true};
+      check_escalation(harness, part, CAUSE_WINDOW, 3, 0, first);
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+// Software restores against RB_WINDOW, which runs from the start of the restore two before. With a window of
+// 2,000 cycles a restore 2,600 cycles after the one two before passes and the next, 1,700 cycles after its
+// second predecessor, escalates. With the reset window the third of three restores 400 cycles apart escalates,
+// and a window of 1 never escalates.
+void triple_window_spacing(const std::string& dir, TestResult& result) {
+  const struct {
+    const char* label;
+    uint32_t window;   // 0 keeps the reset value
+    std::vector<uint64_t> requests;
+    int escalate_at;   // count of the escalating restore, 0 for none
+  } cases[] = {{"window_2000", 2000, {600, 1900, 3200, 3600}, 4},
+               {"reset_window", 0, {600, 1000, 1400}, 3},
+               {"window_1", 1, {600, 1000, 1400, 1800}, 0}};
+  for (const auto& item : cases) {
+    Scenario scenario{item.label, base_config(dir, "arith", 84)};
+    scenario.config.drain_cycles = 4000;
+    if (item.window) scenario.config.setup_writes.push_back({ksl_reg::RB_WINDOW, item.window});
+    scenario.disagreements = 0;
+    int count = static_cast<int>(item.requests.size());
+    int escalate_at = item.escalate_at;
+    scenario.complete = escalate_at == 0;
+    scenario.restores = count;
+    std::vector<uint64_t> requests = item.requests;
+    scenario.prepare = [requests](KslTripleHarness& harness) {
+      harness.on_cycle = [requests](KslTripleHarness& h) {
+        if (std::find(requests.begin(), requests.end(), h.cycle()) != requests.end()) h.queue_write(SW_CMD, 1);
+      };
+    };
+    scenario.verify = [count, escalate_at, requests](KslTripleHarness& harness, TestResult& part) {
+      part.expect(static_cast<int>(harness.restores().size()) == count,
+                  std::to_string(harness.restores().size()) + " restores seen, " + std::to_string(count) + " requested");
+      for (size_t index = 0; index + 1 < harness.restores().size() && index + 1 < requests.size(); index++)
+        part.expect(harness.restores()[index].resume && harness.restores()[index].resume < requests[index + 1],
+                    "restore " + std::to_string(index) + " had not resumed by the next request");
+      if (!escalate_at) {
+        part.expect(harness.sources(SRC_ESCALATION).empty(), "source 1 raised with a window of 1");
+        return;
+      }
+      check_escalation(harness, part, CAUSE_WINDOW, static_cast<uint32_t>(escalate_at), escalate_at - 1,
+                       {SRC_ESCALATION, (static_cast<uint32_t>(escalate_at) << 16) | CAUSE_WINDOW, false});
+    };
+    run_scenario(dir, result, scenario);
+  }
+}
+
+// Software restores that reach DRAIN_TMO in the other two ways than an uncommitted load. The drain time-out and
+// the escalation come in one cycle, and the escalation is the first fault.
+
+// The traffic stand-ins make one store to a range whose writes are answered after 600 cycles, and loads alone
+// after it. The restore is requested once the write is released, so the quiesce point is reached with the write
+// owed, the drain step waits for it, and every ready toward core 0 stays low from the freeze.
+void drain_write_owed(const std::string& dir, TestResult& result) {
+  constexpr uint32_t kData = ksl::RAM_BASE + 0xC000u, kSlow = ksl::RAM_BASE + 0xE000u;
+  constexpr int kWriteLatency = 600;
+  constexpr uint64_t kFrozenBefore = 64;
+  TestResult part;
+  part.name = result.name + "/write_owed";
+  HarnessConfig config = parked_system(dir, 88);
+  config.system.read_min = config.system.read_max = 2;
+  config.system.write_min = config.system.write_max = 2;
+  config.system.latency_rules = {slow_range(kSlow, kSlow + 0x100u, 2, kWriteLatency)};
+  config.watchdog = 6000;
+  KslTripleHarness harness(config);
+  if (!harness.loaded()) {
+    result.failures.push_back(part.name + ": program not loaded: " + harness.load_error());
+    return;
+  }
+  std::vector<MemoryOp> ops;
+  for (uint32_t word = 0; word < 8; word++) ops.push_back({false, kData + 4u * word, 0, -1});
+  ops.push_back({true, kSlow, 0x5EED0001u, -1});
+  for (uint32_t word = 0; word < 80; word++) ops.push_back({false, kData + 4u * (word % 32), 0, -1});
+  auto bench = std::make_shared<TripleTraffic>();
+  attach_traffic(harness, bench, ops, 40);
+  struct Plan {
+    uint64_t requested = 0;
+    uint64_t last_ready = 0;
+    bool reset_last = true;
+    std::vector<int> owed;
+  };
+  auto plan = std::make_shared<Plan>();
+  bench->also_watch = [plan](KslTripleHarness& h, const CoreInputs* in) {
+    if (in[0].arready || in[0].awready || in[0].wready || in[0].iarready) plan->last_ready = h.cycle();
+    if (!in[0].rst_n && plan->reset_last && !h.restores().empty()) plan->owed.push_back(h.system().outstanding());
+    plan->reset_last = in[0].rst_n;
+  };
+  harness.on_cycle = [plan](KslTripleHarness& h) {
+    if (plan->requested) return;
+    for (const auto& access : h.system().data_log)
+      if (access.write && access.addr == kSlow) {
+        plan->requested = h.cycle();
+        h.queue_write(SW_CMD, 1);
+        break;
+      }
+  };
+  harness.reset();
+  while (!harness.fail_safe_seen() && harness.cycle() < config.watchdog) harness.step();
+  harness.step(200);
+  harness.check_run(part, false);
+  for (int index = 0; index < COPIES; index++)
+    for (const auto& text : bench->contract[index].errors()) part.failures.push_back("core contract: " + text);
+  for (const auto& text : bench->reset_takes) part.failures.push_back(text);
+
+  part.expect(plan->requested != 0, "the slow write never reached the system");
+  auto timeouts = harness.sources(SRC_DRAIN_TMO);
+  auto escalations = harness.sources(SRC_ESCALATION);
+  part.expect(timeouts.size() == 1, "source 10 pulsed " + std::to_string(timeouts.size()) + " times, expected 1");
+  for (int source : {SRC_HALT_TMO, SRC_RESTORE_TMO, SRC_DISAGREE})
+    part.expect(harness.sources(source).empty(), "source " + std::to_string(source) + " raised");
+  part.expect(plan->owed.size() == 1 && plan->owed[0] > 0,
+              "the cores did not enter reset exactly once, with the write still owed");
+  if (!timeouts.empty() && !harness.restores().empty()) {
+    uint64_t start = harness.restores()[0].halt_request;
+    uint64_t cycle = timeouts[0].cycle;
+    std::printf("NOTE %s: restore requested in %llu, halt request in %llu, last ready toward core 0 in %llu, "
+                "source 10 in %llu\n",
+                part.name.c_str(), static_cast<unsigned long long>(plan->requested),
+                static_cast<unsigned long long>(start), static_cast<unsigned long long>(plan->last_ready),
+                static_cast<unsigned long long>(cycle));
+    part.expect(timeouts[0].info == 0, "source 10 information " + hex(timeouts[0].info) + ", expected 0");
+    part.expect(cycle + 1 >= start + DRAIN_TMO, "source 10 raised " + std::to_string(cycle - start) +
+                                                    " cycles after the halt request, under DRAIN_TMO");
+    part.expect(!escalations.empty() && escalations[0].cycle == cycle,
+                "the escalation did not come in the cycle of the drain time-out");
+    bool owed = false;
+    for (const auto& access : harness.system().data_log)
+      if (access.write && access.addr == kSlow && (!access.resp_seen || access.resp_cycle > cycle)) owed = true;
+    part.expect(owed, "the slow write was answered before the time-out, so the drain step was not exercised");
+    part.expect(plan->last_ready + kFrozenBefore < cycle,
+                "a ready toward core 0 was high in cycle " + std::to_string(plan->last_ready) + ", under " +
+                    std::to_string(kFrozenBefore) + " cycles before the time-out, so the quiesce point was not reached");
+  }
+  check_escalation(harness, part, CAUSE_DRAIN, 1, 0, {SRC_ESCALATION, (1u << 16) | CAUSE_DRAIN, true});
+  for (const auto& failure : part.failures) result.failures.push_back(part.name + ": " + failure);
+}
+
+// Copies 0 and 1 never raise their halt acknowledge, so the voted acknowledge stays low and the quiesce point is
+// never reached
+void drain_no_halt_ack(const std::string& dir, TestResult& result) {
+  constexpr uint64_t kDrainRequest = 300;
+  Scenario scenario{"no_halt_ack", base_config(dir, "arith", 86)};
+  scenario.complete = false;
+  scenario.disagreements = 0;
+  struct Plan {
+    bool reset_last = true;
+    std::vector<int> owed;
+  };
+  auto plan = std::make_shared<Plan>();
+  scenario.prepare = [plan](KslTripleHarness& harness) {
+    harness.on_cycle = [](KslTripleHarness& h) {
+      if (h.cycle() == kDrainRequest) h.queue_write(SW_CMD, 1);
+    };
+    harness.on_inputs = [plan](KslTripleHarness& h, const CoreInputs* in) {
+      if (!in[0].rst_n && plan->reset_last && !h.restores().empty()) plan->owed.push_back(h.system().outstanding());
+      plan->reset_last = in[0].rst_n;
+    };
+    harness.drive_override = [](KslTripleHarness& h, int index, CoreOutputs& out) {
+      if (index < 2 && !h.restores().empty()) out.halt_ack = false;
+    };
+  };
+  scenario.verify = [plan](KslTripleHarness& harness, TestResult& part) {
+    auto timeouts = harness.sources(SRC_DRAIN_TMO);
+    auto escalations = harness.sources(SRC_ESCALATION);
+    part.expect(timeouts.size() == 1, "source 10 pulsed " + std::to_string(timeouts.size()) + " times, expected 1");
+    for (int source : {SRC_HALT_TMO, SRC_RESTORE_TMO, SRC_DISAGREE})
+      part.expect(harness.sources(source).empty(), "source " + std::to_string(source) + " raised");
+    part.expect(plan->owed.size() == 1, "the cores entered reset " + std::to_string(plan->owed.size()) +
+                                            " times, expected once at the escalation");
+    if (!timeouts.empty() && !harness.restores().empty()) {
+      uint64_t start = harness.restores()[0].halt_request;
+      uint64_t cycle = timeouts[0].cycle;
+      part.notes.push_back("source 10 " + std::to_string(cycle - start) + " cycles after the halt request");
+      part.expect(timeouts[0].info == 0, "source 10 information " + hex(timeouts[0].info) + ", expected 0");
+      part.expect(cycle + 1 >= start + DRAIN_TMO, "source 10 raised " + std::to_string(cycle - start) +
+                                                      " cycles after the halt request, under DRAIN_TMO");
+      part.expect(!escalations.empty() && escalations[0].cycle == cycle,
+                  "the escalation did not come in the cycle of the drain time-out");
+    }
+    check_escalation(harness, part, CAUSE_DRAIN, 1, 0, {SRC_ESCALATION, (1u << 16) | CAUSE_DRAIN, true});
+  };
+  run_scenario(dir, result, scenario);
+}
+
+void triple_drain_step_timeout(const std::string& dir, TestResult& result) {
+  drain_write_owed(dir, result);
+  drain_no_halt_ack(dir, result);
 }
 
 // Writes to memory are answered after 80 cycles, to reach the restore's core reset while a released write is
@@ -1055,6 +1337,9 @@ const std::vector<TripleTestCase>& triple_tests() {
       {"triple_drain_timeout", triple_drain_timeout},
       {"triple_halt_timeout", triple_halt_timeout},
       {"triple_restore_ecc", triple_restore_ecc},
+      {"triple_window_restarts", triple_window_restarts},
+      {"triple_window_spacing", triple_window_spacing},
+      {"triple_drain_step_timeout", triple_drain_step_timeout},
       {"triple_core_reset_mid_traffic", triple_core_reset_mid_traffic},
       {"triple_inj_cmp", triple_inj_cmp},
       {"triple_selftest_wait_bound", triple_selftest_wait_bound},
