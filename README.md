@@ -260,7 +260,8 @@ test or a weakness, with its reason.
   restore that resumes. The restore controller resets the cores only after
   the drain, because the triple build has no I/O log to absorb a response
   that arrives after the reset. Only the escalations of
-  `triple_drain_timeout` and `triple_three_restores` reset the cores with a
+  `triple_drain_timeout`, `triple_drain_step_timeout` and
+  `triple_three_restores` reset the cores with a
   system transaction owed.
 - Core 0's data port refuses a request by a conservative ready where
   registered state cannot place it (interface specification, Port timing).
