@@ -75,7 +75,8 @@ TB_SOURCES := $(addprefix $(abspath $(TB_DIR))/,ksl_main.cc ksl_tests.cc ksl_har
               $(abspath model)/ksl_ref_model.cpp $(abspath model)/ksl_scoreboard.cpp
 # Test-only SystemVerilog: the collector probe and the faults that tests switch on by plusarg
 TB_SV      := $(abspath $(TB_DIR))/ksl_collector_probe.sv $(sort $(wildcard $(abspath faults)/*.sv))
-TB_HEADERS := $(wildcard $(TB_DIR)/*.h) model/ksl_ref_model.h model/ksl_scoreboard.h model/ksl_output_compare.h
+TB_HEADERS := $(wildcard $(TB_DIR)/*.h) model/ksl_ref_model.h model/ksl_scoreboard.h model/ksl_output_compare.h \
+              model/ksl_system_observe.h
 TEST_LIST  ?= $(TB_DIR)/top_tests.list
 TEST_SEED  ?= 1
 

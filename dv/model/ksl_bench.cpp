@@ -2,6 +2,7 @@
 // ksl_bench.cpp : model-checked runs on the top-level harness
 // =============================================================================
 #include "ksl_bench.h"
+#include "ksl_system_observe.h"
 
 #include "verilated.h"
 
@@ -126,24 +127,7 @@ std::vector<int> detection_latencies(const EpisodeTracker& tracker, const KslHar
 // Observation
 // -----------------------------------------------------------------------------
 Observation observe(KslHarness& harness, uint64_t from_cycle) {
-    Observation observation;
-    for (const SystemAccess& access : harness.system().data_log) {
-        if (access.cycle < from_cycle) continue;
-        ObservedAccess seen;
-        seen.cycle = access.cycle;
-        seen.write = access.write;
-        seen.addr = access.addr;
-        seen.size = access.size;
-        seen.strobe = access.strb;
-        seen.data = access.data;
-        seen.resp = access.resp;
-        seen.resp_seen = access.resp_seen;
-        observation.traffic.push_back(seen);
-    }
-    const std::vector<uint8_t>& ram = harness.system().ram;
-    observation.memory.write_bytes(ksl::RAM_BASE, ram.data(), ram.size());
-    observation.memory_low = ksl::RAM_BASE;
-    observation.memory_high = ksl::RAM_BASE + static_cast<uint32_t>(ram.size());
+    Observation observation = observe_system(harness.system(), from_cycle);
 
     const std::vector<uint8_t>& history = harness.fail_safe_history();
     size_t keep = std::min<size_t>(history.size(), 16);

@@ -3,6 +3,7 @@
 // =============================================================================
 #include "ksl_alarm_traffic.h"
 #include "ksl_bench.h"
+#include "ksl_system_observe.h"
 
 #include "verilated.h"
 
@@ -276,17 +277,7 @@ void reset_run(const HarnessConfig& config, const ProgramModel& program, uint64_
 
     // Before the reset: a prefix of the program's traffic
     Observation before;
-    for (const SystemAccess& access : harness.system().data_log) {
-        if (access.cycle >= reset_at) break;
-        ObservedAccess seen;
-        seen.cycle = access.cycle;
-        seen.write = access.write;
-        seen.addr = access.addr;
-        seen.size = access.size;
-        seen.strobe = access.strb;
-        seen.data = access.data;
-        before.traffic.push_back(seen);
-    }
+    before.traffic = observed_traffic(harness.system(), 0, reset_at, false);
     Prediction prefix = program.prediction;
     prefix.collector.traffic_complete = false;
     CheckResult early = check_traffic(prefix, program.config, before);

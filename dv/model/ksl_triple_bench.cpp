@@ -2,6 +2,7 @@
 // ksl_triple_bench.cpp : model-checked runs on the triple-build harness
 // =============================================================================
 #include "ksl_triple_bench.h"
+#include "ksl_system_observe.h"
 
 #include <cstdio>
 
@@ -117,24 +118,7 @@ std::vector<std::string> check_collector(const TripleExpect& expect, const Tripl
 // Observation
 // -----------------------------------------------------------------------------
 Observation observe(KslTripleHarness& harness) {
-    Observation observation;
-    for (const SystemAccess& access : harness.system().data_log) {
-        ObservedAccess seen;
-        seen.cycle = access.cycle;
-        seen.write = access.write;
-        seen.addr = access.addr;
-        seen.size = access.size;
-        seen.strobe = access.strb;
-        seen.data = access.data;
-        seen.resp = access.resp;
-        seen.resp_seen = access.resp_seen;
-        observation.traffic.push_back(seen);
-    }
-    const std::vector<uint8_t>& ram = harness.system().ram;
-    observation.memory.write_bytes(ksl::RAM_BASE, ram.data(), ram.size());
-    observation.memory_low = ksl::RAM_BASE;
-    observation.memory_high = ksl::RAM_BASE + static_cast<uint32_t>(ram.size());
-    return observation;
+    return observe_system(harness.system(), 0);
 }
 
 std::vector<std::string> check_against_model(KslTripleHarness& harness, const TripleProgram& program,

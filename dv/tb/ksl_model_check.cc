@@ -6,6 +6,7 @@
 #include <cstdio>
 
 #include "ksl_scoreboard.h"
+#include "ksl_system_observe.h"
 
 namespace ksl_check {
 
@@ -88,18 +89,7 @@ bool check_with_model(KslHarness& harness, const std::vector<ksl_model::FaultEve
     return false;
   }
   ksl_model::Observation observation;
-  for (const auto& access : harness.system().data_log) {
-    ksl_model::ObservedAccess seen;
-    seen.cycle = access.cycle;
-    seen.write = access.write;
-    seen.addr = access.addr;
-    seen.size = access.size;
-    seen.strobe = access.strb;
-    seen.data = access.data;
-    seen.resp = access.resp;
-    seen.resp_seen = access.resp_seen;
-    observation.traffic.push_back(seen);
-  }
+  observation.traffic = ksl_model::observed_traffic(harness.system(), 0);
   ksl_model::CollectorReadback& registers = observation.registers;
   registers.mm_status = read_register(harness, ksl_reg::MM_STATUS, part);
   registers.rb_status = read_register(harness, ksl_reg::RB_STATUS, part);
