@@ -9,8 +9,11 @@
 
 #include "Vksl_dual_top.h"
 #include "ksl_harness.h"
+#include "ksl_model_check.h"
 
 namespace {
+
+using ksl_check::read_register;
 
 // ----------------------------------------------------------------------------
 // Helpers
@@ -20,13 +23,6 @@ constexpr uint32_t RX_FIFO = ksl_dev::BASE + ksl_dev::RX_FIFO;
 uint32_t symbol(KslHarness& harness, const char* name) {
   if (!harness.trace().has_symbol(name)) throw std::runtime_error(std::string("symbol missing: ") + name);
   return harness.trace().symbol(name);
-}
-
-uint32_t read_register(KslHarness& harness, uint16_t address, TestResult& result) {
-  uint32_t value = 0;
-  if (!harness.apb_read(address, value))
-    result.failures.push_back("APB read of register " + std::to_string(address) + " answered PSLVERR");
-  return value;
 }
 
 std::string hex(uint32_t value) {
