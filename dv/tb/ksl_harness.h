@@ -23,7 +23,8 @@ class VerilatedContext;
 namespace ksl_reg {
 constexpr uint16_t ID = 0x000, BUILD = 0x004, KEY = 0x008, LOCK = 0x00C, CTRL = 0x010, RB_WINDOW = 0x014;
 constexpr uint16_t DRAIN_TMO = 0x018, HALT_TMO = 0x01C, RESTORE_TMO = 0x034, WIN_BASE0 = 0x040, WIN_MASK0 = 0x044;
-constexpr uint16_t SW_CMD = 0x060, INJ_CMP = 0x064, MM_STATUS = 0x070, RB_STATUS = 0x074, OCC_STATUS = 0x078;
+constexpr uint16_t SW_CMD = 0x060, INJ_CMP = 0x064, INJ_ECC = 0x068, MM_STATUS = 0x070, RB_STATUS = 0x074;
+constexpr uint16_t OCC_STATUS = 0x078, ECC_STATUS = 0x07C;
 constexpr uint16_t FF_SOURCE = 0x080, FF_INFO = 0x084, FAULT_STATUS = 0x088, FAULT_CLEAR = 0x08C, SRC_INT = 0x090;
 constexpr uint16_t REACT_INT0 = 0x100;
 constexpr uint32_t KEY_FIRST = 0x4B534C55u, KEY_SECOND = 0xB4ACB3AAu;

@@ -1443,6 +1443,7 @@ const std::vector<TestCase>& rate_tests();
 const std::vector<TestCase>& replay_tests();
 const std::vector<TestCase>& load_err_tests();
 const std::vector<TestCase>& log_frozen_tests();
+const std::vector<TestCase>& sequencer_tests();
 
 const std::vector<TestCase>& top_tests() {
   static std::vector<TestCase> tests = {
@@ -1483,7 +1484,7 @@ const std::vector<TestCase>& top_tests() {
   };
   static const bool joined = [] {
     for (const auto* more : {&alarm_tests(), &selftest_tests(), &fetchbound_tests(), &rate_tests(), &replay_tests(),
-                              &load_err_tests(), &log_frozen_tests()})
+                              &load_err_tests(), &log_frozen_tests(), &sequencer_tests()})
       tests.insert(tests.end(), more->begin(), more->end());
     return true;
   }();
