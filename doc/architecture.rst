@@ -546,8 +546,10 @@ Fetch outside the windows   Its AR fields compared equal, no overlap
                             frozen.
 Any illegal shape           Never. Once compared equal, a read is answered
                             locally with SLVERR (see Read tracker and
-                            Instruction port), a write
-                            is dropped, and the protocol source is raised.
+                            Instruction port). A write is dropped once it
+                            has compared equal and its store record has been
+                            checked. The protocol source is raised when
+                            the read is answered or the write dropped.
 ==========================  ===================================================
 
 A committed hold entry (its sequence number older than ``commit_mem_count_i``)

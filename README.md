@@ -288,8 +288,8 @@ test or a weakness, with its reason.
 - The core contract check does not see the first cycle of a stand-in that
   is parked by a test, and a test that breaks the contract on purpose must
   name the break, which the run then requires to be flagged.
-- Six cover points are reached only in unit tests: an illegal write, log
-  full, the drain and halt time-outs and escalation causes 2 and 3.
+- The cover point of a full I/O log is reached only in the log's unit
+  tests.
 - Coverage leaves out the upset campaigns. Reachable lines that no test hits
   remain in the gate's write-burst sink, the sequencer's restart while
   draining, the restore controller's escalation paths and the triple build's
