@@ -1327,7 +1327,8 @@ Offset          Name               Access  P2  Reset              Fields
                                                                   occupancy, [16] replay active, [17] rollback busy
 ``0x07C``       ECC_STATUS         RO          ``0``              [15:0] corrected count, [31:16] uncorrectable count
 ``0x080``       FF_SOURCE          RO          ``0``              [7:0] first-fault source, [31] valid
-``0x084``       FF_INFO            RO          ``0``              First-fault information word
+``0x084``       FF_INFO            RO          ``0``              First-fault information word, kept
+                                                                  by FAULT_CLEAR until the next capture
 ``0x088``       FAULT_STATUS       RO          ``0``              [0] multiple faults, [1] fail-safe, [2] reset request
 ``0x08C``       FAULT_CLEAR        WO                             [0] clear first fault and multiple flag,
                                                                   [1] clear reset request
