@@ -75,6 +75,11 @@ export PLACE_PINS_ARGS = -exclude bottom:0-900
 
 export POST_GLOBAL_PLACE_TCL = $(KSL_ROOT)/syn/gpl_post.tcl
 
+# One free site beside each cell gives the detailed router a Metal2 track for
+# the pins of neighbouring cells.
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+
 # -----------------------------------------------------------------------------
 # Clock tree
 # -----------------------------------------------------------------------------
@@ -101,6 +106,7 @@ export POST_CTS_TCL           = $(KSL_ROOT)/syn/cts_post.tcl
 # -----------------------------------------------------------------------------
 # Routing
 # -----------------------------------------------------------------------------
+export FASTROUTE_TCL        = $(KSL_ROOT)/syn/fastroute.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(KSL_ROOT)/syn/grt_pre.tcl
 
 # Antenna repair is left out. After global routing its incremental reroute of
