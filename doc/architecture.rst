@@ -3439,6 +3439,17 @@ and bear on the cell count or on routing are listed in the following table.
        site's 0.48 um grid, on which the cells' Metal1 pins are drawn. The
        detailed router's first pass then left about 53,000 Metal2 shorts
        and spacing violations in each build
+   * - Global routing derating (``syn/fastroute.tcl``)
+     - Metal2 50%, Metal3 30%, Metal4 and Metal5 5%
+     - Every pin's via and access stub lands on Metal2, which the global
+       router does not count. At the platform's 5% on every layer it used a
+       third of Metal2, left Metal4 and Metal5 nearly empty, and the
+       detailed router's first pass ended with about 25,000 Metal2 shorts
+       and spacing violations
+   * - Cell padding
+     - one site on each side, in global and detailed placement
+     - A free site beside each cell gives the pins of neighbouring cells a
+       Metal2 track of their own
    * - Port placement
      - none on the bottom edge up to x = 900 um
      - The SRAM lies on the core's bottom edge from x = 60 to 845 um, so
@@ -3461,9 +3472,10 @@ and bear on the cell count or on routing are listed in the following table.
        route than estimated at placement
    * - Antenna repair
      - left out
-     - Its incremental reroute after global routing did not end within 15
-       minutes in either build, and after detailed routing every repair
-       pass runs the detailed router again
+     - Under the earlier track and derating settings its incremental
+       reroute after global routing did not end within 15 minutes in either
+       build, and after detailed routing every repair pass runs the
+       detailed router again
 
 Sign-off
 --------

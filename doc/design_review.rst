@@ -363,10 +363,9 @@ The findings are listed in the table below.
        delay Lb at each corner, and widened by the skew allowance s on both
        sides, so each of the four port checks takes its worst edge at each
        corner.
-     - ``make pnr`` at the slow and the fast corner, ``make pnr-check``.
-       Detailed routing has not finished on either build, so
-       ``make pnr-check`` has not passed, and the four port checks have
-       been seen only after global routing, on an earlier RTL.
+     - ``make pnr`` at the slow and the fast corner, ``make pnr-check``,
+       which passes on the routed layouts of both builds with every port
+       delay taken from the reference register.
    * - R29
      - The triple build cannot take one data request per cycle. A load's
        round trip through the three-cycle voted path is about six cycles,

@@ -28,15 +28,16 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Before the clock tree every register is clocked at 0 ns and the register
 # named below serves. After the tree, cts_post.tcl takes the register nearest
 # the mean clock latency at both corners, sets ksl_reference_pin and reads
-# this file again before timing is repaired. Lb is that register's latency,
-# read from the tree by pnr-latency (4_clock_latency.log) on the RTL last laid
-# out:
+# this file again before timing is repaired. Lb is that register's latency
+# in the routed layout of the RTL last laid out, with the mean, least and
+# greatest latency over every register clock pin, from the sign-off report
+# of make pnr (6_ksl_signoff.rpt):
 #
 #   build            corner  Lb (ns)  register mean  min    max
-#   ksl_dual_top     slow    1.760    1.760          1.535  1.934
-#   ksl_dual_top     fast    1.003    1.004          0.823  1.260
-#   ksl_triple_top   slow    1.790    1.791          1.644  1.956
-#   ksl_triple_top   fast    1.065    1.064          0.969  1.232
+#   ksl_dual_top     slow    1.256    1.262          1.111  1.479
+#   ksl_dual_top     fast    0.595    0.593          0.500  0.676
+#   ksl_triple_top   slow    1.253    1.264          1.155  1.512
+#   ksl_triple_top   fast    0.592    0.601          0.548  0.695
 set skew_allowance 0.15
 set reference_name {u_collector.wdg_count_reg[0]}
 

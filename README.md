@@ -10,8 +10,10 @@ collector, which takes a configured reaction per source and drives a
 dual-rail fail-safe pin pair. A second build runs three cores with a
 two-of-three voter in place of the compare and the rollback.
 
-The RTL of this version is 1.0, and the ID register reads version 1.0, but
-the release waits for `make pnr` to close on both builds (see Known Issues).
+This is release 1.0, and the ID register reads version 1.0. Both builds
+pass `make pnr` and `make pnr-check` at the slow and the fast corner, and
+`make gls` on their routed netlists. What remains is listed under Known
+Issues.
 
 ```
                     +----------------------- ksl_dual_top ------------------------+
@@ -145,21 +147,22 @@ says otherwise. Each names the make target that measured it.
 | Data-port rate, dual build | with an always-ready system, loads are taken back to back, 4.0 per read round trip of 6 and 11 cycles (read latency 3 and 8) with no cycle lost to the ready registers; every store with AW and W together is taken in the cycle it is presented while the hold buffer has room (64 of 64, and bursts of four in four consecutive cycles), 0.35 stores per cycle in a long stream; every refusal is one that the Port timing section lists | loads back to back while fewer than four are in flight, a store in the cycle it is presented | `make test` (`top_rate_data_port`) |
 | Data-port rate, triple build | with an always-ready system and one-cycle memory, 0.563 loads per cycle (3.38 per read round trip of 6 cycles), 0.558 stores, 0.249 in lw/sw pairs and 0.453 and 0.474 in two mixed streams, each stream taking exactly as many cycles as a model of the specification's latencies and reset rule, over 400 accesses; the tests print the cycles in which an input queue refused a request (none) | queues that never set the rate | `make test` (`test-triple`, `triple_rate_*`) |
 | Occupancy reached | hold buffer 4 of 4, I/O log 5 of 7 (random tests; 7 of 7 in the log unit test `log_replay_hold`), four data requests and four fetch bursts outstanding in the stand-ins, 4 records after a fetch beat | | `make test` |
-| Tests | 354 passed, 3 failed (`top_model_log_full`, `top_rst_apb_in_reset` and `triple_core_reset_mid_traffic`, listed below), from a clean clone by `.ci/run` on the final RTL | | `make test` |
-| Coverage, dual build | 99.4% of lines (1,752 of 1,763), 98.1% of branches (671 of 684) | 90% of lines and of branches | `make coverage` |
-| Coverage, triple build | 98.2% of lines (1,664 of 1,695), 97.6% of branches (659 of 675) | 90% of lines and of branches | `make coverage` |
+| Tests | 364 passed, 3 failed (`top_model_log_full`, `top_rst_apb_in_reset` and `triple_core_reset_mid_traffic`, listed below), from a clean clone by `.ci/run` | | `make test` |
+| Coverage, dual build | 99.7% of lines (1,758 of 1,763), 98.4% of branches (673 of 684) | 90% of lines and of branches | `make coverage` |
+| Coverage, triple build | 99.1% of lines (1,680 of 1,695), 98.4% of branches (664 of 675) | 90% of lines and of branches | `make coverage` |
 | Cover points | 56 of 56 hit | every point of the test plan | `make coverage` |
-| Mutants | 45 rows: 41 killed, 4 survived (rows 18 and 24 waived as equivalent by inspection, rows 27 and 39 proved equivalent by `dv/mutants/proofs/voter_encoder.sh` and `dv/mutants/proofs/gate_order_regs.sh`, which each run repeats). Rows 45 to 51, drawn over the RTL changed in this version and run on their own: 5 killed, rows 47 and 49 proved equivalent by `dv/mutants/proofs/reset_guard.sh`. The seven rows took 2 min 50 s one row at a time after the baseline, and the proofs take 7 s | | `make mutants` (`ROWS="45 46 47 48 49 50 51"` for the new rows) |
-| Formal | the gate's release rule and the log's single replay are proved unbounded by k-induction, each at reduced and at full size, and the gate's load-error properties at reduced size (gate 26 s reduced and 78 s full at depth 8, log 3 s reduced and 18 s full, each with a cover task), on two cores | | `make formal` |
+| Mutants | 52 rows: 46 killed, 6 survived (rows 18 and 24 waived as equivalent by inspection, rows 27, 39, 47 and 49 proved equivalent by `dv/mutants/proofs/voter_encoder.sh`, `gate_order_regs.sh` and `reset_guard.sh`, which each run repeats) | | `make mutants` |
+| Formal | the gate's release rule and the log's single replay are proved unbounded by k-induction, each at reduced and at full size, and the gate's load-error properties at reduced size (gate 25 s reduced and 77 s full at depth 8, log 3 s reduced and 15 s full, each with a cover task), on two cores | | `make formal` |
 | Area, dual build | 29,969 standard cells and 1 SRAM macro (`RM_IHPSG13_1P_64x64_c2_bm_bist`) | under 30,000 cells and one macro | `make synth` |
 | Area, triple build | 33,341 standard cells and 1 SRAM macro | under 38,000 cells and one macro | `make synth TOP=ksl_triple_top` |
 | Timing, synthesis | worst setup slack +1.821 ns (dual) and +1.584 ns (triple) at 10.417 ns, slow corner (1.08 V, 125 C), with the port delays of `syn/ksl.sdc`, before placement, no wire load, ideal clock | 96 MHz | `make synth` |
 | Input-to-output paths | none in either build: no output port depends combinationally on an input port | none | `make synth` (`syn/io_paths.tcl`) |
 | Alarm network paths | leaf pending bit to a level-3 register 5.35 ns (slack +4.85 ns), leaf valid up and acknowledge down 3.59 ns (slack +6.62 ns), collector acknowledge to a leaf 2.42 ns (slack +7.80 ns), from OpenSTA path queries by hand on an earlier netlist of `make synth` at the slow corner, which no make target repeats; the alarm network has not changed since | 96 MHz | OpenSTA by hand |
-| Layout | not closed. On the final RTL, both builds reach detailed routing with no global-routing overflow (Metal2 and Metal3 31 to 33% used, Metal4 and Metal5 under 4%) and meet setup and hold at both corners after global routing: worst setup slack +0.26 ns (dual) and +0.06 ns (triple) at the slow corner, worst hold slack +0.19 ns and +0.20 ns at the fast corner. Layout cells after global routing 38,683 (dual) and 43,331 (triple), with 2,798 and 3,734 hold buffers. The first pass of detailed routing took 47 and 46 minutes on four threads and left 53,609 and 54,448 violations, most of them shorts and spacing on Metal2; the runs were stopped in the second pass at 47,488 and 47,502, so there is no routed-net, DRC, antenna or sign-off slack figure | every net routed, no DRC violation, no negative slack at either corner | `make pnr`, `make pnr-check` |
-| Gate-level checks | not run on a routed netlist. On the flow's synthesized netlists (`1_2_yosys.v`) of both builds, of the RTL before this version's load-error and self-test changes, `top_r10_rollback_time` (dual) and `triple_smoke` (triple) passed and reset from X left every control output known (1,312 and 1,792 checks), in 8 and 6.5 minutes | | `make gls` |
+| Layout, dual build | closed: 39,951 of 39,951 signal nets routed, 0 router DRC violations after 7 passes of detailed routing, worst setup slack +0.959 ns (slow corner) and +5.438 ns (fast), worst hold slack +0.289 ns (slow) and +0.084 ns (fast), with the port delays of `syn/ksl.sdc`; 39,242 cells (2,188 of them ties, 2,820 hold buffers inserted after the clock tree) in a core of 1.637 mm2 at 50.9%, clock insertion delay 1.262 ns mean at the slow corner (1.111 to 1.479); 170 nets with antenna violations (antenna repair left out); 78 minutes on three cores | every net routed, no DRC violation, no negative slack at either corner | `make pnr`, `make pnr-check` |
+| Layout, triple build | closed: 44,979 of 44,979 signal nets routed, 0 router DRC violations after 7 passes, worst setup slack +0.904 ns (slow) and +5.329 ns (fast), worst hold slack +0.075 ns (slow) and +0.051 ns (fast); 43,923 cells (2,353 ties, 3,714 hold buffers) in 1.777 mm2 at 51.2%, insertion delay 1.264 ns mean at the slow corner (1.155 to 1.512); 169 nets with antenna violations (antenna repair left out); 70 minutes on three cores | every net routed, no DRC violation, no negative slack at either corner | `make pnr TOP=ksl_triple_top`, `make pnr-check` |
+| Gate-level checks | on the routed netlists (`6_final.v`) of both builds, `top_r10_rollback_time` (dual) and `triple_smoke` (triple) passed, and reset from X left every control output known (1,312 and 1,792 checks), in about 15 minutes for the two builds run side by side on three cores | | `make gls` |
 | Protocol models | `ksl_messages` 2,125,254 states in 76 s and `ksl_pipeline` 920,217 states in 168 s, no error; each of the 18 rule variants that must fail stops on its expected counterexample; the whole target took 24 minutes on a loaded machine | under 5 minutes each | `make model` |
-| CI time | not timed in one piece on two cores for this version. Pinned to two cores from a clean clone with an empty HOME, while a layout ran on the other six, the run took 72 minutes from its start to the end of `make test` (on a commit whose gate checker was corrected afterwards, so that 15 triple-build runs failed on it and the run stopped there), and `make coverage mutants formal` then took 26 minutes on the same two cores, 98 minutes for the two pieces together | within 120 minutes on two cores | `.ci/run` |
+| CI time | 92 minutes in one piece from a clean clone with an empty HOME, pinned to two cores while layouts ran on the other six, passing; an earlier commit with 10 fewer tests and 7 fewer mutant rows took 79 minutes the same way | within 120 minutes on two cores | `.ci/run` |
 
 The cell counts per unit with the hierarchy kept are listed below against
 the guide per unit that the area target sets. They are upper bounds,
@@ -187,20 +190,6 @@ pass, and they add up to more than the flat total.
 Each line below is a missing feature, a missed or unshown target, a failing
 test or a weakness, with its reason.
 
-- `make pnr` does not close, so this version is not released. The first
-  run of both builds on the final RTL reached detailed routing, but its
-  first pass left about 54,000 violations in each build, most of them
-  shorts and spacing on Metal2, and the runs were stopped in the second
-  pass at about 47,500. The global router puts nearly all wiring on Metal2
-  and Metal3 (31 to 33% of their capacity) and leaves Metal4 and Metal5
-  under 4% used, so the detailed router works in crowded lower layers. A
-  layer adjustment that moves wiring up, or a lower placement density, was
-  not tried. `make pnr-check` therefore fails on missing figures, and
-  `make gls` has not run on a routed netlist.
-- `.ci/run` was timed on two cores only in two pieces, 72 minutes to the
-  end of `make test` and 26 minutes for the rest, 98 minutes in all (CI
-  time row), so the one-piece figure that the limit of 120 minutes asks for
-  is not measured.
 - The dual build meets its area target by 31 cells (29,969 against under
   30,000, `make synth`), which is inside the variation of the flat count:
   small changes elsewhere in the design moved it by up to about 200 cells
@@ -210,23 +199,17 @@ test or a weakness, with its reason.
   against 5,000), the I/O log (1,662 against 1,150), the collector, the
   compare, the fan-out, the sequencer and the self-test. The per-unit study
   is in the Area section of the architecture specification.
-- After global routing of the final RTL, the closest paths are an internal
-  path of the dual build from the rollback sequencer's busy register
-  through the gate's hold-buffer allocation into a payload clock-gate
-  enable (+0.26 ns, slow corner) and an input path of the triple build
-  from `s_c2_data_wdata` into the input queues' order count (+0.06 ns).
-  The dual path is a deep control cone inside the gate and was not cut in
-  this version.
-- The block's own clock tree spans from 0.23 ns below to 0.17 ns above its
-  mean insertion delay at the slow corner in the dual build (0.15 and 0.17
-  in the triple build, `make pnr-latency`), more than the skew allowance of
-  0.15 ns in the constraints, so a neighbour clocked at the tree's extremes
-  is not covered. The window is placed by a reference register, not by the
-  latency of a virtual clock, because one SDC of this OpenSTA cannot set a
-  clock latency per corner.
-- The layout flow leaves out antenna repair and global routing's own
-  pin-access pass, so that both builds route in the time of a run. The
-  antenna violations after routing are counted by `make pnr-check`.
+- The block's own clock tree spans from 0.15 ns below to 0.22 ns above its
+  mean insertion delay at the slow corner in the dual build (0.11 and 0.25
+  in the triple build, from the sign-off report of `make pnr`), more than
+  the skew allowance of 0.15 ns in the constraints, so a neighbour clocked
+  at the tree's latest registers is not covered. The window is placed by a
+  reference register, not by the latency of a virtual clock, because one
+  SDC of this OpenSTA cannot set a clock latency per corner.
+- The layout flow leaves out antenna repair, and the routed layouts have
+  170 (dual) and 169 (triple) nets with antenna violations, counted by
+  `make pnr-check`. The flow also leaves out global routing's own
+  pin-access pass; the detailed router works out pin access itself.
 - In the triple build, a fetch outside every window and a device read pass
   the gate's three-cycle compare stage, which the voted stream does not
   need, so they leave three cycles later than the voted path allows (a
@@ -291,9 +274,11 @@ test or a weakness, with its reason.
 - The cover point of a full I/O log is reached only in the log's unit
   tests.
 - Coverage leaves out the upset campaigns. Reachable lines that no test hits
-  remain in the gate's write-burst sink, the sequencer's restart while
-  draining, the restore controller's escalation paths and the triple build's
-  configuration registers.
+  remain in the shadow state's scrub when it is turned off while a read is
+  waiting (both builds), and in the triple build's write-burst sink, the
+  restore controller's escalation during the core reset, its escalation or
+  restart in the finish step, and an alarm loopback that waits for its
+  leaf.
 - The formal proofs each follow one tracked request, with no fetches, one
   write and one read at the tracked address, no reset in mid-traffic, and
   the I/O log's replay rules assumed in the gate proof rather than the two
@@ -326,8 +311,7 @@ test or a weakness, with its reason.
   Rows 47 and 49 are proved by Yosys `equiv_induct`, which shows that the
   two copies stay equal once they are equal. That they start equal rests on
   both copies having the same power-up state, which the script states but
-  does not check. The whole `make mutants` target was not run again after
-  rows 45 to 51 were added.
+  does not check.
 - The self-test flips only bit 0 of each compared field, so a compare bit
   stuck at equal above bit 0 stays latent. Walking the bit through every
   field would cost about 1,000 cells, which the area target does not allow.
