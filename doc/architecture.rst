@@ -3475,7 +3475,9 @@ and bear on the cell count or on routing are listed in the following table.
      - Under the earlier track and derating settings its incremental
        reroute after global routing did not end within 15 minutes in either
        build, and after detailed routing every repair pass runs the
-       detailed router again
+       detailed router again. With the settings above, the repair after
+       global routing takes under a minute, and a full run with both
+       repairs has not yet been completed
 
 Sign-off
 --------

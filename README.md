@@ -208,7 +208,13 @@ test or a weakness, with its reason.
   SDC of this OpenSTA cannot set a clock latency per corner.
 - The layout flow leaves out antenna repair, and the routed layouts have
   170 (dual) and 169 (triple) nets with antenna violations, counted by
-  `make pnr-check`. The flow also leaves out global routing's own
+  `make pnr-check`. A run of both builds with repair after global and after
+  detailed routing (`make pnr SKIP_ANTENNA_REPAIR=0
+  SKIP_ANTENNA_REPAIR_POST_DRT=0`) had not ended when this version was
+  closed. In it, the repair after global routing took under a minute and
+  inserted 156 (dual) and 131 (triple) diodes, and the triple build's
+  detailed routing reached 0 violations with 28 antenna violations left for
+  the repair after routing. The flow also leaves out global routing's own
   pin-access pass; the detailed router works out pin access itself.
 - In the triple build, a fetch outside every window and a device read pass
   the gate's three-cycle compare stage, which the voted stream does not
