@@ -109,10 +109,11 @@ export POST_CTS_TCL           = $(KSL_ROOT)/syn/cts_post.tcl
 export FASTROUTE_TCL        = $(KSL_ROOT)/syn/fastroute.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(KSL_ROOT)/syn/grt_pre.tcl
 
-# Antenna repair is left out. After global routing its incremental reroute of
-# the nets with new diodes did not end within 15 minutes in either build, and
-# after detailed routing every repair pass runs the detailed router again.
-# The remaining violations are listed in drt_antennas.log.
+# Antenna repair is left out of the released layouts. Under the earlier track
+# and derating settings its incremental reroute after global routing did not
+# end within 15 minutes, and after detailed routing every repair pass runs
+# the detailed router again. The remaining violations are listed in
+# drt_antennas.log.
 export SKIP_ANTENNA_REPAIR          = 1
 export SKIP_ANTENNA_REPAIR_POST_DRT = 1
 
