@@ -19,15 +19,13 @@ work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
 python3 - "$ROOT" "$TABLE" "$row" "$work" <<'PYEOF'
-import csv, re, sys
+import re, sys
 root, table, row, work = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4]
-rows = [r for r in csv.reader(l for l in open(table) if not l.startswith('#'))][1:]
-path, line, old, new = rows[row][0], int(rows[row][1]), rows[row][2], rows[row][3]
+sys.path.insert(0, f"{root}/dv/mutants/proofs")
+import table_row
+path, line, old, new, source = table_row.load(root, table, row)
 if path != 'rtl/ksl_commit_gate.v':
     sys.exit(f"row {row} is not in the commit gate")
-source = open(f"{root}/{path}").read().splitlines()
-if source[line - 1] != old:
-    sys.exit(f"row {row}: line {line} of {path} no longer holds the row's text")
 
 registers = ('ar_wait_reg', 'write_wait_reg', 'write_older_reg')
 outputs = ('write_first', 'load_first')

@@ -20,10 +20,11 @@ work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
 python3 - "$ROOT" "$TABLE" "$row" "$work" <<'PYEOF'
-import csv, re, sys
+import re, sys
 root, table, row, work = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4]
-rows = [r for r in csv.reader(l for l in open(table) if not l.startswith('#'))][1:]
-path, line, old, new = rows[row][0], int(rows[row][1]), rows[row][2], rows[row][3]
+sys.path.insert(0, f"{root}/dv/mutants/proofs")
+import table_row
+path, line, old, new, source = table_row.load(root, table, row)
 
 # -----------------------------------------------------------------------------
 # Registers, guards and the names computed from each register
@@ -34,9 +35,6 @@ GUARDS = {
 }
 PARAMS = {'rtl/ksl_selftest.v': ['COPIES 2', 'COPIES 3']}
 
-source = open(f"{root}/{path}").read().splitlines()
-if source[line - 1] != old:
-    sys.exit(f"row {row}: line {line} of {path} no longer holds the row's text")
 target = re.match(r'\s*(\w+)\s*<=', old)
 if not target or not re.match(r'\s*' + target.group(1) + r'\s*<=', new):
     sys.exit(f"row {row} does not assign a register")

@@ -16,13 +16,11 @@ work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
 python3 - "$ROOT" "$TABLE" "$row" "$work" <<'PYEOF'
-import csv, sys
+import sys
 root, table, row, work = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4]
-rows = [r for r in csv.reader(l for l in open(table) if not l.startswith('#'))][1:]
-path, line, old, new = rows[row][0], int(rows[row][1]), rows[row][2], rows[row][3]
-source = open(f"{root}/{path}").read().splitlines()
-if source[line - 1] != old:
-    sys.exit(f"row {row}: line {line} of {path} no longer holds the row's text")
+sys.path.insert(0, f"{root}/dv/mutants/proofs")
+import table_row
+path, line, old, new, source = table_row.load(root, table, row)
 start = next(i for i, text in enumerate(source) if text.startswith('  function [ENC_W:0] encode_lowest;'))
 end = next(i for i in range(start, len(source)) if source[i].strip() == 'endfunction')
 if not start < line - 1 < end:
