@@ -120,7 +120,8 @@ committed when, in addition, its next pc is confirmed: by the next record's
 pc field, by the computed vector of a trap entry, or, for ``wfi``, as its pc
 plus 4. A halt record confirms the record before it. The shadow state stops
 committing in the first cycle in which any field differs, one cycle before
-the mismatch event, and resumes after the next restore.
+the mismatch event, and resumes after the next restore. After an
+escalation it stays stopped until reset.
 
 A store commits once it is checked, confirmed and accepted into the hold
 buffer. The core contract makes it retire only after acceptance, so the
@@ -1822,7 +1823,9 @@ Operation
 The rollback sequencer (``ksl_rollback``) is a six-state machine. It starts
 from idle on a mismatch event, on a collector rollback reaction or on a
 software request, when ``rb_enable_i`` is high. With ``rb_enable_i`` low,
-none of the three starts a rollback, while the collector still records the
+none of the three starts a rollback. A mismatch event in idle then escalates
+with cause 6 instead, because the gate freezes and commit stops on the event
+and only a restore would release them. The collector still records the
 mismatch and takes its configured reaction. The states are listed below.
 
 .. list-table::

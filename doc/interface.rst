@@ -404,7 +404,8 @@ equal, or it is computed: for a trap entry from ``mtvec`` or
 ``NMI_VECTOR``, and for ``wfi`` (``0x1050_0073``) as its pc plus 4. A halt
 record confirms the record before it and is not an instruction. A store
 commits only once its write has been accepted into the hold buffer. Commit
-stops at the first compared difference and resumes after the next restore. A
+stops at the first compared difference and resumes after the next restore,
+or stays stopped after an escalation until ``rst_n``. A
 record that has not committed when the first difference is seen runs again
 after the rollback.
 
@@ -590,8 +591,11 @@ Rollback
 ========
 
 A rollback starts on a mismatch event, on a collector reaction of rollback
-or on a software request (SW_CMD bit 0), while CTRL bit 0 is set. The cores
-see the sequence below.
+or on a software request (SW_CMD bit 0), while CTRL bit 0 is set. While CTRL
+bit 0 is clear, a mismatch event that finds the sequencer idle escalates
+with cause 6, so fail-safe is taken whatever the reaction of source 0, and a
+rollback reaction or a software request is ignored. The cores see the
+sequence below.
 
 =======  ============================================================================
 Step     Seen at the ports
@@ -1296,8 +1300,8 @@ Source  Information word
 ======  ==============================================================================
 0       [7:0] mismatch code
 1       [3:0] cause (1 three rollbacks in the window, 2 uncorrectable word in a
-        restore, 3 drain time-out, 4 departure, 5 restore time-out), [31:16]
-        rollback count
+        restore, 3 drain time-out, 4 departure, 5 restore time-out, 6 mismatch
+        with rollback disabled), [31:16] rollback count
 2       [7:0] the request's sequence number, [15:8] the replay entry's, [19:16]
         reason (1 field difference, 2 a held access passed the entry)
 3, 4    [5:0] word, [7:6] origin (0 scrub, 1 restore, 2 injection check, 3
