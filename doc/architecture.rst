@@ -932,8 +932,10 @@ The gate is frozen from the cycle ``mm_valid_i`` is high, and while
 the resume cycle and the one after, in case the sequencer drops it a cycle late.
 While frozen:
 
-* every ready toward core 0 is low and every response toward core 0 is dropped,
-  including a beat that was already shown and an answer made inside the gate;
+* every ready toward core 0 is low and no new response is shown toward core 0.
+  A response already shown stays, with its payload, until its handshake or
+  ``core_flush_i``, and every other response, including an answer made inside
+  the gate, is dropped;
 * only committed hold entries are released, in order, under the normal rules,
   and device writes still wait for older write responses;
 * requests already in a system queue are sent and complete;
@@ -957,7 +959,8 @@ fetch response queue, the acceptance-order state, the compare delay lines, the
 held fetch and any illegal-burst write beats still expected. An incomplete
 store is marked released and done, so it leaves the hold buffer. Read tracker slots
 are not cleared, because they still wait for system data, and while frozen each
-answered slot is dropped as it reaches the head. ``resume_i`` sets
+answered slot is dropped as it reaches the head, except that a beat already
+shown stays until it is taken or ``core_flush_i``. ``resume_i`` sets
 the next sequence number to ``commit_mem_count_i`` and leaves the freeze.
 
 I/O log record and replay
@@ -1971,6 +1974,8 @@ gate stays frozen until ``rst_n``. The cause is reported in bits [3:0] of
      - Restore time-out. The restore step has lasted ``restore_tmo_i``
        cycles without a resume. It also pulses ``src_restore_tmo_o`` in the
        same cycle as ``src_escalate_o``.
+   * - 6
+     - A mismatch event in idle while ``rb_enable_i`` is low
 
 When several causes are present in one cycle, the lowest cause number is
 reported. The rollback that hits the window is counted before the
@@ -2750,11 +2755,11 @@ the table below against the 10.417 ns period.
 =============================================  ============  ==========
 Path                                           Arrival (ns)  Slack (ns)
 =============================================  ============  ==========
-Leaf pending bit to a level-3 register         5.345         4.853
-Leaf pending bit to another leaf's pending     3.589         6.624
+Leaf pending bit to a level-3 register         5.534         4.669
+Leaf pending bit to another leaf's pending     3.520         6.688
 bit, valid up and acknowledge down
-Collector acknowledge to a leaf pending bit    2.416         7.797
-Loopback sequencer state to the owed leaf      6.536         3.663
+Collector acknowledge to a leaf pending bit    2.807         7.406
+Loopback sequencer state to the owed leaf      6.839         3.375
 register, the worst path into the network
 =============================================  ============  ==========
 

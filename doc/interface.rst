@@ -266,21 +266,23 @@ write burst                            AWREADY         beat
 During replay every read is held, so each read waits for the release of the
 one before it, which takes at least five cycles. The second half of a store
 is refused only in reset, while the gate is frozen and during a core reset.
-A core that breaks the contract and first presents a load and a store in the
-same cycle (a clash) has both taken in that cycle when ARREADY and the ready
-of the store's half are high. The load is ordered first, takes the lower of
-the two sequence numbers and is answered with SLVERR without reaching the
-system, and the store proceeds as any other store. Source 8 is raised in the
-cycle after the handshake with the load's ARADDR as its information word.
-Source 8 carries one report per cycle. The local answer of an illegal data
-request is reported first, so a clash's report is delayed by one cycle for
-each cycle in which such an answer is reported, and a clash is reported
-ahead of the local answer of an illegal fetch. A clash whose report is still
-delayed in the cycle in which the next clash is taken is reported once
-together with it, with the later load's address. When only the store's half
-is ready, the store is taken first and the load follows it as a younger
-request, and when only ARREADY is high, the load is taken first and the store
-follows it. No source is raised in either case.
+In the dual build, a core that breaks the contract and first presents a load
+and a store in the same cycle (a clash) has both taken in that cycle when
+ARREADY and the ready of the store's half are high. The load is ordered
+first, takes the lower of the two sequence numbers and is answered with
+SLVERR without reaching the system, and the store proceeds as any other
+store. Source 8 is raised in the cycle after the handshake with the load's
+ARADDR as its information word. Source 8 carries one report per cycle. The
+local answer of an illegal data request is reported first, so a clash's
+report is delayed by one cycle for each cycle in which such an answer is
+reported, and a clash is reported ahead of the local answer of an illegal
+fetch. A clash whose report is still delayed in the cycle in which the next
+clash is taken is reported once together with it, with the later load's
+address. When only the store's half is ready, the store is taken first and
+the load follows it as a younger request, and when only ARREADY is high, the
+load is taken first and the store follows it. No source is raised in either
+case. The triple build raises no source for a clash, and the order of the two
+is free.
 
 In the triple build the readies toward core 0 come from the fill state of
 the input queues alone.
@@ -337,7 +339,8 @@ Halt               On halt request the core stops at an instruction boundary,
                    emits a halt record, raises halt acknowledge, accepts
                    register, CSR and pc writes and continues at the loaded pc
                    on resume. A core held in halt request through its reset
-                   leaves reset halted.
+                   leaves reset halted. A core that leaves reset halted emits
+                   no halt record.
 Traps              Trap entry and ``mret`` follow the RISC-V machine-mode rules.
                    A load access fault (``mcause`` 5) may follow an error
                    answer or be raised before any request, as by a core with
@@ -488,7 +491,9 @@ Write                           When AW and W are compared, the store's retire
                                 released and every older memory instruction has
                                 committed
 Device write                    As a write, and every older write answered by the
-                                system
+                                system. It waits for the release of an older device
+                                read, not for its answer, so the system decides
+                                which reaches the device first.
 Illegal shape                   Never. If compared equal it is answered locally
                                 with SLVERR (reads) and raises the protocol source.
 ==============================  ====================================================
@@ -516,7 +521,8 @@ presented (section Port timing). A normal read receives, byte by byte, the data 
 older write that has not yet been answered by the system, merged into the
 data returned by memory. Read responses toward the core keep AXI same-ID
 order, including answers made inside Kaslo-DCLS (log replay, local SLVERR).
-At most four requests per port are outstanding.
+At most four requests per port are outstanding on the core side and on the
+system side.
 
 Instruction read data toward the cores is withheld in cycle *c* when the
 reset fill of the shadow state (section Reset) wrote a word in cycle *c-1*,
@@ -584,8 +590,8 @@ the replay every data read is held for the compare like a device read, so
 that a departure is only declared for an access on which both copies agree. A store at or after the
 replay entry commits only once its match has dropped it, and so does a
 load, which may retire before its answer. Interrupts and NMI
-toward the cores are masked from resume until every entry logged before the
-rollback has been replayed.
+toward the cores are masked from the cycle in which ``cN_resume_o`` pulses
+until every entry logged before the rollback has been replayed.
 
 Rollback
 ========
@@ -600,8 +606,10 @@ sequence below.
 =======  ============================================================================
 Step     Seen at the ports
 =======  ============================================================================
-Freeze   Readies and responses toward the cores stop. Released transactions
-         complete on the system side, and committed held writes are still released.
+Freeze   Readies toward the cores stop and no new response is shown. A response
+         already shown to a core stays, with its payload, until its handshake or
+         that core's reset. Released transactions complete on the system side,
+         and committed held writes are still released.
 Reset    ``c0_rst_n_o`` pulses low with ``c0_halt_req_o`` held high. Core 1 follows
          two cycles later.
 Restore  After both halt acknowledges, registers x1 to x31, the table CSRs and the
@@ -614,9 +622,15 @@ Resume   ``c0_resume_o`` pulses once the restore stream has ended, the pc is wri
 The specification's limit is 200 cycles from the mismatch event to core 0's
 resume when memory answers within 32 cycles. A mismatch after both cores are
 held, an uncorrectable shadow word or a halt time-out restarts the sequence
-from the reset step and counts as another rollback. Three rollbacks within
-RB_WINDOW cycles, an uncorrectable shadow word during a restore, a drain
-time-out, a restore time-out or a departure escalate to fail-safe.
+from the reset step and counts as another rollback. A mismatch event that
+falls after resume starts a new rollback, also when its difference was
+presented during the restore step. Three rollbacks within RB_WINDOW cycles,
+an uncorrectable shadow word during a restore, a drain time-out, a restore
+time-out or a departure escalate to fail-safe. A core that never
+acknowledges its halt escalates only when RB_WINDOW spans three halt
+time-outs with their reset steps. After an escalation the dual build holds
+both cores halted, out of reset, with every ready toward them low and no new
+response shown, until ``rst_n``.
 
 The restore step starts in the cycle after both halt acknowledges have been
 seen. If resume has not been given RESTORE_TMO cycles after that, source 19
@@ -1085,7 +1099,7 @@ while the mode is split.
 APB carries no manager identity, so the block cannot tell the two cores'
 configuration accesses apart. In split mode the software of one core owns
 the configuration, and the system must keep the other core from writing it.
-An unlock sequence that another write breaks is refused as in lock mode.
+As in lock mode, only another KEY write breaks an unlock sequence.
 
 Alarm Network
 =============
@@ -1433,7 +1447,9 @@ Loopback         In the first idle cycle *r*. A loopback         The collector r
                  packet is requested at the leaf.                packet with the leaf's number in one
                                                                  of the cycles *r+1* to *r+320*.
                                                                  Judged in the cycle of arrival, or
-                                                                 in *r+320*.
+                                                                 in *r+320*. Pin traffic that keeps
+                                                                 the tested leaf's subtree busy
+                                                                 until *r+320* fails the check.
 ===============  ==============================================  =====================================
 
 The channels are the instruction port, data AW, data W and B, data AR and R,
@@ -1519,8 +1535,11 @@ which the round count increments. *E* is the number of cycles from the
 acceptance of a self-test access by the shadow state to its answer, and *L*
 the number of cycles from a loopback request to its arrival at the
 collector. The comparator checks take 90 of those cycles, and the triple
-build adds 180 for its 135 checks. A round therefore fits in the reset period
-of 4,096 cycles whenever *E* is at most 10 and *L* at most 30.
+build adds 180 for its 135 checks. Heartbeats count as alarm traffic here.
+Heartbeat slots fall eight cycles apart, so at most one heartbeat delays each
+loopback check, by one cycle, and heartbeats lengthen a round by at most 128
+cycles. A round therefore fits in the reset period of 4,096 cycles,
+heartbeats included, whenever *E* is at most 10 and *L* at most 29.
 
 Register Map
 ============
@@ -1541,7 +1560,8 @@ so an access completes in its first access-phase cycle. A status register is rea
 phase.
 
 Writing ``0x4B53_4C55`` and then ``0xB4AC_B3AA`` to KEY, in two consecutive
-KEY writes, unlocks. Any other KEY write locks again.
+KEY writes, unlocks. Accesses to other registers between the two KEY writes
+do not break the sequence. Any other KEY write locks again.
 
 The registers are listed in the table below.
 
@@ -1555,7 +1575,8 @@ Offset          Name               Access  P2  Reset              Fields
                                                                   configuration (``0x0000_1221``)
 ``0x008``       KEY                WO                             Unlock sequence, reads 0
 ``0x00C``       LOCK               RO          ``0``              [0] unlocked
-``0x010``       CTRL               RW      P2  ``0x0000_0003``    [0] rollback enable, [1] scrub enable,
+``0x010``       CTRL               RW      P2  ``0x0000_0003``    [0] rollback enable (a mismatch escalates
+                                                                  while clear), [1] scrub enable,
                                                                   [2] self-test enable, [3] watchdog enable
 ``0x014``       RB_WINDOW          RW      P2  ``0x0010_0000``    Rollback counting window, cycles
 ``0x018``       DRAIN_TMO          RW      P2  ``0x0000_0100``    [15:0] drain time-out, cycles
@@ -1635,7 +1656,8 @@ number. INJ_CFG flips one bit of the inverted copy of a P2 register and so
 raises the configuration integrity source. A flip of a bit that the register
 does not store, or an index of 38 or more, has no effect.
 
-HB_PERIOD reads back as written. A value below 256 is used as 256.
+HB_PERIOD[15:0] reads back as written, also below 256, and bits 31:16 read 0.
+A value below 256 is used as 256.
 
 INJ_CFG and the integrity source name a P2 register by its index, given in
 the table below.
@@ -1670,12 +1692,14 @@ Case                                      Outcome
 Load against an older held or released    The load returns the store's bytes, merged byte by
 store to the same bytes                   byte with memory data, until the store's system write
                                           response. A younger store is never seen.
-Load and store presented together         Outside the contract. When both are taken in one
-                                          cycle, the load is answered with SLVERR, the store
-                                          proceeds and source 8 is raised with the load's
-                                          address (section Port timing). When only one is
-                                          taken, the other follows it as a younger request
-                                          and no source is raised.
+Load and store presented together         Outside the contract. In the dual build, when both
+                                          are taken in one cycle, the load is answered with
+                                          SLVERR, the store proceeds and source 8 is raised
+                                          with the load's address (section Port timing). When
+                                          only one is taken, the other follows it as a
+                                          younger request and no source is raised. The triple
+                                          build raises no source for a clash, and the order of
+                                          the two is free.
 Same-ID reads with held, forwarded and    Answers reach the core in the order the reads were
 replayed answers                          accepted for that ID.
 Reads with different IDs                  Order is free.
@@ -1739,7 +1763,8 @@ on the edge at which ``rst_n`` is first sampled low completes and is then
 discarded by the reset. Payload fields and the interrupt lines toward a core
 are undefined while its ``cN_rst_n_o`` is low, and a core in reset must
 ignore them. The configuration returns to its reset values and the lock
-closes. The fail-safe pair restarts toggling.
+closes. While ``rst_n`` is low ``fail_safe_o`` holds ``01``. The fail-safe
+pair restarts toggling.
 
 AMBA resets both ends of an interface together, so the system-side AXI4
 subordinates and the APB4 manager share ``rst_n`` with the block (as

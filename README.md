@@ -186,12 +186,12 @@ says otherwise. Each names the make target that measured it.
 | Area, triple build | 33,375 standard cells and 1 SRAM macro | under 38,000 cells and one macro | `make synth TOP=ksl_triple_top` |
 | Timing, synthesis | worst setup slack +1.951 ns (dual), +1.654 ns (split-lock) and +1.519 ns (triple) at 10.417 ns, slow corner (1.08 V, 125 C), with the port delays of `syn/ksl.sdc` (skew allowance 0.25 ns), before placement, no wire load, ideal clock | 96 MHz | `make synth` |
 | Input-to-output paths | none in either build or in the split-lock configuration: no output port depends combinationally on an input port | none | `make synth` (`syn/io_paths.tcl`) |
-| Alarm network paths | leaf pending bit to a level-3 register 5.35 ns (slack +4.85 ns), leaf valid up and acknowledge down 3.59 ns (slack +6.62 ns), collector acknowledge to a leaf 2.42 ns (slack +7.80 ns), from OpenSTA path queries by hand on an earlier netlist of `make synth` at the slow corner, which no make target repeats; the alarm network has not changed since | 96 MHz | OpenSTA by hand |
+| Alarm network paths | leaf pending bit to a level-3 register 5.53 ns (slack +4.67 ns), leaf valid up and acknowledge down 3.52 ns (slack +6.69 ns), collector acknowledge to a leaf 2.81 ns (slack +7.41 ns), from OpenSTA path queries by hand on the netlist of `make synth` of the RTL as delivered, at the slow corner, which no make target repeats | 96 MHz | OpenSTA by hand |
 | Layout, release 1.0 RTL | dual build: 39,951 of 39,951 signal nets routed, 0 router DRC violations, worst setup slack +0.959 ns (slow) and +5.438 ns (fast), worst hold slack +0.289 ns and +0.084 ns, 39,242 cells, 170 nets with antenna violations (repair left out), 78 minutes on three cores; triple build: 44,979 of 44,979 nets, 0 DRC, setup +0.904 and +5.329 ns, hold +0.075 and +0.051 ns, 43,923 cells, 169 antenna nets, 70 minutes. The release 1.0 RTL with antenna repair on, dual build: every net routed, 0 DRC, 0 antenna violations, setup +1.063 ns, hold +0.271 and +0.097 ns, 67.5 minutes on two cores | every net routed, no DRC violation, no negative slack at either corner | `make pnr`, `make pnr-check` of the time |
 | Layout, this RTL, first attempt | with antenna repair, the clock on Metal4 and Metal5 and buffered trunks, *s* = 0.15 ns, on an earlier state of this RTL that differs from it in three places (the ID register read 1.1, the triple build kept its unused clash register, and a dual write was released on a commit count already past it): every net routed, 0 router DRC and 0 antenna violations, and no negative slack in all three configurations. Dual: 40,000 cells, setup +0.781 and +5.241 ns, hold +0.253 and +0.106 ns, 55 minutes on two cores. Split-lock: 43,918 cells, setup +0.636 and +5.176 ns, hold +0.271 and +0.116 ns, 52 minutes. Triple: 44,611 cells, setup +1.080 and +5.370 ns, hold +0.166 and +0.084 ns, 60 minutes. The clock-spread check fails at the slow corner: registers from -0.090 to +0.216 ns around the reference (dual), -0.179 to +0.157 ns (split-lock), and in the triple build the unused clash register reads a latency of 0 | every net routed, no DRC or antenna violation, no negative slack, registers within *s* of the reference | `make pnr`, `make pnr-check` |
 | Gate-level checks, release 1.0 | on the routed netlists (`6_final.v`) of both builds, `top_r10_rollback_time` (dual) and `triple_smoke` (triple) passed, and reset from X left every control output known (1,312 and 1,792 checks). Not run on this RTL's layouts | | `make gls` |
 | Protocol models | `ksl_messages` 2,125,254 states in 76 s and `ksl_pipeline` 920,217 states in 168 s, no error; each of the 18 rule variants that must fail stops on its expected counterexample; the whole target took 24 minutes on a loaded machine | under 5 minutes each | `make model` |
-| CI time | 41 minutes in one piece from a clean clone with an empty HOME on eight cores shared with three layout runs, passing. On two pinned cores, lint, elab and `make test` took 41 minutes on an earlier state of this RTL, and a run of a still earlier commit reached the end of `make coverage` in 51 minutes; a whole run on two cores was not timed, and with about 20 minutes of mutants and formal it is estimated at 75 minutes | within 120 minutes on two cores | `.ci/run` |
+| CI time | 41 minutes in one piece from a clean clone with an empty HOME on eight cores shared with three layout runs, passing. On two pinned cores, lint, elab and `make test` took 41 minutes on an earlier state of this RTL, and a run of a still earlier commit reached the end of `make coverage` in 51 minutes; a whole run on two cores was not timed, and with about 20 minutes of mutants and formal it is estimated at 75 minutes | half an hour | `.ci/run` |
 
 The cell counts per unit with the hierarchy kept are listed below against
 the guide per unit that the area target sets. They are upper bounds,
