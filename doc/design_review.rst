@@ -228,8 +228,8 @@ The findings are listed in the table below.
        number. The budget is 4,500 cells.
      - ``make synth-units`` (``u_alarm_tree``, 4,464 cells),
        ``top_alarm_all_latency``. The longest alarm paths with their slack
-       come from path queries by hand on an earlier netlist, which no make
-       target runs.
+       come from path queries by hand on the netlist of ``make synth``, which
+       no make target repeats.
    * - R20
      - Source 40 is disabled while its pin rises and stays high, then enabled
        again. The single packet was dropped without trace and no new edge
