@@ -196,8 +196,9 @@ The two builds use the parameters below.
 Copy 0 carries the interrupt lines, registered once, as
 ``irq_reg & ~irq_mask_i`` and the NMI as
 the pending NMI flag gated by ``~irq_mask_i``. The I/O log holds
-``irq_mask_i`` high during replay, so a replayed stretch of code sees the same
-interrupts as the first execution. The interrupt and NMI fields of
+``irq_mask_i`` high from the resume cycle to the end of the replay, so a
+replayed stretch of code sees the same interrupts as the first execution. The
+pending flag is kept while the mask is high. The interrupt and NMI fields of
 ``lead_i`` are ignored.
 
 NMI latch
@@ -1250,9 +1251,12 @@ Replay
 entries. The replay entry is the head, and replay ends when every entry held
 at arm time has been taken or has left the log. ``replay_active_o`` is
 registered. It rises the cycle after ``replay_arm_i`` and falls the cycle after
-the last take, which lifts the interrupt and NMI mask. A second rollback
-re-arms the replay at the head, so entries still uncommitted are replayed
-again.
+the last take. The interrupt and NMI mask ``irq_mask_o`` follows
+``replay_active_o`` and is also high in the cycle of ``replay_arm_i`` when an
+entry is left to replay, because a core can sample its lines at the edge that
+ends its resume cycle. A resume that leaves no entry to replay masks no cycle.
+A second rollback re-arms the replay at the head, so entries still
+uncommitted are replayed again.
 
 While replay is active the gate presents its oldest held and compared request
 on ``rq_*``, and the log answers in the same cycle as listed below.
@@ -4197,7 +4201,8 @@ Left out                                    Covered by
 ==========================================  ====================================
 Sequence window and sequence wrap           ``a_seq_window``, ``gate_seq_window``
 Non-memory instructions, interrupts and     ``top_irq_replay_mask``,
-the replay mask                             ``top_fault_at_irq_entry``
+the replay mask                             ``top_fault_at_irq_entry``,
+                                            ``log_resume_mask``
 Write and normal-read error responses       Gate and top-level tests
 Full hold buffer (three accesses, four      ``gate_ld_st_order``, ``gate_random``
 entries)

@@ -584,8 +584,8 @@ the replay every data read is held for the compare like a device read, so
 that a departure is only declared for an access on which both copies agree. A store at or after the
 replay entry commits only once its match has dropped it, and so does a
 load, which may retire before its answer. Interrupts and NMI
-toward the cores are masked from resume until every entry logged before the
-rollback has been replayed.
+toward the cores are masked from the cycle in which ``cN_resume_o`` pulses
+until every entry logged before the rollback has been replayed.
 
 Rollback
 ========

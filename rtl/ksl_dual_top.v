@@ -495,6 +495,7 @@ module ksl_dual_top #(
   wire [               `KSL_DATA_W-1:0] log_resp_data;
   wire [               `KSL_RESP_W-1:0] log_resp_resp;
   wire                                  log_replay_active;
+  wire                                  log_irq_mask;
   wire [                `KSL_SEQ_W-1:0] log_replay_seq;
   wire                                  rq_valid;
   wire [                `KSL_SEQ_W-1:0] rq_seq;
@@ -950,7 +951,7 @@ module ksl_dual_top #(
       .nmi_i               (nmi_i),
       .nmi_react_i         (fc_nmi_req),
       .nmi_taken_i         (sh_nmi_taken),
-      .irq_mask_i          (log_replay_active),
+      .irq_mask_i          (log_irq_mask),
       .split_i             (mode_split),
       .split_resp_i        (split_resp),
       .split_retire_valid_i(c1_retire_valid_i),
@@ -1245,6 +1246,7 @@ module ksl_dual_top #(
       .commit_mem_count_i(sh_commit_mem_count),
       .replay_arm_i      (seq_resume),
       .replay_active_o   (log_replay_active),
+      .irq_mask_o        (log_irq_mask),
       .replay_seq_o      (log_replay_seq),
       .rq_valid_i        (rq_valid),
       .rq_seq_i          (rq_seq),

@@ -28,6 +28,7 @@ module ksl_io_log (
     // replay
     input  wire                      replay_arm_i,
     output wire                      replay_active_o,
+    output wire                      irq_mask_o,
     output wire [    `KSL_SEQ_W-1:0] replay_seq_o,
     input  wire                      rq_valid_i,
     input  wire [    `KSL_SEQ_W-1:0] rq_seq_i,
@@ -152,6 +153,14 @@ module ksl_io_log (
   // ---------------------------------------------------------------------------
   wire             take = replay_reg & rq_take_i;
 
+  // Entries left to replay when armed in this cycle
+  wire [CNT_W-1:0] arm_end = count_reg - {{(CNT_W - 1) {1'b0}}, pop};
+  wire             arm_left = (arm_end != {CNT_W{1'b0}});
+
+  // A core can sample its interrupt lines at the edge that ends its resume
+  // cycle, so the mask also covers the arm cycle when entries are left.
+  wire             irq_mask = replay_reg | (replay_arm_i & arm_left);
+
   reg  [CNT_W-1:0] replay_at_next;
   reg  [CNT_W-1:0] replay_end_next;
   reg              replay_next;
@@ -163,8 +172,8 @@ module ksl_io_log (
 
     if (replay_arm_i) begin
       replay_at_next  = {CNT_W{1'b0}};
-      replay_end_next = count_reg - {{(CNT_W - 1) {1'b0}}, pop};
-      replay_next     = (replay_end_next != {CNT_W{1'b0}});
+      replay_end_next = arm_end;
+      replay_next     = arm_left;
     end else if (replay_reg) begin
       if (take) begin
         replay_at_next = replay_at_next + 1'b1;
@@ -322,6 +331,7 @@ module ksl_io_log (
   assign ready_o          = ready;
   assign push_idx_o       = tail_reg;
   assign replay_active_o  = replay_reg;
+  assign irq_mask_o       = irq_mask;
   assign replay_seq_o     = replay_seq;
   assign departure_o      = departure_reg;
   assign departure_info_o = departure_info_reg;

@@ -17,6 +17,7 @@ module ksl_io_log_sva #(
     input logic [    `KSL_SEQ_W-1:0] commit_mem_count_i,
     input logic                      replay_arm_i,
     input logic                      replay_active_o,
+    input logic                      irq_mask_o,
     input logic                      rq_take_i,
     input logic                      rq_valid_i,
     input logic [    `KSL_SEQ_W-1:0] rq_seq_i,
@@ -220,6 +221,31 @@ module ksl_io_log_sva #(
                      |-> once_answered[k] && rq_rdata_o == once_rdata[k] &&
                      rq_rresp_o == once_rresp[k]);
   end
+
+  // ===========================================================================
+  // Interrupt mask toward the cores
+  // ===========================================================================
+  // A core may sample its interrupt lines at the edge that ends its resume
+  // cycle, so the mask must already hold in the cycle of replay_arm_i while a
+  // logged access has not committed, and through the whole replay.
+  logic [DEPTH-1:0] once_left;
+
+  always_comb begin
+    for (int k = 0; k < DEPTH; k++) begin
+      once_left[k] = once_live[k] && !older(once_seq[k], commit_mem_count_i);
+    end
+  end
+
+  a_mask_from_resume :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_arm_i && once_left != '0 |-> irq_mask_o);
+
+  a_mask_in_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_active_o |-> irq_mask_o);
+
+  // Outside a replay only the resume cycle that starts one is masked
+  a_mask_only_replay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   irq_mask_o && !replay_active_o |-> replay_arm_i ##1 replay_active_o);
 
 endmodule
 

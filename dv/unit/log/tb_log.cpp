@@ -89,6 +89,7 @@ public:
     // a gate pushes only while the log shows ready
     bool can_push() const { return entries_.size() < kDepth && dut_->ready_o; }
     bool     last_hit = false, last_match = false, last_done = false;
+    bool     last_mask = false;
 
     void reset(unsigned cycles = 3) {
         LogInput in;
@@ -110,7 +111,14 @@ public:
         // replay answers of this cycle
         const Record* entry = replay_entry();
         bool departure_now = false;
+        last_mask = dut_->irq_mask_o;
         if (in.rst_n && since_reset_ > 0) {
+            // Interrupts are masked from the resume cycle while an entry
+            // logged before it waits for replay.
+            size_t left = entries_.size();
+            if (left > 0 && seq_older(entries_.front().seq, in.commit_count)) left--;
+            check_.eq("irq_mask_o", dut_->irq_mask_o, replay_active() || (in.arm && left > 0));
+
             bool hit = false, match = false, done = false;
             if (in.rq.valid && entry) {
                 hit   = in.rq.seq == entry->seq;
@@ -659,6 +667,80 @@ KSL_TEST(log_second_rollback, 100000) {
             bench.reset(2);
             bench.commit_count = bench.next_seq;
         }
+    }
+}
+
+// The interrupt mask toward the cores starts in the cycle of the resume
+// pulse, because a core may sample its lines at the edge that ends it. It
+// holds while an entry logged before the rollback waits for replay, and a
+// resume that leaves nothing to replay masks no cycle.
+KSL_TEST(log_resume_mask, 40000) {
+    LogBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.reset();
+    bench.idle(2);
+
+    enum Mode { LEFT, EMPTY, LAST_COMMITS, HEAD_COMMITS, SECOND_RESUME, MODES };
+    for (unsigned round = 0; round < 60; round++) {
+        Mode mode = static_cast<Mode>(round % MODES);
+        unsigned count = 0;
+        switch (mode) {
+        case EMPTY: count = 0; break;
+        case LAST_COMMITS: count = 1; break;
+        case HEAD_COMMITS: count = 2; break;
+        case SECOND_RESUME: count = rng.range(2, kDepth); break;
+        default: count = rng.range(1, kDepth); break;
+        }
+        fill(bench, count, 0);
+        check.eq("entries before the resume", bench.entries().size(), count);
+        bench.idle(rng.below(3));
+
+        // the head's instruction commits in the resume cycle itself
+        if (mode == LAST_COMMITS || mode == HEAD_COMMITS)
+            bench.commit_count = (bench.entries().front().seq + 1) & 0xFF;
+
+        LogInput resume;
+        resume.arm = true;
+        bench.step(resume);
+        bool left = mode != EMPTY && mode != LAST_COMMITS;
+        check.eq("mask in the resume cycle", bench.last_mask, left);
+
+        if (!left) {
+            for (unsigned n = 0; n < 4; n++) {
+                bench.step(LogInput{});
+                check.eq("no mask after a resume with nothing to replay", bench.last_mask, 0);
+            }
+            check.eq("log empty", bench.entries().size(), 0);
+            continue;
+        }
+
+        // every cycle up to the last take is masked
+        unsigned takes = 0;
+        bool second = false;
+        unsigned guard = 0;
+        while (bench.replay_active() && guard++ < 200) {
+            if (mode == SECOND_RESUME && !second && takes == 1) {
+                bench.step(resume);
+                check.eq("mask in a second resume cycle", bench.last_mask, 1);
+                second = true;
+                continue;
+            }
+            const Record* e = bench.replay_entry();
+            LogInput in;
+            in.rq = bench.request_of(*e);
+            if (e->write || e->done) in.take = true;
+            else bench.respond_random(in);
+            bench.step(in);
+            check.eq("mask during the replay", bench.last_mask, 1);
+            if (in.take) takes++;
+        }
+        check.eq("replay ended", bench.replay_active(), 0);
+
+        bench.step(LogInput{});
+        check.eq("mask lifted after the last take", bench.last_mask, 0);
+        commit_through(bench, bench.entries().back().seq);
+        bench.idle(2);
+        check.eq("mask stays lifted", bench.last_mask, 0);
     }
 }
 
