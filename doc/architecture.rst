@@ -932,8 +932,11 @@ The gate is frozen from the cycle ``mm_valid_i`` is high, and while
 the resume cycle and the one after, in case the sequencer drops it a cycle late.
 While frozen:
 
-* every ready toward core 0 is low and every response toward core 0 is dropped,
-  including a beat that was already shown and an answer made inside the gate;
+* every ready toward core 0 is low and no new response is shown. A read beat,
+  write response or fetch beat already shown stays, with its payload, until
+  core 0 takes it or ``core_flush_i`` is high, and a beat taken then counts as
+  one taken before the freeze. Every other response is dropped, an answer made
+  inside the gate included;
 * only committed hold entries are released, in order, under the normal rules,
   and device writes still wait for older write responses;
 * requests already in a system queue are sent and complete;
@@ -957,7 +960,10 @@ fetch response queue, the acceptance-order state, the compare delay lines, the
 held fetch and any illegal-burst write beats still expected. An incomplete
 store is marked released and done, so it leaves the hold buffer. Read tracker slots
 are not cleared, because they still wait for system data, and while frozen each
-answered slot is dropped as it reaches the head. ``resume_i`` sets
+answered slot is dropped as it reaches the head, unless its beat is still
+shown. After an escalation core 0 is halted and never reset, so a shown
+response stays until the core takes it (unit test
+``gate_freeze_shown_response``). ``resume_i`` sets
 the next sequence number to ``commit_mem_count_i`` and leaves the freeze.
 
 I/O log record and replay
@@ -1050,7 +1056,9 @@ Verification
 ------------
 
 The bound checker ``ksl_commit_gate_sva`` carries concurrent assertions on
-every handshake on both sides (valid held until ready, payload stable), on idle
+every handshake on both sides (valid held until ready, payload stable), which
+toward the core hold through a freeze until the core flush, on no response
+first shown while frozen, on idle
 ports after a sampled reset, on acceptance order and paired AW and W
 acceptance, on a load taken with a starting store being answered locally
 and reported on the protocol source (``a_s_clash_protocol``), on AWID 0 and

@@ -600,8 +600,10 @@ sequence below.
 =======  ============================================================================
 Step     Seen at the ports
 =======  ============================================================================
-Freeze   Readies and responses toward the cores stop. Released transactions
-         complete on the system side, and committed held writes are still released.
+Freeze   Readies toward the cores fall and no new response is shown. A response
+         already shown stays, with its payload, until the core takes it or the
+         core's reset starts. Released transactions complete on the system side,
+         and committed held writes are still released.
 Reset    ``c0_rst_n_o`` pulses low with ``c0_halt_req_o`` held high. Core 1 follows
          two cycles later.
 Restore  After both halt acknowledges, registers x1 to x31, the table CSRs and the

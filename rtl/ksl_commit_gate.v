@@ -425,9 +425,23 @@ module ksl_commit_gate #(
   wire [BQ_W-1:0] bq_data;
   wire            bq_valid;
   wire [BQ_W-1:0] bq_head;
+  wire            bq_keep;
+  reg             bq_shown_reg;
 
   assign bq_push = (store_end && burst_done) || sink_last;
   assign bq_data = aw_take ? s_data_awid : store_id_reg;
+
+  // The freeze empties the queue, except for a response already shown,
+  // which stays until the core takes it or its reset starts.
+  assign bq_keep = bq_shown_reg && !core_flush_i;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bq_shown_reg <= 1'b0;
+    end else begin
+      bq_shown_reg <= s_data_bvalid && !s_data_bready;
+    end
+  end
 
   ksl_gate_fifo #(
       .WIDTH(BQ_W),
@@ -437,7 +451,7 @@ module ksl_commit_gate #(
   ) u_b_fifo (
       .clk     (clk),
       .rst_n   (rst_n),
-      .flush_i (frozen || core_flush_i),
+      .flush_i (core_flush_i || (frozen && !bq_keep)),
       .push_a_i(bq_push),
       .data_a_i(bq_data),
       .push_b_i(1'b0),
@@ -449,7 +463,7 @@ module ksl_commit_gate #(
   );
 
   assign bq_space = (bq_count_full != 3'd4);
-  assign s_data_bvalid = bq_valid && !frozen;
+  assign s_data_bvalid = bq_valid && (!frozen || bq_keep);
   assign s_data_bid = bq_head;
   assign s_data_bresp = `KSL_RESP_OKAY;
 
@@ -664,6 +678,7 @@ module ksl_commit_gate #(
       .rst_n             (rst_n),
       .enable_i          (enable),
       .frozen_i          (frozen),
+      .flush_i           (core_flush_i),
       .drop_slots_i      (drop_slots),
       .commit_mem_count_i(commit_mem_count_i),
       .alloc_i           (ar_take),

@@ -169,6 +169,7 @@ module ksl_gate_fetch #(
   wire                   held_done;
   wire                   local_push;
   wire                   local_last;
+  wire                   resp_keep;
   wire                   resp_valid;
   wire [        R_W-1:0] resp_head;
   wire [            1:0] resp_count;
@@ -393,7 +394,7 @@ module ksl_gate_fetch #(
   ) u_r_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .flush_i(frozen_i || flush_i),
+      .flush_i(flush_i || (frozen_i && !resp_keep)),
       .push_a_i((r_handshake && !frozen_i) || local_push),
       .data_a_i(local_reg ? {held_id, {`KSL_DATA_W{1'b0}}, `KSL_RESP_SLVERR, local_last} :
                             {m_instr_rid, m_instr_rdata, m_instr_rresp, m_instr_rlast}),
@@ -405,8 +406,11 @@ module ksl_gate_fetch #(
       .count_o(resp_count)
   );
 
-  // A beat already shown stays up while the shadow write queue is high.
-  assign s_instr_rvalid = resp_valid && !frozen_i && (shown_reg || !wq_high_i);
+  // A beat already shown stays up while the shadow write queue is high, and
+  // through a freeze until the core takes it or its reset starts. The queue
+  // behind it is emptied once it has gone.
+  assign resp_keep = shown_reg && !flush_i;
+  assign s_instr_rvalid = resp_valid && (resp_keep || (!frozen_i && (shown_reg || !wq_high_i)));
   assign {s_instr_rid, s_instr_rdata, s_instr_rresp, s_instr_rlast} = resp_head;
 
   always @(posedge clk) begin

@@ -9,6 +9,7 @@ module ksl_gate_reads (
     input  wire                        rst_n,
     input  wire                        enable_i,
     input  wire                        frozen_i,
+    input  wire                        flush_i,
     input  wire [`KSL_OUTSTANDING-1:0] drop_slots_i,
     input  wire [      `KSL_SEQ_W-1:0] commit_mem_count_i,
     // allocation at acceptance
@@ -280,16 +281,31 @@ module ksl_gate_reads (
   wire head_ready;
   wire head_last;
   wire resp_handshake;
+  wire resp_keep;
   wire resp_drop;
   wire head_pop;
+  reg  shown_reg;
 
   assign head_ready = valid_reg[head_reg] && arrived_reg[head_reg];
   assign head_last = (beat_reg == slot_len[head_reg]);
   assign resp_handshake = s_data_rvalid && s_data_rready;
-  assign resp_drop = head_ready && frozen_i;
   assign head_pop = resp_drop || (resp_handshake && head_last);
 
-  assign s_data_rvalid = head_ready && !frozen_i;
+  // A freeze shows no new beat and drops each answered head as it comes up.
+  // A beat already shown stays until the core takes it or its reset starts,
+  // as the AXI handshake requires.
+  assign resp_keep = shown_reg && !flush_i;
+  assign resp_drop = head_ready && frozen_i && !resp_keep;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shown_reg <= 1'b0;
+    end else begin
+      shown_reg <= s_data_rvalid && !s_data_rready;
+    end
+  end
+
+  assign s_data_rvalid = head_ready && (!frozen_i || resp_keep);
   assign s_data_rid = slot_id[head_reg];
   assign s_data_rdata = data_reg[head_reg];
   assign s_data_rresp = resp_reg[head_reg];

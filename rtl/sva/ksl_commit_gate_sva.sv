@@ -273,9 +273,11 @@ module ksl_commit_gate_sva #(
   // ---------------------------------------------------------------------------
   // Core side handshakes
   // ---------------------------------------------------------------------------
+  // A response stays shown until its handshake, also through a freeze. Only
+  // the core reset ends it.
   a_s_instr_r_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_instr_rvalid && !s_instr_rready |=> s_instr_rvalid || frozen || core_flush_i);
+      s_instr_rvalid && !s_instr_rready |=> s_instr_rvalid || core_flush_i);
   a_s_instr_r_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_instr_rvalid && !s_instr_rready |=> !s_instr_rvalid ||
@@ -284,7 +286,7 @@ module ksl_commit_gate_sva #(
   ));
   a_s_data_r_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_data_rvalid && !s_data_rready |=> s_data_rvalid || frozen || core_flush_i);
+      s_data_rvalid && !s_data_rready |=> s_data_rvalid || core_flush_i);
   a_s_data_r_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_data_rvalid && !s_data_rready |=> !s_data_rvalid ||
@@ -293,7 +295,7 @@ module ksl_commit_gate_sva #(
   ));
   a_s_data_b_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_data_bvalid && !s_data_bready |=> s_data_bvalid || frozen || core_flush_i);
+      s_data_bvalid && !s_data_bready |=> s_data_bvalid || core_flush_i);
   a_s_data_b_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_data_bvalid && !s_data_bready |=> !s_data_bvalid || $stable(
@@ -303,7 +305,18 @@ module ksl_commit_gate_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s_data_bvalid |-> s_data_bresp == `KSL_RESP_OKAY);
 
-  // no acceptance or response in reset or while frozen
+  // a freeze shows no new response
+  a_s_instr_r_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frozen && s_instr_rvalid |-> !core_flush_i && $past(s_instr_rvalid && !s_instr_rready));
+  a_s_data_r_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frozen && s_data_rvalid |-> !core_flush_i && $past(s_data_rvalid && !s_data_rready));
+  a_s_data_b_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frozen && s_data_bvalid |-> !core_flush_i && $past(s_data_bvalid && !s_data_bready));
+
+  // no acceptance or response in reset, and no acceptance while frozen
   a_s_ready_reset :
   assert property (@(posedge clk)
       reset_seen_reg |-> !s_instr_arready && !s_data_arready && !s_data_awready && !s_data_wready);
@@ -507,8 +520,10 @@ module ksl_commit_gate_sva #(
   assign err_answer     = s_data_rvalid && s_data_rready && s_data_rresp != `KSL_RESP_OKAY &&
       !err_read_done_reg[err_read_head_reg] && !ksl_seq_older(err_head_seq, commit_mem_count_i);
 
+  // A beat shown before a freeze can still be taken while frozen, so the
+  // reads are followed until it has gone.
   always @(posedge clk) begin
-    if (!rst_n || frozen || core_flush_i) begin
+    if (!rst_n || (frozen && !s_data_rvalid) || core_flush_i) begin
       err_read_head_reg <= 3'd0;
       err_read_tail_reg <= 3'd0;
     end else begin

@@ -178,6 +178,16 @@ struct GateOptions {
     unsigned wq_high_pct = 0;
     bool     early_load_commit = false; // a load may commit before its read data arrives
     unsigned in_flight_limit = 4;      // data requests accepted and not retired (contract: 4)
+    int      forced_core_ready = -1;   // 0 or 1: every response ready of a running or halted core
+};
+
+// Response channels toward the core in one cycle
+struct ResponseSample {
+    bool     mm_valid = false, freeze = false, core_flush = false;
+    bool     r_valid = false, r_ready = false, b_valid = false, b_ready = false;
+    bool     i_valid = false, i_ready = false;
+    unsigned r_id = 0, r_resp = 0, r_last = 0, b_id = 0, b_resp = 0, i_id = 0, i_resp = 0, i_last = 0;
+    uint32_t r_data = 0, i_data = 0;
 };
 
 class GateBench {
@@ -205,6 +215,9 @@ public:
     std::vector<uint64_t> protocol_cycle;
     // load_err_vec_o by cycle
     std::map<uint64_t, unsigned> err_vec_seen;
+    // response channels by cycle, kept while record_responses is set
+    bool record_responses = false;
+    std::map<uint64_t, ResponseSample> response_seen;
 
     // per program request: cycles of interest
     std::vector<int64_t> accept_cycle, checked_cycle, system_cycle, answer_cycle;
@@ -318,6 +331,7 @@ public:
         replay_pos_ = replay_end_ = 0;
         expected_buserr_.clear();
         frozen_since_ = UINT64_MAX;
+        last_response_ = ResponseSample();
         mm_valid_ = freeze_ = core_flush_ = resume_ = core_halted_ = false;
         next_seq_ = 0;
         commit_count_ = 0;
@@ -360,11 +374,29 @@ public:
     void depart(size_t index, uint32_t address) { program_[index].addr = address; }
 
     void rollback(uint64_t diff_frame_offset = 0) {
+        mismatch_next(diff_frame_offset);
+        rollback_from_event();
+    }
+
+    // The next cycle carries the mismatch event.
+    void mismatch_next(uint64_t diff_frame_offset = 0) {
         uint64_t frame = now() - 3 + diff_frame_offset;
         mark_difference_from(frame);
         stop_commit_ = true;          // diff_any in t+3 stops the shadow
         cycle();
         mm_valid_ = true;             // event in t+4
+    }
+
+    // An escalation after the event holds the gate frozen and the core
+    // halted, with no core reset, until rst_n.
+    void escalate_from_event() {
+        cycle();
+        mm_valid_ = false;
+        freeze_ = true;
+        core_halted_ = true;
+    }
+
+    void rollback_from_event() {
         cycle();
         mm_valid_ = false;
         freeze_ = true;
@@ -434,6 +466,9 @@ private:
     bool   instr_rready_ = true;
     bool   wq_high_ = false;
     bool   instr_shown_ = false;
+
+    // responses shown and not taken in the previous cycle
+    ResponseSample last_response_;
 
     // sequence numbers, commit and store records
     unsigned next_seq_ = 0, commit_count_ = 0;
@@ -629,8 +664,9 @@ void GateBench::drive_core() {
     d.s_data_awcache = 3;
     d.s_data_awprot = 0;
 
-    rready_ = core_held ? true : rng_.pct(options.core_ready_pct);
-    bready_ = core_held ? true : rng_.pct(options.core_ready_pct);
+    bool forced = options.forced_core_ready >= 0 && !in_reset_ && !core_flush_;
+    rready_ = forced ? options.forced_core_ready != 0 : core_held ? true : rng_.pct(options.core_ready_pct);
+    bready_ = forced ? options.forced_core_ready != 0 : core_held ? true : rng_.pct(options.core_ready_pct);
     d.s_data_rready = rready_;
     d.s_data_bready = bready_;
 
@@ -658,7 +694,7 @@ void GateBench::drive_core() {
     d.s_instr_arlock = 0;
     d.s_instr_arcache = 3;
     d.s_instr_arprot = 4;
-    instr_rready_ = core_held ? true : rng_.pct(options.core_ready_pct);
+    instr_rready_ = forced ? options.forced_core_ready != 0 : core_held ? true : rng_.pct(options.core_ready_pct);
     d.s_instr_rready = instr_rready_;
 }
 
@@ -859,16 +895,58 @@ void GateBench::observe() {
     Vksl_commit_gate& d = *dut_;
     bool frozen = freeze_ || mm_valid_;
 
-    // frozen or core held: nothing accepted, nothing answered
+    ResponseSample seen;
+    seen.mm_valid = mm_valid_;
+    seen.freeze = freeze_;
+    seen.core_flush = core_flush_;
+    seen.r_valid = d.s_data_rvalid;
+    seen.r_ready = rready_;
+    seen.r_id = d.s_data_rid;
+    seen.r_data = d.s_data_rdata;
+    seen.r_resp = d.s_data_rresp;
+    seen.r_last = d.s_data_rlast;
+    seen.b_valid = d.s_data_bvalid;
+    seen.b_ready = bready_;
+    seen.b_id = d.s_data_bid;
+    seen.b_resp = d.s_data_bresp;
+    seen.i_valid = d.s_instr_rvalid;
+    seen.i_ready = instr_rready_;
+    seen.i_id = d.s_instr_rid;
+    seen.i_data = d.s_instr_rdata;
+    seen.i_resp = d.s_instr_rresp;
+    seen.i_last = d.s_instr_rlast;
+    if (record_responses) response_seen[now()] = seen;
+
+    // frozen or core held: nothing accepted
     if (frozen || core_flush_) {
         if (d.s_data_arvalid && d.s_data_arready) check_.fail("read accepted while frozen");
         if (d.s_data_awvalid && d.s_data_awready) check_.fail("write accepted while frozen");
         if (d.s_instr_arvalid && d.s_instr_arready) check_.fail("fetch accepted while frozen");
-        if ((d.s_data_rvalid && d.s_data_rready) || (d.s_data_bvalid && d.s_data_bready) ||
-            (d.s_instr_rvalid && d.s_instr_rready))
-            check_.fail("response toward the core while frozen");
         check_.checks++;
     }
+
+    // AXI4 handshake rule: a response shown and not taken stays, with its
+    // payload, until the core takes it or the core's reset starts. A freeze
+    // shows no new response.
+    const ResponseSample& last = last_response_;
+    bool r_kept = last.r_valid && !last.r_ready && !core_flush_;
+    bool b_kept = last.b_valid && !last.b_ready && !core_flush_;
+    bool i_kept = last.i_valid && !last.i_ready && !core_flush_;
+    if (r_kept && !(seen.r_valid && seen.r_id == last.r_id && seen.r_data == last.r_data &&
+                    seen.r_resp == last.r_resp && seen.r_last == last.r_last))
+        check_.fail("read beat withdrawn or changed before its handshake");
+    if (b_kept && !(seen.b_valid && seen.b_id == last.b_id && seen.b_resp == last.b_resp))
+        check_.fail("write response withdrawn or changed before its handshake");
+    if (i_kept && !(seen.i_valid && seen.i_id == last.i_id && seen.i_data == last.i_data &&
+                    seen.i_resp == last.i_resp && seen.i_last == last.i_last))
+        check_.fail("fetch beat withdrawn or changed before its handshake");
+    if (frozen || core_flush_) {
+        if (seen.r_valid && !r_kept) check_.fail("read beat newly shown while frozen");
+        if (seen.b_valid && !b_kept) check_.fail("write response newly shown while frozen");
+        if (seen.i_valid && !i_kept) check_.fail("fetch beat newly shown while frozen");
+    }
+    check_.checks += 3;
+    last_response_ = seen;
 
     // Acceptance in order of first presentation. A store counts as waiting
     // until both of its halves have been taken.
@@ -983,7 +1061,7 @@ void GateBench::update_models() {
             aw_up_ = w_up_ = aw_taken_ = w_taken_ = false;
         }
     }
-    if (!core_held && !freeze_ && !mm_valid_ && d.s_data_rvalid && rready_) {
+    if (!core_held && d.s_data_rvalid && rready_) {
         // same-ID order: the oldest outstanding read with this ID
         int index = -1;
         for (int candidate : outstanding_reads_)
@@ -1023,7 +1101,7 @@ void GateBench::update_models() {
             }
         }
     }
-    if (!core_held && !freeze_ && !mm_valid_ && d.s_data_bvalid && bready_) {
+    if (!core_held && d.s_data_bvalid && bready_) {
         if (outstanding_writes_.empty()) {
             check_.fail("write response with no outstanding write");
         } else {
@@ -1058,7 +1136,7 @@ void GateBench::update_models() {
     if (d.s_instr_rvalid && !instr_shown_ && wq_high_ && !core_held)
         check_.fail("fetch data newly shown while the write queue is high");
     instr_shown_ = d.s_instr_rvalid && !instr_rready_;
-    if (!core_held && !freeze_ && !mm_valid_ && d.s_instr_rvalid && instr_rready_) {
+    if (!core_held && d.s_instr_rvalid && instr_rready_) {
         int index = -1;
         for (int candidate : fetch_outstanding_)
             if (fetches_[candidate].id == d.s_instr_rid) {
@@ -2478,6 +2556,136 @@ KSL_TEST(gate_load_err_late_half_range, 200000) {
     check.eq("committed read counted as a load, not a fault", bench.load_faults_counted - faults, uint64_t(0));
     check.eq("flag bits after the late answer", bench.dut().load_err_vec_o, 0u);
     check.eq("stale flag bits seen at the committed count", bench.stale_flags_seen, uint64_t(0));
+}
+
+// Core 0 holds its response readies low while a read beat, a posted write
+// response and a fetch beat are shown, and a mismatch event follows. Each
+// stays shown with its payload through the event cycle and falls in the
+// first cycle of the core reset, or, in odd rounds, is taken by the core in
+// the event cycle. The fetch's ready is high by contract, but the handshake
+// rule is the same. After the resume the program completes.
+static void wait_for_shown_responses(Checker& check, GateBench& bench) {
+    uint64_t start = bench.now();
+    auto shown = [&]() {
+        auto found = bench.response_seen.find(bench.now() - 1);
+        if (found == bench.response_seen.end()) return false;
+        const ResponseSample& s = found->second;
+        for (int64_t cycle : bench.accept_cycle)
+            if (cycle < 0) return false;
+        return s.r_valid && !s.r_ready && s.b_valid && !s.b_ready && s.i_valid && !s.i_ready;
+    };
+    while (!shown() && bench.now() - start < 400) bench.cycle();
+    check.expect(shown(), "read beat, write response and fetch beat shown and not taken");
+    for (unsigned i = 0; i < 8; i++) bench.cycle();
+}
+
+static bool same_payload(const ResponseSample& a, const ResponseSample& b) {
+    return a.r_id == b.r_id && a.r_data == b.r_data && a.r_resp == b.r_resp && a.r_last == b.r_last &&
+           a.b_id == b.b_id && a.b_resp == b.b_resp && a.i_id == b.i_id && a.i_data == b.i_data &&
+           a.i_resp == b.i_resp && a.i_last == b.i_last;
+}
+
+static std::vector<DataRequest> shown_response_program(Rng& rng, bool error_load) {
+    std::vector<DataRequest> program;
+    program.push_back(make_access(rng, true, kNormalBase + 4 * rng.below(8), 2));
+    program.push_back(make_access(rng, false, kNormalBase + (error_load ? kErrorPage : 0x100) + 4 * rng.below(4), 2));
+    program.push_back(make_access(rng, false, kNormalBase + 0x200 + 4 * rng.below(4), 2));
+    program.push_back(make_access(rng, true, kNormalBase + 0x300 + 4 * rng.below(8), 2));
+    return program;
+}
+
+static std::vector<FetchRequest> shown_response_fetch(Rng& rng) {
+    FetchRequest f;
+    f.addr = kCodeBase + 4 * rng.below(16);
+    f.len = 1;
+    f.burst = 1;
+    f.id = rng.below(4);
+    return {f};
+}
+
+KSL_TEST(gate_freeze_shown_response, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.fetch_enable = true;
+    bench.record_responses = true;
+    bench.reset();
+    for (unsigned round = 0; round < 8; round++) {
+        bool take = round & 1;
+        bench.load_program(shown_response_program(rng, false));
+        bench.load_fetches(shown_response_fetch(rng));
+        bench.options.forced_core_ready = 0;
+        wait_for_shown_responses(check, bench);
+        bench.mismatch_next();
+        uint64_t event = bench.now();
+        if (take) bench.options.forced_core_ready = 1;
+        bench.rollback_from_event();
+        bench.options.forced_core_ready = -1;
+
+        const ResponseSample& before = bench.response_seen[event - 1];
+        const ResponseSample& at = bench.response_seen[event];
+        const ResponseSample& reset = bench.response_seen[event + 1];
+        check.expect(at.mm_valid && reset.core_flush, "event cycle followed by the core reset");
+        check.expect(before.r_valid && before.b_valid && before.i_valid, "responses shown before the event");
+        check.expect(at.r_valid && at.b_valid && at.i_valid, "responses still shown in the event cycle");
+        check.expect(same_payload(before, at), "payloads unchanged in the event cycle");
+        check.eq("read beat taken in the event cycle", at.r_valid && at.r_ready, take);
+        check.eq("write response taken in the event cycle", at.b_valid && at.b_ready, take);
+        check.eq("fetch beat taken in the event cycle", at.i_valid && at.i_ready, take);
+        check.expect(!reset.r_valid && !reset.b_valid && !reset.i_valid, "responses withdrawn once the core reset starts");
+
+        bench.run_to_completion(4000);
+        bench.final_checks();
+        bench.response_seen.clear();
+    }
+
+    // An escalation halts the core without a reset. The responses stay shown
+    // until the halted core takes them, the SLVERR of the uncommitted load
+    // sets its flag bit in the next cycle as it would before a freeze, no
+    // other response is shown and the drain completes.
+    for (unsigned round = 0; round < 4; round++) {
+        bench.load_program(shown_response_program(rng, true));
+        bench.load_fetches(shown_response_fetch(rng));
+        unsigned error_bit = (bench.seq_base() + 1) & 15;
+        bench.options.forced_core_ready = 0;
+        wait_for_shown_responses(check, bench);
+        bench.mismatch_next();
+        uint64_t event = bench.now();
+        bench.escalate_from_event();
+        for (unsigned i = 0; i < 20 + 10 * round; i++) bench.cycle();
+        bench.options.forced_core_ready = 1;
+        uint64_t taken = bench.now();
+        for (unsigned i = 0; i < 200 && !bench.dut().drain_done_o; i++) bench.cycle();
+        check.expect(bench.dut().drain_done_o, "drain completed after the halted core took the responses");
+        for (unsigned i = 0; i < 20; i++) bench.cycle();
+
+        const ResponseSample& before = bench.response_seen[event - 1];
+        for (uint64_t c = event; c <= taken; c++) {
+            const ResponseSample& s = bench.response_seen[c];
+            if (!(s.r_valid && s.b_valid && s.i_valid && same_payload(before, s))) {
+                check.fail("responses not held with their payload in frozen cycle %llu", (unsigned long long)c);
+                break;
+            }
+        }
+        check.checks++;
+        const ResponseSample& at = bench.response_seen[taken];
+        check.expect(at.r_ready && at.b_ready && at.i_ready, "halted core takes the shown responses");
+        check.eq("shown read beat is the load's SLVERR", at.r_resp, kSlvErr);
+        for (uint64_t c = taken + 1; c < bench.now(); c++) {
+            const ResponseSample& s = bench.response_seen[c];
+            if (s.r_valid || s.b_valid || s.i_valid) {
+                check.fail("response shown in frozen cycle %llu after the handshake", (unsigned long long)c);
+                break;
+            }
+        }
+        check.checks++;
+        check.eq("flag bit of the uncommitted load before its handshake", (bench.err_vec_seen[taken] >> error_bit) & 1, 0);
+        check.eq("flag bit of the uncommitted load after its handshake", (bench.err_vec_seen[taken + 1] >> error_bit) & 1, 1);
+
+        // fail-safe ends only with rst_n
+        bench.options.forced_core_ready = -1;
+        bench.reset();
+        bench.response_seen.clear();
+    }
 }
 
 int main(int argc, char** argv) { return run_unit_main(argc, argv); }
