@@ -80,7 +80,7 @@ module ksl_fault_collector #(
         `KSL_SRC_PROTOCOL:  info_bits = 32'hFFFF_FFFF;
         `KSL_SRC_CFG_INTEG: info_bits = 32'h0000_003F;
         `KSL_SRC_DEAD_LINK: info_bits = 32'h0000_001F;
-        `KSL_SRC_SELFTEST:  info_bits = 32'h0000_3FFF;
+        `KSL_SRC_SELFTEST:  info_bits = 32'h0000_7FFF;
         `KSL_SRC_VOTE_DIS:  info_bits = 32'h0000_033F;
         `KSL_SRC_VOTE_UE:   info_bits = 32'h0000_003F;
         `KSL_SRC_ALARM_PAR: info_bits = 32'h0000_03FF;

@@ -7,41 +7,42 @@
 module ksl_fault_collector_sva #(
     parameter logic [`KSL_SRC_INT_N-1:0] RAISED = '1
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic [         `KSL_SRC_INT_N-1:0] src_int_i,
-    input logic                               alarm_valid_i,
-    input logic                               alarm_ack_o,
-    input logic [                        6:0] alarm_src_i,
-    input logic [                        1:0] alarm_kind_i,
-    input logic                               ff_clear_i,
-    input logic                               reset_req_clear_i,
-    input logic                               nmi_req_o,
-    input logic                               rollback_req_o,
-    input logic                               reset_req_o,
-    input logic [                        1:0] fail_safe_o,
-    input logic                               fail_safe_active_o,
-    input logic                               ff_valid_o,
-    input logic [             `KSL_SRC_W-1:0] ff_src_o,
-    input logic [            `KSL_INFO_W-1:0] ff_info_o,
-    input logic                               multi_o,
-    input logic [         `KSL_SRC_INT_N-1:0] sticky_int_o,
-    input logic [           `KSL_ALARM_N-1:0] sticky_ext_o,
-    input logic [`KSL_SRC_N*`KSL_REACT_W-1:0] react_i,
-    input logic                               frozen_a_reg,
-    input logic                               frozen_b_reg,
-    input logic [                        1:0] rail_reg,
-    input logic [         `KSL_SRC_INT_N-1:0] int_fire,
-    input logic [         `KSL_SRC_INT_N-1:0] int_act,
-    input logic                               alarm_hit,
-    input logic                               alarm_act,
-    input logic                               fire_any,
-    input logic                               nmi_event,
-    input logic                               rollback_event,
-    input logic                               fail_safe_event,
-    input logic                               rollback_reaction,
-    input logic                               reset_reaction,
-    input logic                               split_i
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic [            `KSL_SRC_INT_N-1:0] src_int_i,
+    input logic [`KSL_SRC_INT_N*`KSL_INFO_W-1:0] src_info_i,
+    input logic                                 alarm_valid_i,
+    input logic                                 alarm_ack_o,
+    input logic [                           6:0] alarm_src_i,
+    input logic [                           1:0] alarm_kind_i,
+    input logic                                 ff_clear_i,
+    input logic                                 reset_req_clear_i,
+    input logic                                 nmi_req_o,
+    input logic                                 rollback_req_o,
+    input logic                                 reset_req_o,
+    input logic [                           1:0] fail_safe_o,
+    input logic                                 fail_safe_active_o,
+    input logic                                 ff_valid_o,
+    input logic [                `KSL_SRC_W-1:0] ff_src_o,
+    input logic [               `KSL_INFO_W-1:0] ff_info_o,
+    input logic                                 multi_o,
+    input logic [            `KSL_SRC_INT_N-1:0] sticky_int_o,
+    input logic [              `KSL_ALARM_N-1:0] sticky_ext_o,
+    input logic [   `KSL_SRC_N*`KSL_REACT_W-1:0] react_i,
+    input logic                                 frozen_a_reg,
+    input logic                                 frozen_b_reg,
+    input logic [                           1:0] rail_reg,
+    input logic [            `KSL_SRC_INT_N-1:0] int_fire,
+    input logic [            `KSL_SRC_INT_N-1:0] int_act,
+    input logic                                 alarm_hit,
+    input logic                                 alarm_act,
+    input logic                                 fire_any,
+    input logic                                 nmi_event,
+    input logic                                 rollback_event,
+    input logic                                 fail_safe_event,
+    input logic                                 rollback_reaction,
+    input logic                                 reset_reaction,
+    input logic                                 split_i
 );
 
   function automatic logic [`KSL_SRC_W-1:0] lowest_index(input logic [`KSL_SRC_INT_N-1:0] vector);
@@ -56,6 +57,36 @@ module ksl_fault_collector_sva #(
       input logic [`KSL_SRC_N*`KSL_REACT_W-1:0] table_bits, input logic [`KSL_SRC_W-1:0] source);
     if (source == `KSL_SRC_W'(`KSL_SRC_ESCALATE)) code_of = `KSL_REACT_FAILSAFE;
     else code_of = table_bits[source*`KSL_REACT_W+:`KSL_REACT_W];
+  endfunction
+
+  // Fields of the information-word table, by bit range
+  function automatic logic [`KSL_INFO_W-1:0] field(input int high, input int low);
+    field = '0;
+    for (int b = low; b <= high; b++) field[b] = 1'b1;
+  endfunction
+
+  function automatic logic [`KSL_INFO_W-1:0] table_fields(input logic [`KSL_SRC_W-1:0] source);
+    case (source)
+      0:       table_fields = field(7, 0);
+      1:       table_fields = field(3, 0) | field(31, 16);
+      2:       table_fields = field(7, 0) | field(15, 8) | field(19, 16);
+      3, 4:    table_fields = field(5, 0) | field(7, 6);
+      6:       table_fields = field(11, 0);
+      7, 8:    table_fields = field(31, 0);
+      9:       table_fields = field(5, 0);
+      13:      table_fields = field(4, 0);
+      14:      table_fields = field(7, 0) | field(11, 8) | field(13, 12) | field(14, 14);
+      16, 20:  table_fields = field(5, 0) | field(9, 8);
+      17:      table_fields = field(5, 0);
+      18:      table_fields = field(9, 0);
+      21:      table_fields = field(2, 0);
+      default: table_fields = '0;
+    endcase
+  endfunction
+
+  function automatic logic [`KSL_INFO_W-1:0] table_info(
+      input logic [`KSL_SRC_INT_N*`KSL_INFO_W-1:0] words, input logic [`KSL_SRC_W-1:0] source);
+    table_info = words[source*`KSL_INFO_W+:`KSL_INFO_W] & table_fields(source);
   endfunction
 
   logic [`KSL_SRC_INT_N-1:0] enabled;
@@ -194,6 +225,10 @@ module ksl_fault_collector_sva #(
   // Only the fields of the source table reach the information word
   a_info_fields :
   assert property (ff_valid_o && ff_src_o == `KSL_SRC_W'(`KSL_SRC_WATCHDOG) |-> ff_info_o == '0);
+
+  a_info_table :
+  assert property ((!ff_valid_o || ff_clear_i) && int_act != '0 |=>
+      ff_info_o == $past(table_info(src_info_i, lowest_index(int_act))));
 
   a_info_alarm :
   assert property (ff_valid_o && ff_src_o >= `KSL_SRC_W'(`KSL_SRC_EXT_BASE) |-> ff_info_o == '0);

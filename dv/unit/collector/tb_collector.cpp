@@ -14,7 +14,7 @@ static const unsigned kModeSource = 21;
 static const unsigned kDefinedSources = 22;
 static const uint32_t kInfoMask[kInternal] = {
     0x000000FFu, 0xFFFF000Fu, 0x000FFFFFu, 0x000000FFu, 0x000000FFu, 0, 0x00000FFFu, 0xFFFFFFFFu,
-    0xFFFFFFFFu, 0x0000003Fu, 0,           0,           0,           0x0000001Fu, 0x00003FFFu, 0,
+    0xFFFFFFFFu, 0x0000003Fu, 0,           0,           0,           0x0000001Fu, 0x00007FFFu, 0,
     0x0000033Fu, 0x0000003Fu, 0x000003FFu, 0,           0x0000033Fu, 0x00000007u,
 };
 
@@ -809,6 +809,78 @@ KSL_TEST(collector_split, 100000) {
         if (split) check.eq("no rollback request in split mode", bench.rollback_pulses - rollback, 0);
         else check.expect(bench.rollback_pulses - rollback > 100, "rollback requests in lock mode");
     }
+}
+
+// FF_INFO of each internal source holds exactly the fields of the
+// information-word table of the Fault Collector section, built here from
+// their bit ranges rather than from the model's masks.
+struct InfoField {
+    unsigned source, high, low;
+};
+
+static const InfoField kInfoFields[] = {
+    {0, 7, 0},                                 // mismatch code
+    {1, 3, 0},   {1, 31, 16},                  // cause, rollback count
+    {2, 7, 0},   {2, 15, 8},   {2, 19, 16},    // sequence numbers, reason
+    {3, 5, 0},   {3, 7, 6},                    // word, origin
+    {4, 5, 0},   {4, 7, 6},
+    {6, 11, 0},                                // CSR address
+    {7, 31, 0},  {8, 31, 0},                   // address
+    {9, 5, 0},                                 // P2 register index
+    {13, 4, 0},                                // subtree
+    {14, 7, 0},  {14, 11, 8},  {14, 13, 12}, {14, 14, 14},  // index, check, copy, not run
+    {16, 5, 0},  {16, 9, 8},                   // field, copy
+    {17, 5, 0},                                // field
+    {18, 9, 0},                                // received packet
+    {20, 5, 0},  {20, 9, 8},
+    {21, 2, 0},                                // mode registers
+};
+
+static uint32_t table_mask(unsigned source) {
+    uint32_t mask = 0;
+    for (const InfoField& field : kInfoFields) {
+        if (field.source != source) continue;
+        for (unsigned bit = field.low; bit <= field.high; bit++) mask |= 1u << bit;
+    }
+    return mask;
+}
+
+KSL_TEST(collector_info_words, 50000) {
+    CollectorBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+
+    for (unsigned source = 0; source < kDefinedSources; source++) {
+        const uint32_t words[] = {0xFFFFFFFFu, 0x00004000u, rng.u32(), rng.u32()};
+        for (uint32_t word : words) {
+            bench.reset(2);
+            for (unsigned s = 0; s < kSources; s++) bench.model().react[s] = 0;
+            bench.model().react[source] = 1;
+            bench.idle(2);
+            CollectorInput in;
+            in.src          = 1u << source;
+            in.info[source] = word;
+            bench.step(in);
+            bench.idle(2);
+            check.eq("information word captured", bench.dut().ff_valid_o, 1);
+            check.eq("information word source", bench.dut().ff_src_o, source);
+            if (bench.dut().ff_info_o != (word & table_mask(source)))
+                check.fail("source %u word 0x%08x: FF_INFO 0x%08x, table gives 0x%08x", source, word,
+                           (unsigned)bench.dut().ff_info_o, word & table_mask(source));
+            check.checks++;
+        }
+    }
+
+    // a self-test check that could not run: comparator check of field 0
+    bench.reset(2);
+    bench.set_reactions_default();
+    bench.idle(2);
+    CollectorInput in;
+    in.src = 1u << 14;
+    in.info[14] = 0x00004100u;
+    bench.step(in);
+    bench.idle(2);
+    check.eq("check not run, FF_SOURCE", bench.dut().ff_src_o, 14);
+    check.eq("check not run, FF_INFO", bench.dut().ff_info_o, 0x00004100u);
 }
 
 int main(int argc, char** argv) { return run_unit_main(argc, argv); }
