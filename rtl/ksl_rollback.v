@@ -69,6 +69,7 @@ module ksl_rollback (
   localparam [3:0] CAUSE_DRAIN_TMO = 4'd3;
   localparam [3:0] CAUSE_DEPARTURE = 4'd4;
   localparam [3:0] CAUSE_RESTORE_TMO = 4'd5;
+  localparam [3:0] CAUSE_MISMATCH_OFF = 4'd6;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -109,6 +110,7 @@ module ksl_rollback (
   wire        restore_step;
   wire        restore_timeout;
   wire        resume_ready;
+  wire        disabled_mismatch;
   wire        escalate;
   reg  [ 3:0] escalate_cause;
 
@@ -152,10 +154,14 @@ module ksl_rollback (
   assign restore_timeout = restore_step & step_expired;
   assign resume_ready = drain_done_i & (pc_done_reg | pc_we_o) & halt_ack0_i & halt_ack1_i;
 
+  // With rollback disabled a mismatch in idle escalates. The gate and the
+  // shadow state stop on the event itself and only a restore releases them.
+  assign disabled_mismatch = idle & ~rb_enable_i & mm_valid_i;
+
   // A departure or a restore error from idle would halt both cores, which
   // split mode must not do.
   assign escalate = (state_reg != STATE_FAIL) & ~split_i &
-      (window_hit | rs_ue_i | drain_timeout | departure_i | restore_timeout);
+      (window_hit | rs_ue_i | drain_timeout | departure_i | restore_timeout | disabled_mismatch);
 
   always @(*) begin
     if (window_hit) begin
@@ -166,8 +172,10 @@ module ksl_rollback (
       escalate_cause = CAUSE_DRAIN_TMO;
     end else if (departure_i) begin
       escalate_cause = CAUSE_DEPARTURE;
-    end else begin
+    end else if (restore_timeout) begin
       escalate_cause = CAUSE_RESTORE_TMO;
+    end else begin
+      escalate_cause = CAUSE_MISMATCH_OFF;
     end
   end
 

@@ -51,14 +51,14 @@ TESTS_shadow     := shadow_commit shadow_restore shadow_r2_scrub_race \
                     shadow_flop_upset shadow_r18_retire_ahead shadow_r18_overflow \
                     shadow_sealed_at_mismatch
 TESTS_collector  := collector_reactions collector_capture collector_disabled_and_repeat \
-                    collector_watchdog collector_failsafe collector_split
+                    collector_watchdog collector_failsafe collector_split collector_info_words
 TESTS_config     := config_regs config_key config_integrity config_injection \
                     config_map_changes config_mode_status_dual
 TESTS_config_split := config_split_reset config_split_refusals config_split_mode_count \
                     config_split_random
 TESTS_fanout     := fanout_delay fanout_split
 TESTS_rollback   := rollback_sequence rollback_restart rollback_escalation rollback_restore_timeout \
-                    rollback_split
+                    rollback_split rollback_disabled_mismatch
 TESTS_router_level1 := router_level1_saturate router_level1_random router_level1_reset \
                     router_level1_heartbeat
 TESTS_router_through := router_through_saturate router_through_random router_through_reset

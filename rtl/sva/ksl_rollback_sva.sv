@@ -157,14 +157,25 @@ module ksl_rollback_sva (
 
   a_disabled :
   assert property (@(posedge clk) disable iff (!rst_n || split_i)
-    (!busy_o && !rb_enable_i && !departure_i && !rs_ue_i) |=> !busy_o)
+    (!busy_o && !rb_enable_i && !mm_valid_i && !departure_i && !rs_ue_i) |=> !busy_o)
   else $error("rollback started while disabled");
+
+  a_disabled_mismatch :
+  assert property (@(posedge clk) disable iff (!rst_n || split_i)
+    (!busy_o && !rb_enable_i && mm_valid_i) |=> src_escalate_o && (state_reg == STATE_FAIL) && busy_o
+                                                && !core_rst_o && !counted)
+  else $error("mismatch with rollback disabled did not escalate");
+
+  a_disabled_mismatch_cause :
+  assert property (@(posedge clk) disable iff (!rst_n || split_i)
+    (!busy_o && !rb_enable_i && mm_valid_i && !departure_i && !rs_ue_i) |=> src_escalate_info_o[3:0] == 4'd6)
+  else $error("mismatch with rollback disabled escalated with another cause");
 
   a_busy_cause :
   assert property (@(posedge clk) disable iff (!rst_n || split_i) $rose(
       busy_o
   ) |-> $past(
-      (rb_enable_i && trigger) || departure_i || rs_ue_i
+      (rb_enable_i && trigger) || mm_valid_i || departure_i || rs_ue_i
   ))
   else $error("freeze without a trigger");
 
@@ -305,7 +316,7 @@ module ksl_rollback_sva (
   a_escalate_info :
   assert property (@(posedge clk) disable iff (!rst_n || split_i)
     src_escalate_o |-> (src_escalate_info_o[31:16] == rb_count_o) && (src_escalate_info_o[15:4] == 12'd0)
-                    && (src_escalate_info_o[3:0] >= 4'd1) && (src_escalate_info_o[3:0] <= 4'd5))
+                    && (src_escalate_info_o[3:0] >= 4'd1) && (src_escalate_info_o[3:0] <= 4'd6))
   else $error("escalation information word malformed");
 
   a_escalate_once :
@@ -314,6 +325,13 @@ module ksl_rollback_sva (
       state_reg == STATE_FAIL
   ))
   else $error("escalation pulse outside the entry to the escalated state");
+
+  a_escalate_disabled_only :
+  assert property (@(posedge clk) disable iff (!rst_n || split_i)
+    (src_escalate_o && (src_escalate_info_o[3:0] == 4'd6)) |-> $past(
+      (state_reg == STATE_IDLE) && !rb_enable_i && mm_valid_i
+  ))
+  else $error("cause 6 without a mismatch in idle with rollback disabled");
 
   a_escalate_window :
   assert property (@(posedge clk) disable iff (!rst_n || split_i)

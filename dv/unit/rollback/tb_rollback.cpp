@@ -372,6 +372,8 @@ void RollbackBench::check_and_update() {
         if (drain_never) drain_done_ = false;
     }
     if ((departure || stream_ue_) && !split) expected_escalation_ = true;
+    // with rollback disabled a mismatch event in idle escalates (cause 6)
+    if (mm && !rb_enable && idle_now && !split) expected_escalation_ = true;
     if (state_busy_ && !drain_done_ && !drain_never && drain_at_ >= 0 && t >= drain_at_) {
         drain_done_ = true;
         drain_rise_ = t + 1;
@@ -442,10 +444,9 @@ KSL_TEST(rollback_sequence, 200000) {
         bench.idle(rng.range(1, 20));
     }
 
-    // disabled: no trigger starts a rollback
+    // disabled: collector and software requests are ignored
     bench.rb_enable = false;
     for (unsigned n = 0; n < 20; n++) {
-        bench.mm = rng.pct(50);
         bench.react = rng.pct(50);
         bench.sw = true;
         bench.idle(3);
@@ -693,6 +694,91 @@ KSL_TEST(rollback_split, 100000) {
     bench.mm = true;
     bench.run_until_idle();
     check.eq("lock mode after split mode rolls back", bench.resumes, 1);
+}
+
+// Rollback disabled: a collector or software request is ignored, and a
+// mismatch event in idle escalates with cause 6 and the rollback count. The
+// cores are then held, frozen and out of reset until rst_n.
+KSL_TEST(rollback_disabled_mismatch, 200000) {
+    RollbackBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    Vksl_rollback& d = bench.dut();
+    bench.rb_window = 0;
+    bench.reset();
+
+    for (unsigned round = 0; round < 24; round++) {
+        bench.rb_enable = true;
+        bench.reset(1 + round % 3);
+        bench.idle(rng.range(1, 6));
+
+        // earlier rollbacks, so that the count field is not 0
+        unsigned rollbacks = round % 4;
+        for (unsigned k = 0; k < rollbacks; k++) {
+            bench.mm = true;
+            bench.run_until_idle();
+            bench.idle(rng.range(1, 10));
+        }
+        check.eq("rollbacks before the test", d.rb_count_o, rollbacks);
+
+        bench.rb_enable = false;
+        for (unsigned n = 0; n < 10; n++) {
+            bench.react = rng.pct(60);
+            bench.sw = !bench.react || rng.pct(50);
+            bench.idle(rng.range(1, 4));
+            check.eq("request ignored while disabled", d.busy_o, 0);
+        }
+        check.eq("no escalation from requests", bench.escalations, 0);
+
+        // the mismatch, alone or with a request in the same cycle
+        bench.mm = true;
+        bench.react = round % 3 == 1;
+        bench.sw = round % 3 == 2;
+        bench.step();
+        check.eq("escalation pulse in the next cycle", d.src_escalate_o, 1);
+        check.eq("cause 6", d.src_escalate_info_o & 0xFu, 6);
+        check.eq("bits [15:4] clear", (d.src_escalate_info_o >> 4) & 0xFFFu, 0);
+        check.eq("rollback count in bits [31:16]", d.src_escalate_info_o >> 16, rollbacks);
+        check.eq("rollback not counted", d.rb_count_o, rollbacks);
+
+        // held until reset, whatever arrives and even with rollback enabled
+        uint64_t pulses = 0, bad = 0;
+        for (unsigned n = 0; n < 400; n++) {
+            bench.mm = rng.pct(10);
+            bench.react = rng.pct(10);
+            bench.sw = rng.pct(10);
+            if (n == 200) bench.rb_enable = true;
+            bool held = d.busy_o && d.freeze_o && d.halt_req_o && !d.commit_enable_o;
+            bool quiet = !d.core_rst_o && !d.core_flush_o && !d.rs_start_o && !d.resume_o && !d.reg_we_o &&
+                         !d.csr_we_o && !d.pc_we_o;
+            if (!held || !quiet) bad++;
+            if (n > 0 && d.src_escalate_o) pulses++;
+            bench.step();
+        }
+        check.eq("held in every cycle after the escalation", bad, 0);
+        check.eq("no second escalation pulse", pulses, 0);
+        check.eq("count unchanged while escalated", d.rb_count_o, rollbacks);
+        bench.escalations = 0;
+    }
+
+    // a departure in the same cycle reports the lower cause
+    bench.rb_enable = false;
+    bench.reset();
+    bench.idle(3);
+    bench.mm = true;
+    bench.departure = true;
+    bench.step();
+    check.eq("departure and mismatch escalate once", d.src_escalate_o, 1);
+    check.eq("lowest cause reported", d.src_escalate_info_o & 0xFu, 4);
+
+    // split mode never escalates on a mismatch
+    bench.split = true;
+    bench.reset();
+    for (unsigned n = 0; n < 500; n++) {
+        bench.mm = rng.pct(30);
+        bench.step();
+        check.eq("split mode stays idle", d.busy_o, 0);
+    }
+    check.eq("no escalation in split mode", d.src_escalate_o, 0);
 }
 
 int main(int argc, char** argv) { return run_unit_main(argc, argv); }
