@@ -825,9 +825,14 @@ other two copies reach the quiesce point.
 Restore
 -------
 
-A restore starts on a disagreement (source 16), on a collector reaction of
-restore (code 3) or on a software request (SW_CMD bit 0), while CTRL bit 0
-is set and no restore is running. The cores see the steps below.
+A restore starts on a disagreement (source 16), on a field with no majority
+(source 17), on a collector reaction of restore (code 3) or on a software
+request (SW_CMD bit 0), while CTRL bit 0 is set and no restore is running.
+While CTRL bit 0 is clear, a field with no majority that finds no restore
+running escalates with cause 6, so fail-safe is taken whatever the reaction
+of source 17, because the stopped commit and the request that is not handed
+on are released only by a restore. A disagreement is still masked by the
+vote. The cores see the steps below.
 
 ========  ==========================================================================
 Step      Seen at the ports
@@ -868,8 +873,8 @@ never reaches the system. The readies toward core 0 are high in the cycle
 in which it sees ``c0_resume_o``, so a fetch or data request that core 0
 presents in the first cycle after its resume is taken in that cycle.
 
-A disagreement or collector reaction during a restore does not start a new
-one.
+A disagreement, a field with no majority or a collector reaction during a
+restore does not start a new one.
 
 The failures of a restore are listed in the table below. Each raises its own
 source, and those with an escalation also raise source 1 with the cause
@@ -1314,8 +1319,8 @@ Source  Information word
 ======  ==============================================================================
 0       [7:0] mismatch code
 1       [3:0] cause (1 three rollbacks in the window, 2 uncorrectable word in a
-        restore, 3 drain time-out, 4 departure, 5 restore time-out, 6 mismatch
-        with rollback disabled), [31:16] rollback count
+        restore, 3 drain time-out, 4 departure, 5 restore time-out, 6 mismatch, or
+        in the triple build no majority, with rollback disabled), [31:16] rollback count
 2       [7:0] the request's sequence number, [15:8] the replay entry's, [19:16]
         reason (1 field difference, 2 a held access passed the entry)
 3, 4    [5:0] word, [7:6] origin (0 scrub, 1 restore, 2 injection check, 3
