@@ -113,7 +113,7 @@ void LowBitWatch::allow_selftest_failures(Prediction& prediction, const Config& 
         expect.sticky_may |= 1u << kSrcSelftest;
         FirstFault first;
         first.source = kSrcSelftest;
-        first.info = event.info & 0x3FFFu;
+        first.info = info_word(kSrcSelftest, event.info);
         expect.first_fault.insert(first);
         if (config.reaction(kSrcSelftest) == kReactIrq) expect.irq_fault = Tri::kYes;
     }

@@ -359,6 +359,54 @@ void check_collector_cases(Tally& tally) {
            internal.ff_source == kSrcWriteError && internal.ff_info == 0x40u;
     tally.record(pass, "model_collector.internal_repeat", pass ? "" : state(internal));
 
+    // FF_INFO keeps the bits that the source table names, bit 14 of source 14 included
+    CollectorModel masked(config);
+    masked.fire({{kSrcSelftest, 0xFFFFFFFFu}});
+    pass = masked.ff_source == kSrcSelftest && masked.ff_info == 0x7FFFu && info_mask(kSrcEscalation) == 0xFFFF000Fu &&
+           info_mask(kSrcWqOverflow) == 0 && info_mask(kSrcMode) == 7u && info_mask(22) == 0 && info_mask(32) == 0 &&
+           escalation_info(kEscalateRollbackOff, 3) == 0x00030006u && escalation_info(1, 70000) == 0xFFFF0001u;
+    tally.record(pass, "model_collector.info_masks", pass ? "" : state(masked));
+
+    // CTRL bit 0 clear: a mismatch escalates with cause 6 whatever the reaction of source 0
+    FaultEvent injected;
+    injected.kind = FaultEvent::Kind::kInjectCompare;
+    injected.cycle = 500;
+    injected.first_code = 0x56;
+    for (int code : {kReactDisabled, kReactIrq, kReactRollback, kReactReset}) {
+        Config off;
+        off.ctrl = 0x2;
+        off.set_reaction(kSrcMismatch, code);
+        Prediction escalated;
+        RefModel(off).predict_collector({injected}, escalated);
+        const CollectorExpect& m = escalated.collector;
+        FirstFault first = m.first_fault.empty() ? FirstFault{-1, 0, false} : *m.first_fault.begin();
+        bool captured = code == kReactDisabled ? first.source == kSrcEscalation && first.info == 0x6u
+                                               : first.source == kSrcMismatch && first.info == 0x56u;
+        pass = m.sticky_must == 3u && m.fail_safe == Tri::kYes && !m.traffic_complete && m.rollbacks_max == 0 &&
+               m.mismatch_min == 1 && m.mismatch_max == 1 && m.escalation_known && m.escalation_word == 0x6u &&
+               m.first_fault.size() == 1 && captured &&
+               m.multiple == (code == kReactDisabled ? Tri::kNo : Tri::kYes) &&
+               m.reset_request == (code == kReactReset ? Tri::kYes : Tri::kNo) &&
+               m.irq_fault == (code == kReactIrq ? Tri::kYes : Tri::kNo);
+        verdict(("rollback_off_code" + std::to_string(code)).c_str(), pass, m);
+    }
+
+    // CTRL bit 0 clear: a software request and a rollback reaction are ignored
+    Config off;
+    off.ctrl = 0x2;
+    off.set_reaction(kSrcSwAlarm, kReactRollback);
+    FaultEvent alarm;
+    alarm.kind = FaultEvent::Kind::kSoftwareAlarm;
+    alarm.cycle = 700;
+    Prediction ignored;
+    RefModel(off).predict_collector({request, alarm}, ignored);
+    const CollectorExpect& n = ignored.collector;
+    verdict("rollback_off_ignored",
+            n.sticky_must == (1u << kSrcSwAlarm) && n.fail_safe == Tri::kNo && n.traffic_complete &&
+                n.rollbacks_max == 0 && !n.escalation_known && n.first_fault.size() == 1 &&
+                n.first_fault.begin()->source == kSrcSwAlarm && n.multiple == Tri::kNo,
+            n);
+
     // Register map: reserved reaction nibbles and P2 indices
     pass = Config::react_int_stored(2, 0xFFFFFFFFu) == 0x00077777u && Config::react_int_stored(3, 0xFFFFFFFFu) == 0 &&
            Config::react_int_stored(0, 0xFFFFFFFFu) == 0x77777777u && config.reaction(21) == kReactDisabled;
@@ -456,6 +504,25 @@ void check_split_cases(Tally& tally) {
     RefModel(split).predict_collector({request, inject}, refused);
     const CollectorExpect& c = refused.collector;
     verdict("refused_requests", c.rollbacks_max == 0 && c.mismatch_max == 0 && c.sticky_must == 0, c);
+
+    // CTRL bit 0 clear: lock mode escalates with cause 6 as the dual build does, split mode sees no mismatch
+    Config lock_off = Config::split_lock(false);
+    lock_off.ctrl = 0x2;
+    Config split_off = Config::split_lock(true);
+    split_off.ctrl = 0x2;
+    Prediction lock_escalated, split_quiet;
+    RefModel(lock_off).predict_collector({inject}, lock_escalated);
+    RefModel(split_off).predict_collector({inject}, split_quiet);
+    const CollectorExpect& l = lock_escalated.collector;
+    verdict("rollback_off_lock",
+            l.sticky_must == 3u && l.fail_safe == Tri::kYes && l.escalation_known && l.escalation_word == 0x6u &&
+                l.first_fault.size() == 1 && l.first_fault.begin()->source == kSrcMismatch &&
+                l.first_fault.begin()->info == 0x50u,
+            l);
+    verdict("rollback_off_split",
+            split_quiet.collector.sticky_may == 0 && split_quiet.collector.fail_safe == Tri::kNo &&
+                !split_quiet.collector.escalation_known,
+            split_quiet.collector);
 
     // A mode register upset raises source 21 with the three registers, counted in MODE_STATUS
     FaultEvent mode;

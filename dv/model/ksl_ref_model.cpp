@@ -90,6 +90,20 @@ std::string source_name(int source) {
     return "reserved " + std::to_string(source);
 }
 
+uint32_t info_mask(int source) {
+    static const uint32_t masks[] = {
+        0x000000FFu, 0xFFFF000Fu, 0x000FFFFFu, 0x000000FFu, 0x000000FFu, 0x00000000u, 0x00000FFFu, 0xFFFFFFFFu,
+        0xFFFFFFFFu, 0x0000003Fu, 0x00000000u, 0x00000000u, 0x00000000u, 0x0000001Fu, 0x00007FFFu, 0x00000000u,
+        0x0000033Fu, 0x0000003Fu, 0x000003FFu, 0x00000000u, 0x0000033Fu, 0x00000007u,
+    };
+    if (source < 0 || source >= static_cast<int>(sizeof masks / sizeof masks[0])) return 0;
+    return masks[source];
+}
+
+uint32_t escalation_info(uint32_t cause, unsigned rollbacks) {
+    return (std::min(rollbacks, 0xFFFFu) << 16) | (cause & 0xFu);
+}
+
 const char* tri_name(Tri value) {
     switch (value) {
     case Tri::kNo: return "no";
@@ -755,6 +769,7 @@ struct CollectorEvent {
     uint64_t latest     = kNever;
     unsigned count_min  = 1;
     unsigned count_max  = 1;
+    int      follows    = -1;   // index of the event that raises this one a cycle later
 };
 
 } // namespace
@@ -885,6 +900,28 @@ void RefModel::predict_collector(const std::vector<FaultEvent>& plan, Prediction
         }
     }
 
+    // With CTRL bit 0 clear the first mismatch event finds the sequencer idle
+    // and escalates with cause 6, a cycle after the event
+    if (!config_.split_mode && !config_.rollback_enabled()) {
+        for (size_t index = 0; index < events.size(); index++) {
+            const CollectorEvent& mismatch = events[index];
+            if (mismatch.source != kSrcMismatch || mismatch.count_min == 0) continue;
+            CollectorEvent event;
+            event.source = kSrcEscalation;
+            event.info = escalation_info(kEscalateRollbackOff, static_cast<unsigned>(rollback_cycles.size()));
+            event.earliest = mismatch.earliest + 1;
+            event.latest = mismatch.latest == kNever ? kNever : mismatch.latest + 1;
+            event.follows = static_cast<int>(index);
+            events.push_back(event);
+            expect.sticky_must |= 1u << kSrcEscalation;
+            expect.fail_safe = Tri::kYes;
+            expect.escalation_known = true;
+            expect.escalation_word = event.info;
+            stops_program = true;
+            break;
+        }
+    }
+
     // Escalation: three rollbacks within RB_WINDOW cycles
     std::sort(rollback_cycles.begin(), rollback_cycles.end());
     unsigned rollbacks_before_escalation = static_cast<unsigned>(rollback_cycles.size());
@@ -959,10 +996,11 @@ void RefModel::predict_collector(const std::vector<FaultEvent>& plan, Prediction
         for (const CollectorEvent& other : events)
             if (&other != &event && enabled(other) && other.count_min > 0 && other.latest < event.earliest)
                 preceded = true;
+        if (event.follows >= 0 && enabled(events[event.follows]) && events[event.follows].count_min > 0) preceded = true;
         if (preceded) continue;
         FirstFault first;
         first.source = event.source;
-        first.info = event.info;
+        first.info = info_word(event.source, event.info);
         first.info_known = event.info_known;
         expect.first_fault.insert(first);
     }
@@ -1002,7 +1040,7 @@ std::vector<int> CollectorModel::fire(std::vector<SourceFire> fired) {
     if (!ff_valid) {
         ff_valid = true;
         ff_source = first->source;
-        ff_info = first->info;
+        ff_info = info_word(first->source, first->info);
     }
     return acted;
 }

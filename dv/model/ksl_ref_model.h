@@ -95,6 +95,24 @@ enum Source : int {
     kSrcCount      = 160,
 };
 
+// Escalation causes of source 1, in bits [3:0] of its information word
+enum EscalationCause : uint32_t {
+    kEscalateWindow      = 1,
+    kEscalateRestoreUe   = 2,
+    kEscalateDrainTmo    = 3,
+    kEscalateDeparture   = 4,
+    kEscalateRestoreTmo  = 5,
+    kEscalateRollbackOff = 6,
+};
+
+// Source 1 information word: cause and the rollback count
+uint32_t escalation_info(uint32_t cause, unsigned rollbacks);
+
+// Bits of a source's information word that FF_INFO keeps, from the source
+// table. The other bits read 0, and an external source's word is 0.
+uint32_t info_mask(int source);
+inline uint32_t info_word(int source, uint32_t raw) { return raw & info_mask(source); }
+
 enum Reaction : int {
     kReactDisabled = 0,
     kReactIrq      = 1,
@@ -305,6 +323,9 @@ struct CollectorExpect {
     uint32_t            mode_status   = 0;
     bool                mismatch_code_known = false;
     uint8_t             mismatch_code = 0;
+    // Source 1 information word, when the escalation and its word are certain
+    bool                escalation_known = false;
+    uint32_t            escalation_word  = 0;
     // Traffic is complete when no fault stops the program
     bool                traffic_complete = true;
 };
