@@ -30,7 +30,7 @@ SPIKE_FLAGS = --isa=rv32imc_xkslirqen --priv=m -m$(RAM_BASE):$(RAM_SIZE) \
               --extlib=$(abspath $(BUILD))/progs/ksl_spike_device.so --device=ksl_device
 SPIKE_LOG_FLAGS = -l --log-commits --instructions=2000000
 
-PROGRAMS   := arith ldst device trap irq smc protocol irqlines stream fetch_store replay_x0 fetch_age log_depth load_err log_frozen
+PROGRAMS   := arith ldst device trap irq smc protocol irqlines stream fetch_store replay_x0 fetch_age log_depth load_err log_frozen resume_mask
 PROG_OUT   := $(BUILD)/progs
 PROG_ELFS  := $(foreach p,$(PROGRAMS),$(PROG_OUT)/$(p).elf)
 
@@ -71,7 +71,8 @@ TOP_DIR    := $(abspath $(BUILD))/top
 TOP_BIN    := $(TOP_DIR)/Vksl_dual_top
 TB_SOURCES := $(addprefix $(abspath $(TB_DIR))/,ksl_main.cc ksl_tests.cc ksl_harness.cc ksl_core.cc ksl_trace.cc ksl_system.cc \
               ksl_probe.cc ksl_tests_alarm.cc ksl_tests_selftest.cc ksl_tests_fetchbound.cc ksl_traffic.cc ksl_tests_rate.cc \
-              ksl_tests_replay.cc ksl_tests_load_err.cc ksl_tests_log_frozen.cc ksl_model_check.cc ksl_tests_sequencer.cc) \
+              ksl_tests_replay.cc ksl_tests_load_err.cc ksl_tests_log_frozen.cc ksl_model_check.cc ksl_tests_sequencer.cc \
+              ksl_tests_resume_freeze.cc) \
               $(abspath model)/ksl_ref_model.cpp $(abspath model)/ksl_scoreboard.cpp
 # Test-only SystemVerilog: the collector probe and the faults that tests switch on by plusarg
 TB_SV      := $(abspath $(TB_DIR))/ksl_collector_probe.sv $(sort $(wildcard $(abspath faults)/*.sv))

@@ -135,6 +135,7 @@ void CoreStandIn::reset_state() {
   if (upset_state_ == UpsetState::ACTIVE && upset_.target != UpsetTarget::HALT_PC) upset_state_ = UpsetState::APPLIED;
   ready_countdown_ = -1;
   rready_low_ = 0;
+  hold_response_readies = false;
 }
 
 // The log ends in the jump to itself that follows the HTIF write, repeated until Spike stopped
@@ -253,6 +254,7 @@ void CoreStandIn::clock(const CoreInputs& in, uint64_t cycle) {
     out_.rready = false;
     rready_low_--;
   }
+  if (hold_response_readies) out_.rready = out_.bready = false;
   apply_ready_upset();
 }
 

@@ -245,6 +245,10 @@ class CoreStandIn {
   };
   Reshape reshape;
 
+  // Data RREADY and BREADY held low while set, until the copy's next reset. A test sets it on core 1 two cycles
+  // after core 0, so that the copies stay equal.
+  bool hold_response_readies = false;
+
   // Both copies retire a load to x0 in the cycle after its AR handshake, before its data arrives
   bool early_x0_loads = false;
 

@@ -128,7 +128,7 @@ void KslHarness::drive_inputs() {
   top->m_data_rlast = sys.data_r.last;
 
   top->irq_i = system_->irq_lines() | extra_irq_;
-  top->nmi_i = system_->nmi_line();
+  top->nmi_i = system_->nmi_line() || extra_nmi_;
   for (int word = 0; word < 4; word++) top->alarm_i[word] = alarm_pins_[word];
 
   // APB
@@ -199,6 +199,11 @@ void KslHarness::monitor_protocol(const CoreInputs in[2], const SystemInputs& sy
     bool parked = config_.park_cores && !check_parked_;
     contract_[index].clock(out, in[index], !rst_n_ || !in[index].rst_n || parked, upset_open_[index], cycle_);
     if (upset_open_[index] && rst_n_ && !in[index].rst_n && cycle_ >= upset_stamp_[index]) upset_open_[index] = false;
+    int skew = index == 0 ? 0 : 2;
+#ifdef KSL_SPLIT_LOCK
+    if (split_sampled_) skew = 0;
+#endif
+    responses_.clock(cycle_, index, skew, !rst_n_ || !in[index].rst_n, in[index], out);
     if (!rst_n_ || !in[index].rst_n) {
       for (auto& channel : held_[index]) channel = HeldChannel();
       continue;

@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "ksl_core.h"
+#include "ksl_response_monitor.h"
 #include "ksl_system.h"
 #include "ksl_trace.h"
 
@@ -198,6 +199,7 @@ class KslHarness {
   // A parked copy counts as in its reset for the contract check, unless the test drives its ports itself
   void check_parked_ports(bool on) { check_parked_ = on; }
   void set_extra_irq(uint64_t lines) { extra_irq_ = lines; }
+  void set_extra_nmi(bool high) { extra_nmi_ = high; }
   void set_alarm_pins(const uint32_t pins[4]) { for (int word = 0; word < 4; word++) alarm_pins_[word] = pins[word]; }
   void answer_inside(uint32_t pc) { config_.answered_inside.push_back(pc); }
   std::function<void(KslHarness&)> on_cycle;                 // after every clock edge
@@ -302,6 +304,7 @@ class KslHarness {
   int reset_length_ = 0;
   uint64_t done_at_ = 0;
   uint64_t extra_irq_ = 0;
+  bool extra_nmi_ = false;
   uint32_t alarm_pins_[4] = {0, 0, 0, 0};
 
   // APB driver
@@ -351,6 +354,7 @@ class KslHarness {
   std::vector<std::string> protocol_errors_;
   HeldChannel held_[2][4];          // stand-in fetch AR, AW, W, data AR
   HeldChannel held_system_[4];      // design m_instr AR, m_data AW, W, AR
+  ResponseMonitor responses_;
   CoreOutputs driven_[2];
   bool check_parked_ = false;
   ContractMonitor contract_[2] = {ContractMonitor(0), ContractMonitor(1)};

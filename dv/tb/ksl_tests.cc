@@ -1584,6 +1584,7 @@ const std::vector<TestCase>& replay_tests();
 const std::vector<TestCase>& load_err_tests();
 const std::vector<TestCase>& log_frozen_tests();
 const std::vector<TestCase>& sequencer_tests();
+const std::vector<TestCase>& resume_freeze_tests();
 #ifdef KSL_SPLIT_LOCK
 const std::vector<TestCase>& split_tests();
 #endif
@@ -1627,7 +1628,7 @@ const std::vector<TestCase>& top_tests() {
   };
   static const bool joined = [] {
     for (const auto* more : {&alarm_tests(), &selftest_tests(), &fetchbound_tests(), &rate_tests(), &replay_tests(),
-                              &load_err_tests(), &log_frozen_tests(), &sequencer_tests()})
+                              &load_err_tests(), &log_frozen_tests(), &sequencer_tests(), &resume_freeze_tests()})
       tests.insert(tests.end(), more->begin(), more->end());
 #ifdef KSL_SPLIT_LOCK
     tests.insert(tests.end(), split_tests().begin(), split_tests().end());

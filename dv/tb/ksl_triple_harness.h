@@ -13,6 +13,7 @@
 #include "ksl_core.h"
 #include "ksl_harness.h"
 #include "ksl_probe.h"
+#include "ksl_response_monitor.h"
 #include "ksl_system.h"
 #include "ksl_trace.h"
 
@@ -218,6 +219,7 @@ class KslTripleHarness {
   std::vector<std::string> tolerated_[3];
   HeldChannel held_[3][4];
   HeldChannel held_system_[4];
+  ResponseMonitor responses_;
   ContractMonitor contract_[3] = {ContractMonitor(0), ContractMonitor(1), ContractMonitor(2)};
   uint64_t last_core_reset_[3] = {0, 0, 0};
   bool halt_ack_drop_expected_[3] = {false, false, false};

@@ -1292,6 +1292,7 @@ bool run_isolated(const TripleTestCase& test, const std::string& program_dir, in
     } catch (const std::exception& caught) {
       result.failures.push_back(std::string("exception: ") + caught.what());
     }
+    for (const auto& text : ResponseMonitor::run_violations()) result.failures.push_back("response channel: " + text);
     for (const auto& note : result.notes) std::printf("NOTE %s: %s\n", test.name, note.c_str());
     for (const auto& failure : result.failures) std::printf("  %s: %s\n", test.name, failure.c_str());
     std::printf("%s %s\n", result.pass() ? "PASS" : "FAIL", test.name);
