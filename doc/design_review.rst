@@ -447,6 +447,30 @@ The findings are listed in the table below.
      - INJ_CMP is refused with PSLVERR in split mode, as a software rollback
        request is.
      - ``split_rollback_refused``
+   * - R36
+     - Two logged device reads wait for replay when ``c0_resume_o`` pulses,
+       with ``irq_i[0]`` and ``nmi_i`` high. The mask is armed by the resume
+       pulse and starts a cycle later, so a core that samples its lines at
+       the edge ending its resume cycle takes the interrupt before the logged
+       read, departs from the log and escalates with cause 4.
+     - high
+     - Interrupts and NMI are masked from the cycle in which ``cN_resume_o``
+       pulses whenever entries are left to replay.
+     - ``top_resume_irq_mask``, ``split_lock_resume_irq_mask``,
+       ``log_resume_mask``
+   * - R38
+     - Core 0 holds RREADY and BREADY low while a read beat and a write
+       response are shown, and a mismatch freezes the gate one cycle before
+       the core reset. Both responses are withdrawn, which breaks the AXI4
+       handshake rule, and after an escalation, which never resets the
+       core, they are lost.
+     - high
+     - A response already shown stays, with its payload, until its
+       handshake or the core's reset, and no new response is shown during a
+       freeze.
+     - ``top_freeze_response_hold``, ``split_lock_freeze_response_hold``,
+       ``gate_freeze_shown_response``, and the response monitor of every
+       directed test
    * - L1
      - A device load answered with SLVERR traps, and 15 memory instructions
        later a load takes its access fault before any request. The shadow
