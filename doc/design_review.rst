@@ -458,6 +458,18 @@ The findings are listed in the table below.
        pulses whenever entries are left to replay.
      - ``top_resume_irq_mask``, ``split_lock_resume_irq_mask``,
        ``log_resume_mask``
+   * - R37
+     - CTRL bit 0 is clear and a retire field of core 0 differs. The gate
+       freezes and commit stops on the event, and only a restore releases
+       them, so the cores stop for good while the fail-safe pair keeps
+       alternating and, with the default reactions, nothing outside the
+       block is told.
+     - high
+     - A mismatch that finds the sequencer idle with rollback disabled
+       escalates with cause 6. A rollback reaction or a software request is
+       ignored.
+     - ``top_rb_off_mismatch``, ``split_lock_rb_off_mismatch``,
+       ``top_rb_off_requests_ignored``, ``rollback_disabled_mismatch``
    * - R38
      - Core 0 holds RREADY and BREADY low while a read beat and a write
        response are shown, and a mismatch freezes the gate one cycle before
