@@ -4387,6 +4387,8 @@ Protocol source raised                 ``ksl_commit_gate_cover.c_protocol_source
 Hold buffer full (4 entries)           ``ksl_commit_gate_cover.c_hold_full``
 Logged device read answered by the     ``ksl_commit_gate_cover.c_logged_response_frozen``
 system while the gate is frozen
+Read beat or write response shown      ``ksl_commit_gate_cover.c_response_held_frozen``
+and not taken when the gate freezes
 I/O log full                           ``ksl_io_log_cover.c_log_full``
 Replay of a read                       ``ksl_io_log_cover.c_replay_read``
 Replay of a write                      ``ksl_io_log_cover.c_replay_write``
@@ -4406,6 +4408,8 @@ Escalation cause 3, drain time-out     ``ksl_rollback_cover.c_escalate_drain``,
 Escalation cause 4, departure          ``ksl_rollback_cover.c_escalate_departure``
 Escalation cause 5, restore time-out   ``ksl_rollback_cover.c_escalate_restore_tmo``,
                                        ``ksl_voter_restore_cover.c_escalate_restore_tmo``
+Escalation cause 6, mismatch with      ``ksl_rollback_cover.c_escalate_rb_off``
+rollback disabled
 Drain time-out                         ``ksl_rollback_cover.c_drain_tmo``,
                                        ``ksl_voter_restore_cover.c_drain_tmo``
 Halt time-out                          ``ksl_rollback_cover.c_halt_tmo``,

@@ -34,6 +34,11 @@ module ksl_commit_gate_cover (
     input wire [  `KSL_WIN_N*32-1:0]    win_base_i,
     input wire [  `KSL_WIN_N*32-1:0]    win_mask_i,
     input wire                          freeze_i,
+    input wire                          mm_valid_i,
+    input wire                          s_data_rvalid,
+    input wire                          s_data_rready,
+    input wire                          s_data_bvalid,
+    input wire                          s_data_bready,
     input wire                          log_resp_valid_o,
     input wire                          src_protocol_o,
     input wire [                 2:0]   hold_occ_o
@@ -76,6 +81,8 @@ module ksl_commit_gate_cover (
   // Occupancy and late answers
   c_hold_full : cover property (@(posedge clk) disable iff (!rst_n) hold_occ_o == 3'd4);
   c_logged_response_frozen : cover property (@(posedge clk) disable iff (!rst_n) log_resp_valid_o && freeze_i);
+  c_response_held_frozen : cover property (@(posedge clk) disable iff (!rst_n)
+    (mm_valid_i || freeze_i) && ((s_data_rvalid && !s_data_rready) || (s_data_bvalid && !s_data_bready)));
 
 endmodule
 
@@ -132,6 +139,8 @@ module ksl_rollback_cover (
     src_escalate_o && src_escalate_info_o[3:0] == 4'd4);
   c_escalate_restore_tmo : cover property (@(posedge clk) disable iff (!rst_n)
     src_escalate_o && src_escalate_info_o[3:0] == 4'd5);
+  c_escalate_rb_off : cover property (@(posedge clk) disable iff (!rst_n)
+    src_escalate_o && src_escalate_info_o[3:0] == 4'd6);
 
   // Step time-outs
   c_drain_tmo   : cover property (@(posedge clk) disable iff (!rst_n) src_drain_tmo_o);
