@@ -2202,8 +2202,8 @@ Restore controller
 ==========  ================================================================
 State       Action and exit
 ==========  ================================================================
-Idle        Leaves on a disagreement event, a collector restore reaction or
-            a software request while CTRL bit 0 is set
+Idle        Leaves on a disagreement event, a no-majority event, a collector
+            restore reaction or a software request while CTRL bit 0 is set
 Quiesce     Halt request high, gate and commit running. Leaves at the
             quiesce point: voted halt acknowledge high, data queue and its
             pending readies empty, committed memory count equal to the
@@ -2218,6 +2218,12 @@ Finish      Resume once the pc is written, the gate has drained and all three
             acknowledges are high
 Fail        Cores held in reset and halted until ``rst_n``
 ==========  ================================================================
+
+The no-majority event is source 17, taken in *T+2* like the disagreement
+event, so either starts a restore in the same cycle after its frame. With
+CTRL bit 0 clear a no-majority event in Idle escalates with cause 6 and is
+not counted, because the commit that it has stopped and the request that it
+has held back are released only by a restore.
 
 A disagreement reported during Restore or Finish, or a halt time-out,
 restarts from Reset and counts. ``start_o`` is high in the cycle in which a
@@ -2281,7 +2287,10 @@ Checker                        Properties
                                restore writes only in the restore step and
                                one at a time, resume only when complete and
                                as a one-cycle pulse, cores held after an
-                               escalation
+                               escalation, every trigger starting a restore
+                               from Idle and none while one runs, and a
+                               no-majority event with CTRL bit 0 clear
+                               escalating from Idle with cause 6 and the count
 ``ksl_triple_release_sva``     Every AW and every W released to the system
                                carries the fields of the oldest voted write
                                not yet released (address, size, burst, lock,

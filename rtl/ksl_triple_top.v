@@ -1267,6 +1267,7 @@ module ksl_triple_top #(
       .clk                (clk),
       .rst_n              (rst_n),
       .dis_i              (vote_dis),
+      .nomaj_i            (vote_nomaj),
       .restore_dis_i      (vote_restore_dis),
       .react_restore_i    (fc_restore_req),
       .sw_restore_i       (cfg_sw_restore),

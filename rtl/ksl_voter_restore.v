@@ -9,6 +9,7 @@ module ksl_voter_restore (
     input  wire                       rst_n,
     // triggers
     input  wire                       dis_i,
+    input  wire                       nomaj_i,
     input  wire                       restore_dis_i,
     input  wire                       react_restore_i,
     input  wire                       sw_restore_i,
@@ -83,6 +84,7 @@ module ksl_voter_restore (
   localparam [3:0] CAUSE_RESTORE_UE = 4'd2;
   localparam [3:0] CAUSE_DRAIN_TMO = 4'd3;
   localparam [3:0] CAUSE_RESTORE_TMO = 4'd5;
+  localparam [3:0] CAUSE_NOMAJ_OFF = 4'd6;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -123,6 +125,7 @@ module ksl_voter_restore (
   wire        window_hit;
   wire        drain_timeout;
   wire        restore_timeout;
+  wire        disabled_nomaj;
   wire        escalate;
   reg  [ 3:0] escalate_cause;
 
@@ -130,7 +133,7 @@ module ksl_voter_restore (
   assign before_reset = (state_reg == STATE_QUIESCE) | (state_reg == STATE_DRAIN);
   assign held = (state_reg == STATE_RESTORE) | (state_reg == STATE_FINISH);
 
-  assign start = idle & rb_enable_i & (dis_i | react_restore_i | sw_restore_i);
+  assign start = idle & rb_enable_i & (dis_i | nomaj_i | react_restore_i | sw_restore_i);
 
   // Every accepted data request belongs to a committed instruction once the
   // committed memory count has reached the gate's next sequence number.
@@ -154,8 +157,13 @@ module ksl_voter_restore (
   assign drain_timeout = before_reset & drain_expired_reg;
   assign restore_timeout = held & restore_expired_reg;
 
+  // With restore disabled a field with no majority in idle escalates. The
+  // voter has stopped the commit or held back the request, and only a
+  // restore releases them.
+  assign disabled_nomaj = idle & ~rb_enable_i & nomaj_i;
+
   assign escalate = (state_reg != STATE_FAIL) &
-                    (window_hit | rs_ue_i | drain_timeout | restore_timeout);
+                    (window_hit | rs_ue_i | drain_timeout | restore_timeout | disabled_nomaj);
 
   always @(*) begin
     if (window_hit) begin
@@ -164,8 +172,10 @@ module ksl_voter_restore (
       escalate_cause = CAUSE_RESTORE_UE;
     end else if (drain_timeout) begin
       escalate_cause = CAUSE_DRAIN_TMO;
-    end else begin
+    end else if (restore_timeout) begin
       escalate_cause = CAUSE_RESTORE_TMO;
+    end else begin
+      escalate_cause = CAUSE_NOMAJ_OFF;
     end
   end
 

@@ -49,7 +49,7 @@ verdict() {
 # -----------------------------------------------------------------------------
 # Unit runs count toward the build whose parameters they use.
 dual_units="compare gate log shadow collector config fanout rollback router_level1 router_through router_buffered router_root tree selftest"
-triple_units="gate shadow collector router_level1 router_through router_buffered router_root tree selftest3 voter skid"
+triple_units="gate shadow collector router_level1 router_through router_buffered router_root tree selftest3 voter skid restore"
 split_units="config_split split_port"
 dual_files=()
 triple_files=()

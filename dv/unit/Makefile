@@ -16,7 +16,7 @@ COMMON     := $(abspath common)
 # -----------------------------------------------------------------------------
 UNITS            := compare gate log shadow collector config config_split fanout rollback \
                     router_level1 router_through router_buffered router_root tree selftest selftest3 voter skid \
-                    split_port
+                    restore split_port
 ROUTER_UNITS     := router_level1 router_through router_buffered router_root
 
 TOP_compare      := ksl_compare
@@ -32,6 +32,7 @@ TOP_selftest     := ksl_selftest
 TOP_selftest3    := ksl_selftest
 TOP_voter        := ksl_voter
 TOP_skid         := ksl_gate_skid
+TOP_restore      := ksl_voter_restore
 TOP_tree         := ksl_alarm_tree
 TOP_split_port   := ksl_split_port
 
@@ -71,6 +72,7 @@ TESTS_selftest3  := selftest3_round selftest3_faults selftest3_wait_bound
 TESTS_voter      := voter_vote voter_nomajority voter_record voter_selftest voter_once \
                     voter_restore voter_reset
 TESTS_skid       := skid_rate skid_random
+TESTS_restore    := restore_trigger_nomaj restore_nomaj_disabled restore_nomaj_running
 TESTS_split_port := split_port_random split_port_core_backpressure split_port_device \
                     split_port_same_address split_port_reset split_port_rate split_port_lock \
                     split_port_mode_change split_port_window_shown_load split_port_window_shown_store \
@@ -90,6 +92,9 @@ RTL_voter        := $(ROOT_ABS)/rtl/ksl_voter.v
 BENCH_skid       := voter/tb_skid.cpp
 RTL_skid         := $(ROOT_ABS)/rtl/ksl_gate_skid.v
 SVA_skid         := $(ROOT_ABS)/rtl/sva/ksl_voter_sva.sv
+BENCH_restore    := voter/tb_restore.cpp
+RTL_restore      := $(ROOT_ABS)/rtl/ksl_voter_restore.v
+SVA_restore      := $(ROOT_ABS)/rtl/sva/ksl_voter_sva.sv
 SVA_tree         := $(ROOT_ABS)/rtl/sva/ksl_alarm_sva.sv
 RTL_split_port   := $(ROOT_ABS)/rtl/ksl_split_port.v
 

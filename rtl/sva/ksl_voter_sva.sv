@@ -554,35 +554,48 @@ bind ksl_gate_skid ksl_gate_skid_sva u_ksl_gate_skid_sva (
 // Restore sequence
 // =============================================================================
 module ksl_voter_restore_sva (
-    input wire                  clk,
-    input wire                  rst_n,
-    input wire                  vote_halt_ack_i,
-    input wire                  skid_empty_i,
-    input wire [`KSL_SEQ_W-1:0] next_seq_i,
-    input wire [`KSL_SEQ_W-1:0] commit_mem_count_i,
-    input wire                  drain_done_i,
-    input wire                  halt_ack0_i,
-    input wire                  halt_ack1_i,
-    input wire                  halt_ack2_i,
-    input wire                  rs_valid_i,
-    input wire                  rs_last_i,
-    input wire                  rs_start_o,
-    input wire                  freeze_o,
-    input wire                  commit_enable_o,
-    input wire                  resume_o,
-    input wire                  busy_o,
-    input wire                  held_o,
-    input wire                  core_rst_o,
-    input wire                  halt_req_o,
-    input wire                  reg_we_o,
-    input wire                  csr_we_o,
-    input wire                  pc_we_o,
-    input wire                  src_escalate_o
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   dis_i,
+    input wire                   nomaj_i,
+    input wire                   restore_dis_i,
+    input wire                   react_restore_i,
+    input wire                   sw_restore_i,
+    input wire                   rb_enable_i,
+    input wire                   rs_ue_i,
+    input wire                   vote_halt_ack_i,
+    input wire                   skid_empty_i,
+    input wire [ `KSL_SEQ_W-1:0] next_seq_i,
+    input wire [ `KSL_SEQ_W-1:0] commit_mem_count_i,
+    input wire                   drain_done_i,
+    input wire                   halt_ack0_i,
+    input wire                   halt_ack1_i,
+    input wire                   halt_ack2_i,
+    input wire                   rs_valid_i,
+    input wire                   rs_last_i,
+    input wire                   rs_start_o,
+    input wire                   freeze_o,
+    input wire                   commit_enable_o,
+    input wire                   resume_o,
+    input wire                   busy_o,
+    input wire                   held_o,
+    input wire                   core_rst_o,
+    input wire                   halt_req_o,
+    input wire                   reg_we_o,
+    input wire                   csr_we_o,
+    input wire                   pc_we_o,
+    input wire                   start_o,
+    input wire                   src_escalate_o,
+    input wire [`KSL_INFO_W-1:0] src_escalate_info_o,
+    input wire                   src_halt_tmo_o,
+    input wire [           15:0] rb_count_o
 );
 
   wire acks_all;
+  wire trigger;
 
   assign acks_all = halt_ack0_i & halt_ack1_i & halt_ack2_i;
+  assign trigger  = dis_i | nomaj_i | react_restore_i | sw_restore_i;
 
   // Stream and pc seen since the restore step began
   reg stream_ended;
@@ -603,6 +616,70 @@ module ksl_voter_restore_sva (
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Start and escalation from idle
+  // ---------------------------------------------------------------------------
+  a_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!busy_o && rb_enable_i && trigger) |-> start_o ##1 busy_o)
+  else $error("trigger did not start a restore");
+
+  a_start_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!busy_o && rb_enable_i && trigger && (rb_count_o != 16'hFFFF)) |=> rb_count_o == $past(
+      rb_count_o
+  ) + 16'd1)
+  else $error("restore start not counted");
+
+  a_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!busy_o && !rb_enable_i && !nomaj_i && !rs_ue_i) |=> !busy_o)
+  else $error("restore started while disabled");
+
+  a_disabled_nomaj :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!busy_o && !rb_enable_i && nomaj_i) |=> src_escalate_o && busy_o && core_rst_o
+                                             && (rb_count_o == $past(rb_count_o)))
+  else $error("no majority with restore disabled did not escalate");
+
+  a_disabled_nomaj_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!busy_o && !rb_enable_i && nomaj_i && !rs_ue_i) |=> src_escalate_info_o == {
+      $past(rb_count_o), 12'd0, 4'd6
+  })
+  else $error("no majority with restore disabled escalated with another cause or count");
+
+  a_escalate_disabled_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (src_escalate_o && (src_escalate_info_o[3:0] == 4'd6)) |-> $past(
+      !busy_o && !rb_enable_i && nomaj_i
+  ))
+  else $error("cause 6 without a field with no majority in idle with restore disabled");
+
+  a_escalate_info :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    src_escalate_o |-> (src_escalate_info_o[31:16] == rb_count_o) && (src_escalate_info_o[15:4] == 12'd0)
+                    && (src_escalate_info_o[3:0] inside {4'd1, 4'd2, 4'd3, 4'd5, 4'd6}))
+  else $error("escalation information word malformed");
+
+  a_busy_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      busy_o
+  ) |-> $past(
+      (rb_enable_i && trigger) || nomaj_i || rs_ue_i
+  ))
+  else $error("restore or escalation without a trigger");
+
+  // A disagreement in the restore step restarts, and so does a halt
+  // time-out. No other trigger starts a restore while one runs.
+  a_no_start_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (busy_o && start_o && !(held_o && restore_dis_i)) |=> src_halt_tmo_o)
+  else $error("a trigger during a restore started a new one");
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
   a_quiesce_point :
   assert property (@(posedge clk) disable iff (!rst_n) ($rose(
       freeze_o
