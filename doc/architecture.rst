@@ -4417,8 +4417,8 @@ Escalation cause 3, drain time-out     ``ksl_rollback_cover.c_escalate_drain``,
 Escalation cause 4, departure          ``ksl_rollback_cover.c_escalate_departure``
 Escalation cause 5, restore time-out   ``ksl_rollback_cover.c_escalate_restore_tmo``,
                                        ``ksl_voter_restore_cover.c_escalate_restore_tmo``
-Escalation cause 6, mismatch with      ``ksl_rollback_cover.c_escalate_rb_off``
-rollback disabled
+Escalation cause 6, mismatch or no     ``ksl_rollback_cover.c_escalate_rb_off``,
+majority with rollback disabled        ``ksl_voter_restore_cover.c_escalate_nomaj_off``
 Drain time-out                         ``ksl_rollback_cover.c_drain_tmo``,
                                        ``ksl_voter_restore_cover.c_drain_tmo``
 Halt time-out                          ``ksl_rollback_cover.c_halt_tmo``,

@@ -176,6 +176,8 @@ module ksl_voter_restore_cover (
     src_escalate_o && src_escalate_info_o[3:0] == 4'd3);
   c_escalate_restore_tmo : cover property (@(posedge clk) disable iff (!rst_n)
     src_escalate_o && src_escalate_info_o[3:0] == 4'd5);
+  c_escalate_nomaj_off : cover property (@(posedge clk) disable iff (!rst_n)
+    src_escalate_o && src_escalate_info_o[3:0] == 4'd6);
 
   // Step time-outs
   c_drain_tmo   : cover property (@(posedge clk) disable iff (!rst_n) src_drain_tmo_o);
