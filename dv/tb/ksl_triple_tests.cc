@@ -468,7 +468,10 @@ void triple_disagree_during_restore(const std::string& dir, TestResult& result) 
   }
 }
 
-// Copies 0 and 1 change different bits of one record's rd_data, so the field has three values
+// Copies 0 and 1 change different bits of one record's rd_data, so the field has three values. With
+// CTRL at its reset value the field starts a restore, which returns all three copies to the last
+// committed instruction, and source 17 still takes its fail-safe reaction, so the run is not
+// checked against Spike's end state.
 void triple_no_majority(const std::string& dir, TestResult& result) {
   Scenario scenario{"", base_config(dir, "arith", 50)};
   scenario.complete = false;
@@ -504,8 +507,8 @@ void triple_no_majority(const std::string& dir, TestResult& result) {
     part.expect(source == (0x80000000u | SRC_NO_MAJORITY), "FF_SOURCE " + hex(source) + ", expected source 17");
     uint32_t status = read_register(harness, ksl_reg::FAULT_STATUS, part);
     part.expect((status & 2u) != 0, "FAULT_STATUS does not show fail-safe: " + hex(status));
-    // The record without a majority is never committed, so the program's later stores never leave
-    part.expect(harness.system().tohost_cycle == 0, "the program ran to its end after a field without a majority");
+    part.expect(harness.restores().size() == 1, std::to_string(harness.restores().size()) +
+                                                    " restores after a field without a majority, expected one");
   };
   run_scenario(dir, result, scenario);
 }
