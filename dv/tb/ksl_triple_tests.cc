@@ -1352,6 +1352,7 @@ const std::vector<TripleTestCase>& triple_tests() {
     tests.insert(tests.end(), triple_port_tests().begin(), triple_port_tests().end());
     tests.insert(tests.end(), triple_error_tests().begin(), triple_error_tests().end());
     tests.insert(tests.end(), triple_config_tests().begin(), triple_config_tests().end());
+    tests.insert(tests.end(), triple_majority_tests().begin(), triple_majority_tests().end());
     joined = true;
   }
   return tests;
