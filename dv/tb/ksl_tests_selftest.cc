@@ -2,7 +2,6 @@
 // ksl_tests_selftest.cc : top-level latent-fault self-test tests
 // ============================================================================
 #include <cstdio>
-#include <set>
 #include <string>
 
 #include "Vksl_dual_top.h"
@@ -265,62 +264,95 @@ void top_selftest_wait_bound(const std::string& dir, TestResult& result) {
                  "ECC port never free");
 }
 
-// Core 1's retire pc differs from core 0's in one bit, retire valid low in
-// both, through a whole comparator phase with rollback disabled, so that every
-// differing frame is compared. In the flipped bit (bit 0) the difference must
-// be an event in every frame but field 35's injection frame, and a source 14
-// in the cycle that event would have taken. In bit 1 it must be an event in
-// every frame, with no source 14.
+// Core 1's retire pc differs from core 0's in one frame only, the frame of field
+// 35's comparator injection, with rollback enabled and arith running. A first
+// run with that field's lowest-bit compare stuck at equal finds the frame: its
+// check fails and source 14 follows two cycles after the injection cycle. In
+// the flipped bit (bit 0) the real difference cancels the injection, so no
+// event comes and source 14 is raised in the cycle the event would have taken.
+// In bit 1 the difference is an ordinary event in that cycle and rolls back,
+// and the check passes. The round completes and arith ends with Spike's memory
+// and traffic in both runs.
 void top_selftest_r9_meet(const std::string& dir, TestResult& result) {
   const unsigned field = 35;
   const uint8_t code = 0x51;
-  const uint64_t first = 300, last = 700;
-  for (uint32_t bit : {0u, 1u}) {
-    AlarmBench bench(dir, "arith", true);
-    if (!bench.start(result, 0x2)) return;
-    bench.harness.apb_write(ksl_alarm::SELFTEST_CFG, 0x100);
-    bench.harness.drive_override = [&](KslHarness& harness, int core, CoreOutputs& out) {
-      if (core == 1 && harness.cycle() >= first && harness.cycle() < last) out.retire_pc ^= 1u << bit;
-    };
-    bench.harness.step(first + 20 - bench.harness.cycle());
-    bench.harness.apb_write(ksl_reg::CTRL, 0x6);
-    bench.harness.step(last + 20 - bench.harness.cycle());
-    bench.harness.drive_override = nullptr;
-    std::string label = "bit " + std::to_string(bit) + ": ";
+  const uint32_t word = 0x100u | field;
+  const uint32_t period = 0x100;
+  const uint64_t search = 3000;
 
-    std::set<uint64_t> events;
-    for (const MismatchEvent& event : bench.harness.mismatches()) {
-      if (event.code != code)
-        result.failures.push_back(label + "mismatch code " + hex(event.code) + " in cycle " + std::to_string(event.cycle));
-      events.insert(event.cycle);
+  // injection cycle of field 35
+  uint64_t injection = 0;
+  {
+    AlarmBench bench(dir, "arith", false, {"+ksl_fault_cmp_field=" + std::to_string(field)});
+    if (!bench.start(result, CTRL_SELFTEST)) return;
+    bench.harness.apb_write(ksl_alarm::SELFTEST_CFG, period);
+    while (bench.harness.cycle() < search && !injection) {
+      bench.harness.step(1);
+      for (const ProbeEvent& event : source14().events)
+        if (event.info == word) injection = event.cycle - 2;
     }
-    std::vector<uint64_t> gaps;
-    for (uint64_t cycle = first + 2; cycle < last + 2; cycle++)
-      if (!events.count(cycle)) gaps.push_back(cycle);
+    if (!injection) {
+      result.failures.push_back("first run: no failed check of field 35 in " + std::to_string(search) +
+                                " cycles with its compare stuck, so the injection frame is unknown");
+      return;
+    }
+    std::printf("NOTE top_selftest_r9_meet: field 35 injected in cycle %llu\n",
+                static_cast<unsigned long long>(injection));
+  }
+
+  for (uint32_t bit : {0u, 1u}) {
+    std::string label = "bit " + std::to_string(bit) + ": ";
+    AlarmBench bench(dir, "arith", false);
+    bool lead_idle = false, trail_idle = false;
+    bench.harness.drive_override = [&](KslHarness& harness, int core, CoreOutputs& out) {
+      if (core == 1 && harness.cycle() == injection) out.retire_pc ^= 1u << bit;
+    };
+    bench.harness.on_inputs = [&](KslHarness& harness, const CoreInputs*) {
+      if (harness.cycle() == injection - 2) lead_idle = !harness.driven(0).retire_valid;
+      if (harness.cycle() == injection) trail_idle = !harness.driven(1).retire_valid;
+    };
+    if (!bench.start(result, CTRL_SELFTEST)) return;
+    bench.harness.apb_write(ksl_alarm::SELFTEST_CFG, period);
+    bench.harness.run();
+    for (int guard = 0; guard < 2 * static_cast<int>(ROUND_CYCLES) && rounds(bench, result) == 0; guard += 20)
+      bench.harness.step(20);
+    bench.harness.drive_override = nullptr;
+    bench.harness.on_inputs = nullptr;
+    result.expect(lead_idle && trail_idle, label + "retire valid high in the injection frame (core 0 " +
+                                               (lead_idle ? "low" : "high") + ", core 1 " +
+                                               (trail_idle ? "low" : "high") + ")");
+
+    const auto& events = bench.harness.mismatches();
     std::vector<ProbeEvent> failures = source14().events;
-    std::printf("NOTE top_selftest_r9_meet: bit %u, %zu events in %llu differing frames, %zu without an event, "
-                "%zu source 14\n",
-                bit, events.size(), static_cast<unsigned long long>(last - first), gaps.size(), failures.size());
+    std::printf("NOTE top_selftest_r9_meet: bit %u, %zu events, %zu source 14, %zu rollbacks\n", bit, events.size(),
+                failures.size(), bench.harness.rollbacks().size());
     if (bit == 0) {
-      result.expect(gaps.size() == 1, label + std::to_string(gaps.size()) + " differing frames without an event, "
-                                      "expected exactly the injection frame");
-      result.expect(failures.size() == 1, label + "source 14 raised " + std::to_string(failures.size()) +
-                                              " times, expected once");
-      if (gaps.size() == 1 && failures.size() == 1) {
-        result.expect(failures[0].info == (0x100u | field), label + "source 14 with " + hex(failures[0].info));
-        result.expect(failures[0].cycle == gaps[0], label + "source 14 in cycle " + std::to_string(failures[0].cycle) +
-                                                        ", the missing event in cycle " + std::to_string(gaps[0]));
-      }
+      result.expect(events.empty(), label + std::to_string(events.size()) + " mismatch events, first in cycle " +
+                                        (events.empty() ? std::string("none") : std::to_string(events[0].cycle)));
+      result.expect(failures.size() == 1 && failures[0].info == word && failures[0].cycle == injection + 2,
+                    label + "source 14 raised " + std::to_string(failures.size()) + " times" +
+                        (failures.empty() ? std::string()
+                                          : ", first in cycle " + std::to_string(failures[0].cycle) + " with " +
+                                                hex(failures[0].info)) +
+                        ", expected once in cycle " + std::to_string(injection + 2) + " with " + hex(word));
+      result.expect(bench.harness.rollbacks().empty(), label + "rollback without a mismatch event");
       uint32_t status = bench.read(ksl_alarm::ST_STATUS, result);
-      result.expect(((status >> 16) & 0xFFF) == (0x100u | field), label + "ST_STATUS reads " + hex(status));
+      result.expect(((status >> 16) & 0x1FFF) == word, label + "ST_STATUS reads " + hex(status));
+      result.expect(bench.harness.irq_fault(), label + "source 14 took no interrupt");
     } else {
-      result.expect(gaps.empty(), label + std::to_string(gaps.size()) + " differing frames without an event");
+      result.expect(events.size() == 1 && events[0].cycle == injection + 2 && events[0].code == code,
+                    label + std::to_string(events.size()) + " mismatch events" +
+                        (events.empty() ? std::string()
+                                        : ", first in cycle " + std::to_string(events[0].cycle) + " with code " +
+                                              hex(events[0].code)) +
+                        ", expected one in cycle " + std::to_string(injection + 2) + " with code " + hex(code));
       result.expect(failures.empty(), label + "source 14 raised " + std::to_string(failures.size()) + " times");
+      result.expect(bench.harness.rollbacks().size() == 1,
+                    label + std::to_string(bench.harness.rollbacks().size()) + " rollbacks, expected 1");
     }
-    result.expect(bench.harness.rollbacks().empty(), label + "rollback with CTRL bit 0 clear");
-    bench.harness.step(2 * ROUND_CYCLES);
+    result.expect(!bench.harness.fail_safe_seen(), label + "fail-safe taken");
     result.expect(rounds(bench, result) >= 1, label + "no round completed");
-    bench.finish(result);
+    bench.finish(result, true);
   }
 }
 
