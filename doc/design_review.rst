@@ -471,6 +471,17 @@ The findings are listed in the table below.
      - ``top_rb_off_mismatch``, ``split_lock_rb_off_mismatch``,
        ``top_rb_off_requests_ignored``, ``rollback_disabled_mismatch``
    * - R38
+     - R37 in the triple build. A retire field has no majority, so commit
+       stops, and with CTRL bit 0 clear, or with source 17 at any code
+       other than restore, nothing starts a restore. The cores stall
+       behind an alternating fail-safe pair.
+     - high
+     - A field with no majority starts a restore as a disagreement does,
+       and escalates with cause 6 while rollback is disabled.
+     - ``triple_no_majority_restore``, ``triple_no_majority_rb_off``,
+       ``triple_disagree_rb_off``, ``triple_no_majority``,
+       ``restore_trigger_nomaj``, ``restore_nomaj_disabled``
+   * - R39
      - Core 0 holds RREADY and BREADY low while a read beat and a write
        response are shown, and a mismatch freezes the gate one cycle before
        the core reset. Both responses are withdrawn, which breaks the AXI4
