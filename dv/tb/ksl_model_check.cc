@@ -48,6 +48,21 @@ uint32_t read_register(KslHarness& harness, uint16_t address, TestResult& result
   return value;
 }
 
+void read_collector(KslHarness& harness, ksl_model::Observation& observation, TestResult& result) {
+  ksl_model::CollectorReadback& registers = observation.registers;
+  registers.mm_status = read_register(harness, ksl_reg::MM_STATUS, result);
+  registers.rb_status = read_register(harness, ksl_reg::RB_STATUS, result);
+  registers.occ_status = read_register(harness, ksl_reg::OCC_STATUS, result);
+  registers.ff_source = read_register(harness, ksl_reg::FF_SOURCE, result);
+  registers.ff_info = read_register(harness, ksl_reg::FF_INFO, result);
+  registers.fault_status = read_register(harness, ksl_reg::FAULT_STATUS, result);
+  registers.src_int = read_register(harness, ksl_reg::SRC_INT, result);
+  registers.valid = true;
+  observation.fail_safe = harness.fail_safe_history();
+  observation.irq_fault = harness.irq_fault();
+  observation.reset_request = harness.reset_request();
+}
+
 ksl_model::Config model_config(const HarnessConfig& config) {
   ksl_model::Config model;
   model.windows[0] = {ksl::RAM_BASE, ~(ksl::RAM_SIZE - 1u), true};
@@ -90,18 +105,7 @@ bool check_with_model(KslHarness& harness, const std::vector<ksl_model::FaultEve
   }
   ksl_model::Observation observation;
   observation.traffic = ksl_model::observed_traffic(harness.system(), 0);
-  ksl_model::CollectorReadback& registers = observation.registers;
-  registers.mm_status = read_register(harness, ksl_reg::MM_STATUS, part);
-  registers.rb_status = read_register(harness, ksl_reg::RB_STATUS, part);
-  registers.occ_status = read_register(harness, ksl_reg::OCC_STATUS, part);
-  registers.ff_source = read_register(harness, ksl_reg::FF_SOURCE, part);
-  registers.ff_info = read_register(harness, ksl_reg::FF_INFO, part);
-  registers.fault_status = read_register(harness, ksl_reg::FAULT_STATUS, part);
-  registers.src_int = read_register(harness, ksl_reg::SRC_INT, part);
-  registers.valid = true;
-  observation.fail_safe = harness.fail_safe_history();
-  observation.irq_fault = harness.irq_fault();
-  observation.reset_request = harness.reset_request();
+  read_collector(harness, observation, part);
   // Rollback time is checked by the harness in every run
   observation.timing_bounded = false;
 

@@ -11,10 +11,14 @@
 #include "ksl_harness.h"
 #include "ksl_output_compare.h"
 #include "ksl_ref_model.h"
+#include "ksl_scoreboard.h"
 
 namespace ksl_check {
 
 uint32_t read_register(KslHarness& harness, uint16_t address, TestResult& result);
+
+// Collector registers and pins into an observation for the model's checks
+void read_collector(KslHarness& harness, ksl_model::Observation& observation, TestResult& result);
 
 // Windows as the harness sets them
 ksl_model::Config model_config(const HarnessConfig& config);

@@ -8,12 +8,16 @@
 
 #include "Vksl_dual_top.h"
 #include "ksl_harness.h"
+#include "ksl_model_check.h"
 #include "ksl_probe.h"
 #include "ksl_ref_model.h"
 #include "ksl_scoreboard.h"
 #include "ksl_system_observe.h"
 
 namespace {
+
+using ksl_check::read_collector;
+using ksl_check::read_register;
 
 // ----------------------------------------------------------------------------
 // Registers and values
@@ -37,12 +41,6 @@ std::string hex(uint32_t value) {
 }
 
 std::string text(uint64_t value) { return std::to_string(value); }
-
-uint32_t read_register(KslHarness& harness, uint16_t address, TestResult& part) {
-  uint32_t value = 0;
-  if (!harness.apb_read(address, value)) part.failures.push_back("APB read of " + hex(address) + " answered PSLVERR");
-  return value;
-}
 
 uint32_t with_reaction(uint32_t word, int source, int code) {
   int nibble = source % 8;
@@ -123,18 +121,8 @@ void check_model(KslHarness& harness, const ksl_model::Prediction& prediction, c
                  TestResult& part) {
   ksl_model::Config config = model_config(harness.config());
   ksl_model::Observation observation = ksl_model::observe_system(harness.system(), 0);
-  ksl_model::CollectorReadback& registers = observation.registers;
-  registers.mm_status = read_register(harness, ksl_reg::MM_STATUS, part);
-  registers.rb_status = read_register(harness, ksl_reg::RB_STATUS, part);
-  registers.occ_status = read_register(harness, ksl_reg::OCC_STATUS, part);
-  registers.ff_source = read_register(harness, ksl_reg::FF_SOURCE, part);
-  registers.ff_info = read_register(harness, ksl_reg::FF_INFO, part);
-  registers.fault_status = read_register(harness, ksl_reg::FAULT_STATUS, part);
-  registers.src_int = read_register(harness, ksl_reg::SRC_INT, part);
-  registers.valid = true;
-  observation.fail_safe = harness.fail_safe_history();
-  observation.irq_fault = harness.irq_fault();
-  observation.reset_request = harness.reset_request();
+  read_collector(harness, observation, part);
+  const ksl_model::CollectorReadback& registers = observation.registers;
   observation.timing_bounded = false;
 
   size_t writes = 0;

@@ -20,6 +20,7 @@ namespace {
 
 using ksl_check::DifferenceTracker;
 using ksl_check::ModelRun;
+using ksl_check::read_collector;
 using ksl_check::read_register;
 
 // ----------------------------------------------------------------------------
@@ -736,18 +737,8 @@ void run(const std::string& dir, TestResult& result, const Case& item) {
     model.predict_collector({violation}, prediction);
 
     ksl_model::Observation observation = ksl_model::observe_system(harness.system(), 0);
-    ksl_model::CollectorReadback& registers = observation.registers;
-    registers.mm_status = read_register(harness, ksl_reg::MM_STATUS, part);
-    registers.rb_status = read_register(harness, ksl_reg::RB_STATUS, part);
-    registers.occ_status = read_register(harness, ksl_reg::OCC_STATUS, part);
-    registers.ff_source = read_register(harness, ksl_reg::FF_SOURCE, part);
-    registers.ff_info = read_register(harness, ksl_reg::FF_INFO, part);
-    registers.fault_status = read_register(harness, ksl_reg::FAULT_STATUS, part);
-    registers.src_int = read_register(harness, ksl_reg::SRC_INT, part);
-    registers.valid = true;
-    observation.fail_safe = harness.fail_safe_history();
-    observation.irq_fault = harness.irq_fault();
-    observation.reset_request = harness.reset_request();
+    read_collector(harness, observation, part);
+    const ksl_model::CollectorReadback& registers = observation.registers;
     observation.timing_bounded = false;
     ksl_model::CheckResult check = ksl_model::check_all(prediction, model_config, initial, observation);
     for (const auto& text : check.failures) part.failures.push_back("model: " + text);
