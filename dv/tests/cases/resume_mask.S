@@ -22,10 +22,10 @@ mask_read:
   .globl mask_write
 mask_write:
   sw    a0, DEV_TX_FIFO(s1)
+  lw    a3, DEV_TX_SUM(s1)
   .globl mask_second_read
 mask_second_read:
   lw    a2, DEV_RX_FIFO(s1)
-  lw    a3, DEV_TX_SUM(s1)
   add   a4, a0, a2
 
   csrci mstatus, MSTATUS_MIE
