@@ -3658,11 +3658,12 @@ All kept levers together                     29,674   1.79
 No other register holds a clashing load's address, because the load is
 neither held nor issued, so the clash report keeps its own register. The
 collector's step raised the flat count alone and lowered it together with
-the others, which is the variation described above. With the later fixes
-to the write release, ``make synth`` gives 29,610 cells for the dual build,
-32,693 for the split-lock configuration and 33,375 for the triple build.
-The split-lock mode therefore costs 3,083 cells against the plan's guide of
-2,200, most of them in the split port.
+the others, which is the variation described above. On the RTL as
+delivered, with the responses held through a freeze, the resume mask and
+the escalations of cause 6, ``make synth`` gives 30,031 standard cells for
+the dual build, 31 over its target, 32,908 for the split-lock configuration
+and 33,488 for the triple build. The split-lock mode therefore costs 2,877
+cells against the plan's guide of 2,200, most of them in the split port.
 
 Layout Constraints
 ==================

@@ -181,10 +181,10 @@ says otherwise. Each names the make target that measured it.
 | Cover points | 63 of 63 hit, 7 of them the split-lock configuration's | every point of the test plan | `make coverage` |
 | Mutants | 67 rows: 58 killed, 9 survived (rows 18 and 24 waived as equivalent by inspection, rows 27, 39, 47, 49, 61, 62 and 63 proved equivalent by `dv/mutants/proofs/voter_encoder.sh`, `gate_order_regs.sh`, `reset_guard.sh` and `log_kind_reset.sh`, which each run repeats). Row 63 is equivalent at the outputs that the I/O log defines and differs in `rq_done_o` and `rq_match_o` while replay is inactive | | `make mutants` |
 | Formal | the gate's release rule and the log's single replay are proved unbounded by k-induction, each at reduced and at full size, and the gate's load-error properties at reduced size (gate 12 s reduced and 33 s full at depth 8, log 1 s reduced and 4 s full, each with a cover task) | | `make formal` |
-| Area, dual build | 29,610 standard cells and 1 SRAM macro (`RM_IHPSG13_1P_64x64_c2_bm_bist`) | under 30,000 cells and one macro | `make synth` |
-| Area, split-lock configuration | 32,693 standard cells and 1 SRAM macro, so the mode costs 3,083 cells | reported beside the dual build; the plan's guide for the mode is 2,200 | `make synth CONFIG=split` |
-| Area, triple build | 33,375 standard cells and 1 SRAM macro | under 38,000 cells and one macro | `make synth TOP=ksl_triple_top` |
-| Timing, synthesis | worst setup slack +1.951 ns (dual), +1.654 ns (split-lock) and +1.519 ns (triple) at 10.417 ns, slow corner (1.08 V, 125 C), with the port delays of `syn/ksl.sdc` (skew allowance 0.25 ns), before placement, no wire load, ideal clock | 96 MHz | `make synth` |
+| Area, dual build | 30,031 standard cells and 1 SRAM macro (`RM_IHPSG13_1P_64x64_c2_bm_bist`), 31 cells over the target (listed below) | under 30,000 cells and one macro | `make synth` |
+| Area, split-lock configuration | 32,908 standard cells and 1 SRAM macro, so the mode costs 2,877 cells | reported beside the dual build; the plan's guide for the mode is 2,200 | `make synth CONFIG=split` |
+| Area, triple build | 33,488 standard cells and 1 SRAM macro | under 38,000 cells and one macro | `make synth TOP=ksl_triple_top` |
+| Timing, synthesis | worst setup slack +1.591 ns (dual), +2.017 ns (split-lock) and +1.997 ns (triple) at 10.417 ns, slow corner (1.08 V, 125 C), with the port delays of `syn/ksl.sdc` (skew allowance 0.25 ns), before placement, no wire load, ideal clock | 96 MHz | `make synth` |
 | Input-to-output paths | none in either build or in the split-lock configuration: no output port depends combinationally on an input port | none | `make synth` (`syn/io_paths.tcl`) |
 | Alarm network paths | leaf pending bit to a level-3 register 5.53 ns (slack +4.67 ns), leaf valid up and acknowledge down 3.52 ns (slack +6.69 ns), collector acknowledge to a leaf 2.81 ns (slack +7.41 ns), from OpenSTA path queries by hand on the netlist of `make synth` of the RTL as delivered, at the slow corner, which no make target repeats | 96 MHz | OpenSTA by hand |
 | Layout, release 1.0 RTL | dual build: 39,951 of 39,951 signal nets routed, 0 router DRC violations, worst setup slack +0.959 ns (slow) and +5.438 ns (fast), worst hold slack +0.289 ns and +0.084 ns, 39,242 cells, 170 nets with antenna violations (repair left out), 78 minutes on three cores; triple build: 44,979 of 44,979 nets, 0 DRC, setup +0.904 and +5.329 ns, hold +0.075 and +0.051 ns, 43,923 cells, 169 antenna nets, 70 minutes. The release 1.0 RTL with antenna repair on, dual build: every net routed, 0 DRC, 0 antenna violations, setup +1.063 ns, hold +0.271 and +0.097 ns, 67.5 minutes on two cores | every net routed, no DRC violation, no negative slack at either corner | `make pnr`, `make pnr-check` of the time |
@@ -200,35 +200,36 @@ pass, and they add up to more than the flat total.
 
 | Unit | Cells, dual (`make synth-units`) | Cells, triple (`make synth-units TOP=ksl_triple_top`) | Guide |
 |---|---|---|---|
-| Alarm network | 4,428 | 4,466 | 4,450 |
-| Configuration | 5,681 | 5,712 | 5,800 |
-| Shadow state (with the SRAM macro as one cell) | 5,269 | 5,267 | 5,300 |
-| Commit gate | 5,712 | 5,713 | 5,000 |
-| Compare | 2,593 | | 2,550 |
-| Fault collector | 2,375 | 2,379 | 2,250 |
-| I/O log | 1,662 | | 1,150 |
-| Input fan-out | 1,222 | 1,236 | 1,160 |
-| Rollback sequencer | 924 | | 900 |
-| Self-test | 627 | 657 | 620 |
+| Alarm network | 4,435 | 4,476 | 4,450 |
+| Configuration | 5,731 | 5,738 | 5,800 |
+| Shadow state (with the SRAM macro as one cell) | 5,245 | 5,238 | 5,300 |
+| Commit gate | 5,878 | 5,858 | 5,000 |
+| Compare | 2,974 | | 2,550 |
+| Fault collector | 2,265 | 2,370 | 2,250 |
+| I/O log | 1,172 | | 1,150 |
+| Input fan-out | 1,325 | 1,426 | 1,160 |
+| Rollback sequencer | 990 | | 900 |
+| Self-test | 645 | 652 | 620 |
 | Voter | | 6,255 | 6,300 |
 | Input queues | | 1,542 | |
-| Restore controller | | 1,125 | |
+| Restore controller | | 1,154 | |
 
 ## Known Issues
 
 Each line below is a missing feature, a missed or unshown target, a failing
 test or a weakness, with its reason.
 
-- The dual build meets its area target by 390 cells (29,610 against under
-  30,000, `make synth`), above the plan's margin of 300, but the flat count
-  moves by 100 to 300 cells with small changes anywhere in the design:
-  states of this version's RTL one or two commits apart gave from 29,519 to
-  29,762.
-  Above their unit guides are the commit gate, the I/O log, the collector,
-  the compare, the fan-out, the sequencer and the self-test. The per-unit
-  study is in the Area section of the architecture specification.
-- The split-lock mode costs 3,083 cells (32,693 for the split-lock
-  configuration against 29,610 for the dual build, `make synth CONFIG=split`),
+- The dual build misses its area target by 31 cells: `make synth` gives
+  30,031 standard cells and one macro against under 30,000. The release
+  1.0 RTL gave 29,610, and the repairs of this version (responses held
+  through a freeze, the resume mask, the escalation of a mismatch with
+  rollback disabled) added little logic, but the flat count moves by 100 to
+  300 cells with small changes anywhere in the design. No area work was done
+  on this version. Above their unit guides are the commit gate, the
+  compare, the fan-out, the sequencer, the collector and the self-test. The
+  per-unit study is in the Area section of the architecture specification.
+- The split-lock mode costs 2,877 cells (32,908 for the split-lock
+  configuration against 30,031 for the dual build, `make synth CONFIG=split`),
   above the plan's guide of 2,200. The split port alone maps to about 2,400
   cells: its slices and order tracking hold about 880 flops, and eight
   30-bit address compares and the slice multiplexers take most of the rest.
