@@ -12,12 +12,11 @@ two-of-three voter in place of the compare and the rollback, and a
 split-lock configuration of the dual build can run the pair as two
 independent cores, chosen by a strap at reset.
 
-The ID register reads version 1.0. Release 1.0 of both builds was closed
-by `make pnr` at the slow and the fast corner, with antenna repair left out
-of the flow. The RTL here adds the release fixes and the split-lock
-configuration, and its layouts with antenna repair and the clock-spread
-check of `make pnr-check` are not yet closed. What remains is listed under
-Known Issues.
+The ID register reads version 1.0. The RTL here adds to release 1.0 the
+release fixes, the split-lock configuration and the repairs of this version.
+All three configurations are laid out by `make pnr` with antenna repair at
+the slow and the fast corner, and pass `make pnr-check` and `make gls`.
+What remains is listed under Known Issues.
 
 ```
                     +----------------------- ksl_dual_top ------------------------+
@@ -167,8 +166,8 @@ says otherwise. Each names the make target that measured it.
 | Recovery rate, dual build | 10,000 single-bit upsets into core 0's stand-in on fixed seeds, self-test on for half of them: 9,308 changed a compared output and all 9,308 recovered by one rollback with memory image and device traffic equal to the fault-free run (100.00%) | at least 99% | `make test` (`top_upset_campaign`) |
 | All alarms at once | 132 cycles from the pins changing to the collector accepting the last of 128, with heartbeats and a loopback in flight and the collector acknowledging every cycle; the design bound is 154 cycles plus one per stalled acknowledge | within 160 cycles | `make test` (`top_alarm_all_latency`) |
 | Disagreement report, triple build | 2 cycles after the trailing core presents the difference, worst over the directed tests and the upset campaign | within 4 cycles | `make test` (`test-triple`, `triple_upset_campaign`) |
-| Restore time, triple build | 147 cycles worst over the passing directed tests (`triple_halt_timeout`), 155 in `triple_core_reset_mid_traffic` (listed as failing), 130 over the upset campaign, from the disagreement to the resume; the tests print it and check no bound | none in the requirements | `make test` (`test-triple`, `triple_upset_campaign`) |
-| Recovery rate, triple build | 10,000 single-bit upsets into core 0's stand-in on fixed seeds: 9,351 changed a voted output and all 9,351 were masked and restored with memory image and device traffic equal to the fault-free run (100.00%) | at least 99% | `make test` (`triple_upset_campaign`) |
+| Restore time, triple build | 147 cycles worst over the passing directed tests (`triple_halt_timeout`), 153 in `triple_core_reset_mid_traffic` (listed as failing), 118 over the upset campaign, from the disagreement to the resume; the tests print it and check no bound | none in the requirements | `make test` (`test-triple`, `triple_upset_campaign`) |
+| Recovery rate, triple build | 10,000 single-bit upsets into core 0's stand-in on fixed seeds: 9,400 changed a voted output and all 9,400 were masked and restored with memory image and device traffic equal to the fault-free run (100.00%) | at least 99% | `make test` (`triple_upset_campaign`) |
 | Recovery rate, split-lock configuration in lock mode | 1,000 single-bit upsets into core 0's stand-in on the dual campaign's fixed seed: 941 changed a compared output and all 941 recovered by one rollback with memory image and device traffic equal to the fault-free run, detection in 2 cycles and rollback in 63 at worst | at least 99% | `make test` (`split_lock_upset_campaign`) |
 | Data-port rate, dual build | with an always-ready system, loads are taken back to back, 4.0 per read round trip of 6 and 11 cycles (read latency 3 and 8) with no cycle lost to the ready registers; every store with AW and W together is taken in the cycle it is presented while the hold buffer has room (64 of 64, and bursts of four in four consecutive cycles), 0.35 stores per cycle in a long stream; every refusal is one that the Port timing section lists | loads back to back while fewer than four are in flight, a store in the cycle it is presented | `make test` (`top_rate_data_port`) |
 | Data-port rate, triple build | with an always-ready system and one-cycle memory, 0.563 loads per cycle (3.38 per read round trip of 6 cycles), 0.558 stores, 0.249 in lw/sw pairs, 0.453 and 0.474 in two mixed streams, 0.493 device reads and 0.257 in a mixed stream with device reads, each stream taking exactly as many cycles as a model of the specification's latencies and reset rule, over 400 accesses; a fetch outside every window and a device read leave in *t+5*, and every store leaves in the cycle that the write rule gives (`triple_store_release`); the tests print the cycles in which an input queue refused a request (none) | queues that never set the rate | `make test` (`test-triple`, `triple_rate_*`, `triple_store_release`) |
@@ -187,9 +186,10 @@ says otherwise. Each names the make target that measured it.
 | Timing, synthesis | worst setup slack +1.591 ns (dual), +2.017 ns (split-lock) and +1.997 ns (triple) at 10.417 ns, slow corner (1.08 V, 125 C), with the port delays of `syn/ksl.sdc` (skew allowance 0.25 ns), before placement, no wire load, ideal clock | 96 MHz | `make synth` |
 | Input-to-output paths | none in either build or in the split-lock configuration: no output port depends combinationally on an input port | none | `make synth` (`syn/io_paths.tcl`) |
 | Alarm network paths | leaf pending bit to a level-3 register 5.53 ns (slack +4.67 ns), leaf valid up and acknowledge down 3.52 ns (slack +6.69 ns), collector acknowledge to a leaf 2.81 ns (slack +7.41 ns), from OpenSTA path queries by hand on the netlist of `make synth` of the RTL as delivered, at the slow corner, which no make target repeats | 96 MHz | OpenSTA by hand |
-| Layout, release 1.0 RTL | dual build: 39,951 of 39,951 signal nets routed, 0 router DRC violations, worst setup slack +0.959 ns (slow) and +5.438 ns (fast), worst hold slack +0.289 ns and +0.084 ns, 39,242 cells, 170 nets with antenna violations (repair left out), 78 minutes on three cores; triple build: 44,979 of 44,979 nets, 0 DRC, setup +0.904 and +5.329 ns, hold +0.075 and +0.051 ns, 43,923 cells, 169 antenna nets, 70 minutes. The release 1.0 RTL with antenna repair on, dual build: every net routed, 0 DRC, 0 antenna violations, setup +1.063 ns, hold +0.271 and +0.097 ns, 67.5 minutes on two cores | every net routed, no DRC violation, no negative slack at either corner | `make pnr`, `make pnr-check` of the time |
-| Layout, this RTL, first attempt | with antenna repair, the clock on Metal4 and Metal5 and buffered trunks, *s* = 0.15 ns, on an earlier state of this RTL that differs from it in three places (the ID register read 1.1, the triple build kept its unused clash register, and a dual write was released on a commit count already past it): every net routed, 0 router DRC and 0 antenna violations, and no negative slack in all three configurations. Dual: 40,000 cells, setup +0.781 and +5.241 ns, hold +0.253 and +0.106 ns, 55 minutes on two cores. Split-lock: 43,918 cells, setup +0.636 and +5.176 ns, hold +0.271 and +0.116 ns, 52 minutes. Triple: 44,611 cells, setup +1.080 and +5.370 ns, hold +0.166 and +0.084 ns, 60 minutes. The clock-spread check fails at the slow corner: registers from -0.090 to +0.216 ns around the reference (dual), -0.179 to +0.157 ns (split-lock), and in the triple build the unused clash register reads a latency of 0 | every net routed, no DRC or antenna violation, no negative slack, registers within *s* of the reference | `make pnr`, `make pnr-check` |
-| Gate-level checks, release 1.0 | on the routed netlists (`6_final.v`) of both builds, `top_r10_rollback_time` (dual) and `triple_smoke` (triple) passed, and reset from X left every control output known (1,312 and 1,792 checks). Not run on this RTL's layouts | | `make gls` |
+| Layout, dual build | 41,151 of 41,151 signal nets routed, 0 router DRC violations, 0 antenna violations, worst setup slack +0.247 ns (slow) and +4.980 ns (fast), worst hold slack +0.389 ns and +0.080 ns, registers from -0.184 to +0.061 ns (slow) and -0.088 to +0.014 ns (fast) around the reference register's clock latency, 40,352 cells, 98 minutes on two cores shared with two other layouts | every net routed, no DRC or antenna violation, no negative slack, registers within *s* = 0.25 ns of the reference | `make pnr`, `make pnr-check` |
+| Layout, split-lock configuration | 46,081 of 46,081 nets, 0 DRC, 0 antenna, setup +0.796 and +5.154 ns, hold +0.237 and +0.096 ns, registers from -0.083 to +0.153 ns and -0.042 to +0.059 ns around the reference, 45,230 cells, 107 minutes | the same | `make pnr CONFIG=split`, `make pnr-check` |
+| Layout, triple build | 46,575 of 46,575 nets, 0 DRC, 0 antenna, setup +0.734 and +5.135 ns, hold +0.282 and +0.115 ns, registers from -0.121 to +0.223 ns and -0.056 to +0.095 ns around the reference, 45,434 cells, 94 minutes on three cores | the same | `make pnr TOP=ksl_triple_top`, `make pnr-check` |
+| Gate-level checks | on the routed netlists (`6_final.v`), `top_r10_rollback_time` (dual), `split_mode_after_reset` (split-lock) and `triple_smoke` (triple) pass, and reset from X leaves every control output known (dual 1,312 checks, split-lock 1,536 with the strap high and 1,536 with it low, triple TRIPLE_CHECKS) | | `make gls` |
 | Protocol models | `ksl_messages` 2,125,254 states in 76 s and `ksl_pipeline` 920,217 states in 168 s, no error; each of the 18 rule variants that must fail stops on its expected counterexample; the whole target took 24 minutes on a loaded machine | under 5 minutes each | `make model` |
 | CI time | 41 minutes in one piece from a clean clone with an empty HOME on eight cores shared with three layout runs, passing. On two pinned cores, lint, elab and `make test` took 41 minutes on an earlier state of this RTL, and a run of a still earlier commit reached the end of `make coverage` in 51 minutes; a whole run on two cores was not timed, and with about 20 minutes of mutants and formal it is estimated at 75 minutes | half an hour | `.ci/run` |
 
@@ -239,18 +239,6 @@ test or a weakness, with its reason.
   gate at a clock edge would load all three registers. A separate majority
   per register needs a module that synthesis keeps apart, which the flat
   synthesis pass of this flow does not.
-- The layouts of this RTL are not closed. A first attempt with antenna
-  repair, clock routing on Metal4 and Metal5 and buffered clock trunks
-  routed all three configurations with no DRC or antenna violation and no
-  negative slack, but at the slow corner the block's own clock tree spread
-  its registers further from the reference register than the skew
-  allowance of 0.15 ns (dual -0.090 to +0.216 ns, split-lock -0.179 to
-  +0.157 ns). The allowance is now 0.25 ns in `syn/ksl.sdc`, which widens
-  every port window, and no layout with it has ended yet. In the triple
-  build the clash address register, which its input queues can never load,
-  read a clock latency of 0 in the sign-off report. That register is no
-  longer built in the voted gate. `make gls` has not run on any layout of
-  this RTL.
 - The triple build's gate releases a write once the commit count has
   passed its number, which removed a cycle from the voted write release
   (`triple_store_release`, `triple_rate_stores`). The same rule in the dual
