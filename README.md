@@ -189,7 +189,7 @@ says otherwise. Each names the make target that measured it.
 | Layout, dual build | 41,151 of 41,151 signal nets routed, 0 router DRC violations, 0 antenna violations, worst setup slack +0.247 ns (slow) and +4.980 ns (fast), worst hold slack +0.389 ns and +0.080 ns, registers from -0.184 to +0.061 ns (slow) and -0.088 to +0.014 ns (fast) around the reference register's clock latency, 40,352 cells, 98 minutes on two cores shared with two other layouts | every net routed, no DRC or antenna violation, no negative slack, registers within *s* = 0.25 ns of the reference | `make pnr`, `make pnr-check` |
 | Layout, split-lock configuration | 46,081 of 46,081 nets, 0 DRC, 0 antenna, setup +0.796 and +5.154 ns, hold +0.237 and +0.096 ns, registers from -0.083 to +0.153 ns and -0.042 to +0.059 ns around the reference, 45,230 cells, 107 minutes | the same | `make pnr CONFIG=split`, `make pnr-check` |
 | Layout, triple build | 46,575 of 46,575 nets, 0 DRC, 0 antenna, setup +0.734 and +5.135 ns, hold +0.282 and +0.115 ns, registers from -0.121 to +0.223 ns and -0.056 to +0.095 ns around the reference, 45,434 cells, 94 minutes on three cores | the same | `make pnr TOP=ksl_triple_top`, `make pnr-check` |
-| Gate-level checks | on the routed netlists (`6_final.v`), `top_r10_rollback_time` (dual), `split_mode_after_reset` (split-lock) and `triple_smoke` (triple) pass, and reset from X leaves every control output known (dual 1,312 checks, split-lock 1,536 with the strap high and 1,536 with it low, triple TRIPLE_CHECKS) | | `make gls` |
+| Gate-level checks | on the routed netlists (`6_final.v`), `top_r10_rollback_time` (dual), `split_mode_after_reset` (split-lock) and `triple_smoke` (triple) pass, and reset from X leaves every control output known (dual 1,312 checks, split-lock 1,536 with the strap high and 1,536 with it low, triple 1,792) | | `make gls` |
 | Protocol models | `ksl_messages` 2,125,254 states in 76 s and `ksl_pipeline` 920,217 states in 168 s, no error; each of the 18 rule variants that must fail stops on its expected counterexample; the whole target took 24 minutes on a loaded machine | under 5 minutes each | `make model` |
 | CI time | 41 minutes in one piece from a clean clone with an empty HOME on eight cores shared with three layout runs, passing. On two pinned cores, lint, elab and `make test` took 41 minutes on an earlier state of this RTL, and a run of a still earlier commit reached the end of `make coverage` in 51 minutes; a whole run on two cores was not timed, and with about 20 minutes of mutants and formal it is estimated at 75 minutes | half an hour | `.ci/run` |
 
