@@ -23,6 +23,7 @@ bind ksl_fanout ksl_coverage_dump u_coverage_dump ();
 bind ksl_rollback ksl_coverage_dump u_coverage_dump ();
 bind ksl_selftest ksl_coverage_dump u_coverage_dump ();
 bind ksl_voter ksl_coverage_dump u_coverage_dump ();
+bind ksl_voter_restore ksl_coverage_dump u_coverage_dump ();
 bind ksl_gate_skid ksl_coverage_dump u_coverage_dump ();
 bind ksl_alarm_router ksl_coverage_dump u_coverage_dump ();
 bind ksl_alarm_tree ksl_coverage_dump u_coverage_dump ();
