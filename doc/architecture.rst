@@ -3785,8 +3785,10 @@ and bear on the cell count or on routing are listed in the following table.
    * - Antenna repair
      - after global routing and after detailed routing
      - With the settings above the repair after global routing takes under
-       a minute. A full run of the dual build inserted 42 and then 3 diodes
-       after detailed routing and ended with no antenna violation
+       a minute. After detailed routing the dual build took 65 and then 3
+       diodes, the split-lock configuration 47 and 3, and the triple build
+       79, 6, 11 and 4 over four reroutes, each ending with no antenna
+       violation
 
 Sign-off
 --------
