@@ -116,6 +116,26 @@ const VoteFrame* first_frame(Run& run) {
   return &frames.front();
 }
 
+// Copies 0 and 1 flip different bits of one record's rd_data. Every frame in which the stand-ins differ must
+// have three rd_data values. Returns the first frame, or null with the run's failures merged into result.
+const VoteFrame* run_no_majority(const std::string& dir, Run& run, uint32_t seed, TestResult& result) {
+  run.upsets = {{0, 0}, {1, 1}};
+  if (!execute(dir, run, seed)) {
+    merge(result, run.part);
+    return nullptr;
+  }
+  const VoteFrame* frame = first_frame(run);
+  if (!frame) {
+    merge(result, run.part);
+    return nullptr;
+  }
+  for (const VoteFrame& each : run.harness->frames())
+    run.part.expect(each.no_majority && each.field == 38,
+                    "frame " + text(each.cycle) + " differs in " + field_name(each.field) + " with copy " +
+                        text(each.copy) + ", expected three rd_data values");
+  return frame;
+}
+
 // Healthy pair up to the cycle before frozen_from, then 00 to the end; frozen_from 0 for a pair that never
 // freezes
 void expect_pins(Run& run, uint64_t frozen_from) {
@@ -258,22 +278,10 @@ void triple_no_majority_restore(const std::string& dir, TestResult& result) {
     Run run;
     run.name = result.name + "/code" + text(code);
     run.code17 = code;
-    run.upsets = {{0, 0}, {1, 1}};
-    if (!execute(dir, run, 50)) {
-      merge(result, run.part);
-      continue;
-    }
+    const VoteFrame* frame = run_no_majority(dir, run, 50, result);
+    if (!frame) continue;
     KslTripleHarness& harness = *run.harness;
-    const VoteFrame* frame = first_frame(run);
-    if (!frame) {
-      merge(result, run.part);
-      continue;
-    }
     uint64_t frame_cycle = frame->cycle;
-    for (const VoteFrame& each : harness.frames())
-      run.part.expect(each.no_majority && each.field == 38,
-                      "frame " + text(each.cycle) + " differs in " + field_name(each.field) + " with copy " +
-                          text(each.copy) + ", expected three rd_data values");
 
     // source 17 after every frame, and the restore that the first one starts
     std::map<uint64_t, std::vector<ksl_model::SourceFire>> fired;
@@ -332,22 +340,10 @@ void triple_no_majority_rb_off(const std::string& dir, TestResult& result) {
     run.name = result.name + "/code" + text(code);
     run.ctrl = CTRL_ROLLBACK_OFF;
     run.code17 = code;
-    run.upsets = {{0, 0}, {1, 1}};
-    if (!execute(dir, run, 52)) {
-      merge(result, run.part);
-      continue;
-    }
+    const VoteFrame* frame = run_no_majority(dir, run, 52, result);
+    if (!frame) continue;
     KslTripleHarness& harness = *run.harness;
-    const VoteFrame* frame = first_frame(run);
-    if (!frame) {
-      merge(result, run.part);
-      continue;
-    }
     uint64_t frame_cycle = frame->cycle;
-    for (const VoteFrame& each : harness.frames())
-      run.part.expect(each.no_majority && each.field == 38,
-                      "frame " + text(each.cycle) + " differs in " + field_name(each.field) + " with copy " +
-                          text(each.copy) + ", expected three rd_data values");
 
     std::map<uint64_t, std::vector<ksl_model::SourceFire>> fired;
     expect_pulses(run, SRC_NO_MAJORITY, vote_reports(run, SRC_NO_MAJORITY), 0x3Fu, fired);
