@@ -12,7 +12,7 @@ SVA_SPLIT_F := rtl/ksl_sva_split.f
 SIM_F      := rtl/ksl_sim.f
 WAIVERS    := rtl/lint/ksl_waivers.vlt
 
-.PHONY: all lint elab test test-unit test-top coverage mutants model formal synth synth-units pnr pnr-check pnr-latency pnr-clean gls clean
+.PHONY: all lint elab test test-unit test-top coverage mutants model formal synth synth-units area pnr pnr-check pnr-latency pnr-clean gls clean
 
 all: lint elab test
 
@@ -104,14 +104,18 @@ model:
 	$(MAKE) -C model BUILD=$(BUILD_ABS)/model
 
 # -----------------------------------------------------------------------------
-# Synthesis of the dual build
+# Synthesis of one build
 # -----------------------------------------------------------------------------
 # No output may depend combinationally on an input, so the run fails when
 # io_paths.txt lists a path. CONFIG=split synthesizes the split-lock
-# configuration of the dual top.
-CONFIG ?=
+# configuration of the dual top. The last step checks the flat cell count
+# against the build's target.
+CONFIG    ?=
+PDK_CHECK := test -d "$$PDK_ROOT/ihp-sg13g2/libs.ref" || \
+             { echo "PDK_ROOT must name the PDK folder holding ihp-sg13g2 (PDK_ROOT='$$PDK_ROOT')"; exit 1; }
 
 synth:
+	@$(PDK_CHECK)
 	mkdir -p $(BUILD_ABS)/syn
 	BUILD=$(BUILD_ABS)/syn CONFIG=$(CONFIG) yosys -l $(BUILD_ABS)/syn/synth.log -c syn/synth.tcl
 	BUILD=$(BUILD_ABS)/syn sta -exit syn/sta.tcl > $(BUILD_ABS)/syn/sta.log 2>&1; \
@@ -119,11 +123,32 @@ synth:
 	BUILD=$(BUILD_ABS)/syn yosys -q -l $(BUILD_ABS)/syn/io_paths.log -c syn/io_paths.tcl
 	@if [ -s $(BUILD_ABS)/syn/io_paths.txt ]; then cat $(BUILD_ABS)/syn/io_paths.txt; \
 	  echo "combinational input-to-output paths found"; exit 1; fi
+	scripts/check_area.py $(BUILD_ABS)/syn/stat.txt $(TOP) $(CONFIG)
 
 # Cells of each unit by function, from the hierarchy-kept netlist of the last
 # make synth of the same BUILD and TOP
 synth-units:
 	scripts/unit_cells.py $(BUILD_ABS)/syn/units.json $(TOP)
+
+# -----------------------------------------------------------------------------
+# Area of the dual and triple builds
+# -----------------------------------------------------------------------------
+# Both syntheses run at once, each in its own folder with its own log, and
+# the target fails if either fails.
+AREA_DIR = $(BUILD_ABS)/area/$(1)
+
+area:
+	@$(PDK_CHECK)
+	@mkdir -p $(call AREA_DIR,ksl_dual_top) $(call AREA_DIR,ksl_triple_top)
+	@$(MAKE) --no-print-directory synth TOP=ksl_dual_top CONFIG= BUILD=$(call AREA_DIR,ksl_dual_top) \
+	  > $(call AREA_DIR,ksl_dual_top)/synth.out 2>&1 & dual_pid=$$!; \
+	$(MAKE) --no-print-directory synth TOP=ksl_triple_top CONFIG= BUILD=$(call AREA_DIR,ksl_triple_top) \
+	  > $(call AREA_DIR,ksl_triple_top)/synth.out 2>&1 & triple_pid=$$!; \
+	wait $$dual_pid; dual=$$?; wait $$triple_pid; triple=$$?; \
+	grep -h -E '^(PASS|FAIL) +area ' $(call AREA_DIR,ksl_dual_top)/synth.out $(call AREA_DIR,ksl_triple_top)/synth.out; \
+	test $$dual -eq 0 || echo "make synth TOP=ksl_dual_top failed, see $(call AREA_DIR,ksl_dual_top)/synth.out"; \
+	test $$triple -eq 0 || echo "make synth TOP=ksl_triple_top failed, see $(call AREA_DIR,ksl_triple_top)/synth.out"; \
+	test $$dual -eq 0 -a $$triple -eq 0
 
 # -----------------------------------------------------------------------------
 # Layout with the OpenROAD flow, outside CI
