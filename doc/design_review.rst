@@ -140,8 +140,9 @@ The findings are listed in the table below.
      - medium
      - Budget from flop counts, per-word clock gating of wide banks, no reset
        on payload storage, and synthesis of the dual build once it exists.
-     - ``make synth`` and ``make synth-units``. The run reports the cells
-       and checks no budget. The dual build measures 30,160 standard cells
+     - ``make synth`` and ``make synth-units``. The run fails when the
+       standard cells reach the target, and ``make area`` runs it for both
+       builds in CI. The dual build measures 30,160 standard cells
        and the SRAM macro against under 30,000, so the area target is not
        met.
    * - R12
