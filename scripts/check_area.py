@@ -7,7 +7,7 @@ import re
 import sys
 from pathlib import Path
 
-# A build passes with fewer standard cells than its figure and at most MACROS
+# A build passes with fewer standard cells than its figure and exactly MACROS
 # SRAM macros. The split-lock configuration has no target and is only reported.
 TARGETS = {
     "ksl_dual_top": 30000,
@@ -16,6 +16,7 @@ TARGETS = {
 }
 MACROS = 1
 MACRO = re.compile(r"RM_IHPSG13_1P_\w+$")
+STANDARD = re.compile(r"sg13g2_\w+$")
 
 # Line forms of the Yosys stat report
 TITLE = re.compile(r"^\d+\. Printing statistics\.$")
@@ -84,6 +85,10 @@ if sum(types.values()) != totals[0]:
 # -----------------------------------------------------------------------------
 # Figure against the target
 # -----------------------------------------------------------------------------
+# A cell of neither kind means the netlist was not mapped to the library.
+unmapped = [kind for kind in types if not (MACRO.match(kind) or STANDARD.match(kind))]
+if unmapped:
+    fail(name, f"cells not mapped to the library: {', '.join(sorted(unmapped))}")
 macros = sum(count for kind, count in types.items() if MACRO.match(kind))
 cells = totals[0] - macros
 target = TARGETS[name]
@@ -91,7 +96,7 @@ figure = f"{cells} standard cells, {macros} SRAM macro{'' if macros == 1 else 's
 if target is None:
     verdict(name, "INFO", f"{figure}, no target")
     sys.exit(0)
-passed = cells < target and macros <= MACROS
+passed = cells < target and macros == MACROS
 verdict(name, "PASS" if passed else "FAIL",
-        f"{figure}, target under {target} cells and at most {MACROS} macro")
+        f"{figure}, target under {target} cells and {MACROS} macro")
 sys.exit(0 if passed else 1)

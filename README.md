@@ -139,7 +139,7 @@ make lint elab area test coverage mutants formal
 | `make mutants` | The deliberate one-line faults of `dv/mutants/table.csv`, each applied to a copy of `rtl/` and run against its unit tests. |
 | `make formal` | SymbiYosys proofs of the gate's release rule and the log's single replay (`formal/`), by k-induction at reduced and at full sizes. |
 | `make model` | The two Murphi models in `model/` with rumur, outside CI. |
-| `make synth` | Yosys against the SG13G2 slow corner, then OpenSTA at 10.417 ns with the port delays of `syn/ksl.sdc`, for `TOP=ksl_dual_top` (default), `TOP=ksl_triple_top` or the split-lock configuration with `CONFIG=split`. Fails when OpenSTA fails, when the setup slack is negative, when an output depends combinationally on an input, or when the standard cells of the flat netlist (every cell but the SRAM macro) reach the build's target or there is more than one macro. The count is read from `syn/stat.txt` by `scripts/check_area.py`, and a missing or unparsed report fails. The split-lock configuration has no target, so its count is only printed. Needs `PDK_ROOT`. |
+| `make synth` | Yosys against the SG13G2 slow corner, then OpenSTA at 10.417 ns with the port delays of `syn/ksl.sdc`, for `TOP=ksl_dual_top` (default), `TOP=ksl_triple_top` or the split-lock configuration with `CONFIG=split`. Fails when OpenSTA fails, when the setup slack is negative, when an output depends combinationally on an input, or when the standard cells of the flat netlist (every cell but the SRAM macro) reach the build's target, when the netlist holds a cell that is not mapped to the library, or when it does not hold exactly one macro. The count is read from `syn/stat.txt` by `scripts/check_area.py`, and a missing or unparsed report fails. The split-lock configuration has no target, so its count is only printed. Needs `PDK_ROOT`. |
 | `make area` | `make synth` of the dual build and of the triple build, run at the same time in `area/ksl_dual_top` and `area/ksl_triple_top` of the build folder, each with its log in `synth.out`. Prints the cell count of each build against its target and fails if either run fails. Needs `PDK_ROOT`. |
 | `make synth-units` | The cells of each unit of the last `make synth`, from its hierarchy-kept netlist, sorted into flop banks and the logic that each bank and output reaches (`scripts/unit_cells.py`). |
 | `make pnr` | The OpenROAD flow (`$FLOW_HOME`, platform `ihp-sg13g2`) on the whole build named by `TOP`, or on the split-lock configuration with `CONFIG=split`, from `syn/config.mk` and `syn/ksl.sdc`, at the slow and fast corners, in `PNR_HOME` (a folder beside the clone by default), outside CI, then the check of that build. Each build has its own run folder (`ksl_dual_top`, `ksl_dual_split`, `ksl_triple_top`). `make pnr-check` reads the reports of all three builds with `scripts/check_pnr.py`, each from its own `DUAL_PNR_HOME`, `SPLIT_PNR_HOME` or `TRIPLE_PNR_HOME` if given, and fails if any build fails. A build fails on a missing or unparsed figure, an unrouted net, a router DRC violation, an antenna violation after routing, a negative slack, a port delay not taken from the reference register, or a register whose clock latency lies more than the skew allowance from the reference register's at either corner. The split-lock layout must also have the mode strap and core 1's system ports. `make pnr-latency` reports the clock latency per corner after the clock tree. |
