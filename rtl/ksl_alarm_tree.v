@@ -116,6 +116,9 @@ module ksl_alarm_tree (
   localparam integer L2_W = 5;
   localparam integer L2_REPORT_W = 6;
   localparam integer L3_W = 9;
+  localparam [1:0] POINTER_0 = 2'b00;
+  localparam [1:0] POINTER_1 = 2'b01;
+  localparam [1:0] POINTER_2 = 2'b11;
 
   wire [            L1_N-1:0] l1_valid;
   wire [            L1_N-1:0] l1_ack;
@@ -202,11 +205,9 @@ module ksl_alarm_tree (
       wire [    15:0] levels;
       wire [     3:0] group;
       wire [     1:0] pointer;
-      reg  [     2:0] rotated;
-      reg  [     1:0] offset;
+      reg  [     1:0] named;
       wire            heartbeat;
       wire            any_high;
-      wire [     1:0] named;
       wire [L2_W-1:0] packet;
 
       assign packet    = l2_pkt[L2_W*r+:L2_W];
@@ -217,35 +218,37 @@ module ksl_alarm_tree (
       assign pointer   = pointer_reg[sub];
       assign any_high  = |group;
 
+      // The pointer counts in Gray order (00, 01, 11, 10), so a step only
+      // shifts its bits. The named leaf is 0 when no level is high.
       always @(*) begin
         case (pointer)
-          2'd0:    rotated = group[2:0];
-          2'd1:    rotated = group[3:1];
-          2'd2:    rotated = {group[0], group[3:2]};
-          default: rotated = {group[1:0], group[3]};
+          POINTER_0: begin
+            named = group[0] ? 2'd0 : group[1] ? 2'd1 : group[2] ? 2'd2 : group[3] ? 2'd3 : 2'd0;
+          end
+          POINTER_1: begin
+            named = group[1] ? 2'd1 : group[2] ? 2'd2 : group[3] ? 2'd3 : 2'd0;
+          end
+          POINTER_2: begin
+            named = group[2] ? 2'd2 : group[3] ? 2'd3 : group[0] ? 2'd0 : group[1] ? 2'd1 : 2'd0;
+          end
+          default: begin
+            named = group[3] ? 2'd3 : group[0] ? 2'd0 : group[1] ? 2'd1 : group[2] ? 2'd2 : 2'd0;
+          end
         endcase
-        if (rotated[0]) begin
-          offset = 2'd0;
-        end else if (rotated[1]) begin
-          offset = 2'd1;
-        end else if (rotated[2]) begin
-          offset = 2'd2;
-        end else begin
-          offset = 2'd3;
-        end
       end
 
-      assign named = pointer + offset;
-      assign l2_report_pkt[L2_REPORT_W*r+:L2_REPORT_W] = heartbeat ?
-          {1'b1, any_high, sub, any_high ? named : 2'd0} : {2'b00, packet[3:0]};
+      // A heartbeat comes up with input 0, so the named leaf is ORed in
+      assign l2_report_pkt[L2_REPORT_W*r+:L2_REPORT_W] = {
+        heartbeat, heartbeat & any_high, packet[3:2], packet[1:0] | ({2{heartbeat}} & named)
+      };
 
       genvar e;
       for (e = 0; e < 4; e = e + 1) begin : g_pointer
         always @(posedge clk) begin
           if (!rst_n) begin
-            pointer_reg[e] <= 2'd0;
-          end else if (l2_valid[r] && l2_ack[r] && heartbeat && sub == e) begin
-            pointer_reg[e] <= pointer_reg[e] + 2'd1;
+            pointer_reg[e] <= POINTER_0;
+          end else if (l2_ack[r] && heartbeat && sub == e) begin
+            pointer_reg[e] <= {pointer_reg[e][0], ~pointer_reg[e][1]};
           end
         end
       end
