@@ -169,7 +169,8 @@ module ksl_fault_collector #(
 
   wire [ALARM_N-1:0] ext_fire = {ALARM_N{alarm_hit}} & alarm_select;
   wire alarm_sticky = |(sticky_ext_reg & alarm_select);
-  wire alarm_act = alarm_hit & ~alarm_sticky & (alarm_react != `KSL_REACT_DISABLED);
+  wire alarm_new = alarm_hit & ~alarm_sticky;
+  wire alarm_act = alarm_new & (alarm_react != `KSL_REACT_DISABLED);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -256,17 +257,19 @@ module ksl_fault_collector #(
   // The next sticky bits already hold the alarm of this cycle and the W1C,
   // so the interrupt term needs no reaction code from the selection.
   wire irq_next = |(sticky_int_next & int_is_irq) | |(sticky_ext_next & ext_is_irq);
-  wire nmi_event = |(int_act & int_is_nmi) | (alarm_act & (alarm_react == `KSL_REACT_NMI));
-  wire rollback_reaction = |(int_act & int_is_rollback) |
-      (alarm_act & (alarm_react == `KSL_REACT_ROLLBACK));
-  wire reset_reaction = |(int_act & int_is_reset) | (alarm_act & (alarm_react == `KSL_REACT_RESET));
+  // Every class below implies an enabled source, so the terms take the
+  // pulses without the enable.
+  wire nmi_event = |(int_fire & int_is_nmi) | (alarm_new & (alarm_react == `KSL_REACT_NMI));
+  wire rollback_reaction = |(int_fire & int_is_rollback) |
+      (alarm_new & (alarm_react == `KSL_REACT_ROLLBACK));
+  wire reset_reaction = |(int_fire & int_is_reset) | (alarm_new & (alarm_react == `KSL_REACT_RESET));
 
   // Split mode has no partner to roll back with, so a rollback reaction
   // becomes a reset request.
   wire rollback_event = rollback_reaction & ~split_i;
   wire reset_event = reset_reaction | (rollback_reaction & split_i);
-  wire fail_safe_event = |(int_act & int_is_fail_safe) |
-      (alarm_act & (alarm_react >= `KSL_REACT_FAILSAFE));
+  wire fail_safe_event = |(int_fire & int_is_fail_safe) |
+      (alarm_new & (alarm_react >= `KSL_REACT_FAILSAFE));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -303,11 +306,19 @@ module ksl_fault_collector #(
   reg                  ff_valid_reg;
   reg                  multi_reg;
 
-  wire    [ INT_N-1:0] int_lowest = int_act & (~int_act + {{(INT_N - 1) {1'b0}}, 1'b1});
+  reg     [ INT_N-1:0] int_below;
+  wire    [ INT_N-1:0] int_lowest = int_act & ~int_below;
 
   integer              i;
   reg     [ SRC_W-1:0] int_lowest_src;
   reg     [INFO_W-1:0] int_lowest_info;
+
+  always @(*) begin
+    int_below[0] = 1'b0;
+    for (i = 1; i < INT_N; i = i + 1) begin
+      int_below[i] = int_below[i-1] | int_act[i-1];
+    end
+  end
 
   always @(*) begin
     int_lowest_src  = {SRC_W{1'b0}};
