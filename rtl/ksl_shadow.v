@@ -73,6 +73,7 @@ module ksl_shadow #(
   wire                        hw_ready;
   wire [`KSL_SRAM_ADDR_W-1:0] hw_word;
   wire [     `KSL_DATA_W-1:0] hw_data;
+  wire [ `KSL_ECC_CODE_W-1:0] hw_code;
   wire                        rq_high;
   wire                        rq_sealed;
   wire [ `KSL_ECC_CODE_W-1:0] pc_code;
@@ -108,6 +109,7 @@ module ksl_shadow #(
       .hw_ready_i         (hw_ready),
       .hw_word_o          (hw_word),
       .hw_data_o          (hw_data),
+      .hw_code_i          (hw_code),
       .rq_high_o          (rq_high),
       .rq_sealed_o        (rq_sealed),
       .pc_code_o          (pc_code),
@@ -131,6 +133,7 @@ module ksl_shadow #(
       .hw_ready_o    (hw_ready),
       .hw_word_i     (hw_word),
       .hw_data_i     (hw_data),
+      .hw_code_o     (hw_code),
       .rq_high_i     (rq_high),
       .rq_sealed_i   (rq_sealed),
       .wq_high_o     (wq_high_o),

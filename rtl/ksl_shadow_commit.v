@@ -35,6 +35,7 @@ module ksl_shadow_commit #(
     input  wire                        hw_ready_i,
     output wire [`KSL_SRAM_ADDR_W-1:0] hw_word_o,
     output wire [     `KSL_DATA_W-1:0] hw_data_o,
+    input  wire [ `KSL_ECC_CODE_W-1:0] hw_code_i,
     output wire                        rq_high_o,
     output wire                        rq_sealed_o,
     // restore values
@@ -255,8 +256,6 @@ module ksl_shadow_commit #(
 
   wire [RQ_IDX_W-1:0] head_next_idx = rq_head_last ? {RQ_IDX_W{1'b0}} : rq_head_reg + 1'b1;
   wire [RQ_IDX_W-1:0] seal_next_idx = rq_seal_last ? {RQ_IDX_W{1'b0}} : rq_seal_reg + 1'b1;
-  wire [RQ_IDX_W-1:0] last_idx = (rq_tail_reg == {RQ_IDX_W{1'b0}}) ? RQ_LAST[RQ_IDX_W-1:0] :
-                                 rq_tail_reg - 1'b1;
 
   // Trap entries and wfi confirm their own next pc.
   wire rec_self = rec_entry | rec_wfi;
@@ -421,9 +420,9 @@ module ksl_shadow_commit #(
 
   wire [`KSL_ADDR_W-1:0] trap_base = {mtvec_value[31:2], 2'b00};
   wire trap_vectored = (mtvec_value[1:0] == 2'b01) & head_cause[7];
-  wire [`KSL_ADDR_W-1:0] trap_offset = {23'd0, head_cause[6:0], 2'b00};
-  wire [`KSL_ADDR_W-1:0] trap_vector  = head_nmi      ? NMI_VECTOR :
-                                        trap_vectored ? trap_base + trap_offset : trap_base;
+  wire [`KSL_ADDR_W-1:0] trap_offset = trap_vectored ? {23'd0, head_cause[6:0], 2'b00} :
+                                       {`KSL_ADDR_W{1'b0}};
+  wire [`KSL_ADDR_W-1:0] trap_vector = head_nmi ? NMI_VECTOR : trap_base + trap_offset;
 
   wire vector_take = check_mtvec & drain_valid & head_trap;
 
@@ -492,7 +491,9 @@ module ksl_shadow_commit #(
 
   wire [CODE_W-1:0] pc_code_new;
   wire [CODE_W-1:0] count_code_new;
-  wire [CODE_W-1:0] mtvec_code_new;
+  // An mtvec write is applied only with its own word at the SRAM port, so
+  // the store's head encoder already holds the new code.
+  wire [CODE_W-1:0] mtvec_code_new = hw_code_i;
 
   // The reset vector is encoded by the same encoder while reset is held.
   ksl_secded_enc u_pc_enc (
@@ -503,11 +504,6 @@ module ksl_shadow_commit #(
   ksl_secded_enc u_count_enc (
       .data_i(count_value + 32'd1),
       .code_o(count_code_new)
-  );
-
-  ksl_secded_enc u_mtvec_enc (
-      .data_i(head_csr_data),
-      .code_o(mtvec_code_new)
   );
 
   ksl_secded_enc #(
@@ -679,9 +675,11 @@ module ksl_shadow_commit #(
       end
 
       // pc field, from the record itself or from the next one
+      localparam integer AFTER = (g == RQ_LAST) ? 0 : g + 1;
+
       wire pc_clk;
       wire pc_own = (rq_tail_reg == g[RQ_IDX_W-1:0]) && rec_wfi;
-      wire pc_next = (last_idx == g[RQ_IDX_W-1:0]) && !rq_last_self_reg;
+      wire pc_next = (rq_tail_reg == AFTER[RQ_IDX_W-1:0]) && !rq_last_self_reg;
 
       ksl_clock_gate u_pc_gate (
           .clk_i(clk),

@@ -12,6 +12,7 @@ module ksl_shadow_store (
     output wire                        hw_ready_o,
     input  wire [`KSL_SRAM_ADDR_W-1:0] hw_word_i,
     input  wire [     `KSL_DATA_W-1:0] hw_data_i,
+    output wire [ `KSL_ECC_CODE_W-1:0] hw_code_o,
     input  wire                        rq_high_i,
     input  wire                        rq_sealed_i,
     output wire                        wq_high_o,
@@ -650,6 +651,7 @@ module ksl_shadow_store (
   wire rs_item = dec_valid_reg & ((dec_src_reg == RD_RESTORE) | (dec_src_reg == RD_PC));
 
   assign hw_ready_o     = use_head;
+  assign hw_code_o      = head_code;
   assign wq_high_o      = wq_high_reg;
   assign rs_valid_o     = rs_item;
   assign rs_kind_o      = rd_kind;
