@@ -67,6 +67,26 @@ module ksl_shadow_store (
   localparam [WORD_W-1:0] WORD_LAST_SCRUB = `KSL_SRAM_TEST_WORD0 - 6'd1;
   localparam [WORD_W-1:0] WORD_SELFTEST = `KSL_SRAM_TEST_WORD0;
 
+  // Self-test codeword, from the same check matrix as the encoder
+  localparam [DATA_W-1:0] ROW0 = 32'h0000_1FFF;
+  localparam [DATA_W-1:0] ROW1 = 32'h007F_E00F;
+  localparam [DATA_W-1:0] ROW2 = 32'h1F81_E0F0;
+  localparam [DATA_W-1:0] ROW3 = 32'h638E_2311;
+  localparam [DATA_W-1:0] ROW4 = 32'hACB2_4D22;
+  localparam [DATA_W-1:0] ROW5 = 32'hD554_9644;
+  localparam [DATA_W-1:0] ROW6 = 32'hFA69_1888;
+  localparam [DATA_W-1:0] ST_PATTERN = `KSL_ST_ECC_PATTERN;
+  localparam [CODE_W-1:0] ST_CODE = {
+    ^(ST_PATTERN & ROW6),
+    ^(ST_PATTERN & ROW5),
+    ^(ST_PATTERN & ROW4),
+    ^(ST_PATTERN & ROW3),
+    ^(ST_PATTERN & ROW2),
+    ^(ST_PATTERN & ROW1),
+    ^(ST_PATTERN & ROW0),
+    ST_PATTERN
+  };
+
   // Read sources
   localparam [2:0] RD_NONE = 3'd0;
   localparam [2:0] RD_SCRUB = 3'd1;
@@ -193,13 +213,11 @@ module ksl_shadow_store (
                   ~scrub_in_flight & ~((scrub_state_reg == SC_REQ) & scrub_en_i);
   wire use_st_wr = st_ready & st_ecc_valid_i;
 
-  // Head codeword. The self-test pattern shares the encoder, because it is
-  // written only while the head has no word to write.
-  wire [DATA_W-1:0] enc_data = head_idle ? `KSL_ST_ECC_PATTERN : hw_data_i;
+  // Head codeword
   wire [CODE_W-1:0] head_code;
 
   ksl_secded_enc u_head_enc (
-      .data_i(enc_data),
+      .data_i(hw_data_i),
       .code_o(head_code)
   );
 
@@ -247,7 +265,7 @@ module ksl_shadow_store (
       ram_en    = 1'b1;
       ram_we    = 1'b1;
       ram_addr  = WORD_SELFTEST;
-      ram_wdata = {{(RAM_W - CODE_W) {1'b0}}, head_code ^ st_ecc_flip_i};
+      ram_wdata = {{(RAM_W - CODE_W) {1'b0}}, ST_CODE ^ st_ecc_flip_i};
     end
   end
 
