@@ -433,25 +433,34 @@ module ksl_shadow_store (
   wire scrub_lose_data = scrub_in_flight & (ram_read | use_rs_pc);
   wire scrub_cancel = scrub_cancel_reg | scrub_hit_write;
 
+  // The timer runs through a scrub, so reads are spaced by the rate
+  // whenever a scrub takes fewer cycles than that. It holds only when due
+  // while a scrub is under way.
+  wire scrub_timer_load = ~rst_n | ~scrub_en_i | ~scrub_due | (scrub_state_reg == SC_IDLE);
+  wire scrub_timer_clk;
+
+  ksl_clock_gate u_scrub_timer_gate (
+      .clk_i(clk),
+      .en_i (scrub_timer_load),
+      .clk_o(scrub_timer_clk)
+  );
+
+  always @(posedge scrub_timer_clk) begin
+    if (!rst_n || !scrub_en_i || scrub_due) begin
+      scrub_timer_reg <= 16'd0;
+    end else begin
+      scrub_timer_reg <= scrub_timer_reg + 16'd1;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       scrub_state_reg  <= SC_IDLE;
-      scrub_timer_reg  <= 16'd0;
       scrub_ptr_reg    <= {WORD_W{1'b0}};
       scrub_cancel_reg <= 1'b0;
     end else begin
       if (scrub_in_flight & (scrub_hit_write | scrub_lose_data)) begin
         scrub_cancel_reg <= 1'b1;
-      end
-
-      // The timer runs through a scrub, so reads are spaced by the rate
-      // whenever a scrub takes fewer cycles than that.
-      if (!scrub_en_i) begin
-        scrub_timer_reg <= 16'd0;
-      end else if (!scrub_due) begin
-        scrub_timer_reg <= scrub_timer_reg + 16'd1;
-      end else if (scrub_state_reg == SC_IDLE) begin
-        scrub_timer_reg <= 16'd0;
       end
 
       case (scrub_state_reg)
@@ -642,19 +651,45 @@ module ksl_shadow_store (
       flop_ue_pend_reg <= 4'd0;
       src_ce_reg       <= 1'b0;
       src_ue_reg       <= 1'b0;
-      ce_count_reg     <= 16'd0;
-      ue_count_reg     <= 16'd0;
     end else begin
       flop_ue_pend_reg <= (flop_ue_pend_reg & ~({4{report_ue_flop}} & flop_ue_pick)) | flop_ue_i;
       flop_ce_pend_reg <= (flop_ce_pend_reg & ~({4{report_ce_flop}} & flop_ce_pick)) | flop_ce_i;
       src_ce_reg       <= report_ce;
       src_ue_reg       <= report_ue;
-      if (report_ce && ce_count_reg != 16'hFFFF) begin
-        ce_count_reg <= ce_count_reg + 16'd1;
-      end
-      if (report_ue && ue_count_reg != 16'hFFFF) begin
-        ue_count_reg <= ue_count_reg + 16'd1;
-      end
+    end
+  end
+
+  // Saturating counters, each behind its own clock gate
+  wire ce_count_load = ~rst_n | (report_ce & (ce_count_reg != 16'hFFFF));
+  wire ue_count_load = ~rst_n | (report_ue & (ue_count_reg != 16'hFFFF));
+  wire ce_count_clk;
+  wire ue_count_clk;
+
+  ksl_clock_gate u_ce_count_gate (
+      .clk_i(clk),
+      .en_i (ce_count_load),
+      .clk_o(ce_count_clk)
+  );
+
+  ksl_clock_gate u_ue_count_gate (
+      .clk_i(clk),
+      .en_i (ue_count_load),
+      .clk_o(ue_count_clk)
+  );
+
+  always @(posedge ce_count_clk) begin
+    if (!rst_n) begin
+      ce_count_reg <= 16'd0;
+    end else begin
+      ce_count_reg <= ce_count_reg + 16'd1;
+    end
+  end
+
+  always @(posedge ue_count_clk) begin
+    if (!rst_n) begin
+      ue_count_reg <= 16'd0;
+    end else begin
+      ue_count_reg <= ue_count_reg + 16'd1;
     end
   end
 
