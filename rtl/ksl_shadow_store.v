@@ -12,6 +12,7 @@ module ksl_shadow_store (
     output wire                        hw_ready_o,
     input  wire [`KSL_SRAM_ADDR_W-1:0] hw_word_i,
     input  wire [     `KSL_DATA_W-1:0] hw_data_i,
+    output wire [ `KSL_ECC_CODE_W-1:0] hw_code_o,
     input  wire                        rq_high_i,
     input  wire                        rq_sealed_i,
     output wire                        wq_high_o,
@@ -65,6 +66,26 @@ module ksl_shadow_store (
   localparam [WORD_W-1:0] WORD_LAST_INIT = 6'd63;
   localparam [WORD_W-1:0] WORD_LAST_SCRUB = `KSL_SRAM_TEST_WORD0 - 6'd1;
   localparam [WORD_W-1:0] WORD_SELFTEST = `KSL_SRAM_TEST_WORD0;
+
+  // Self-test codeword, from the same check matrix as the encoder
+  localparam [DATA_W-1:0] ROW0 = 32'h0000_1FFF;
+  localparam [DATA_W-1:0] ROW1 = 32'h007F_E00F;
+  localparam [DATA_W-1:0] ROW2 = 32'h1F81_E0F0;
+  localparam [DATA_W-1:0] ROW3 = 32'h638E_2311;
+  localparam [DATA_W-1:0] ROW4 = 32'hACB2_4D22;
+  localparam [DATA_W-1:0] ROW5 = 32'hD554_9644;
+  localparam [DATA_W-1:0] ROW6 = 32'hFA69_1888;
+  localparam [DATA_W-1:0] ST_PATTERN = `KSL_ST_ECC_PATTERN;
+  localparam [CODE_W-1:0] ST_CODE = {
+    ^(ST_PATTERN & ROW6),
+    ^(ST_PATTERN & ROW5),
+    ^(ST_PATTERN & ROW4),
+    ^(ST_PATTERN & ROW3),
+    ^(ST_PATTERN & ROW2),
+    ^(ST_PATTERN & ROW1),
+    ^(ST_PATTERN & ROW0),
+    ST_PATTERN
+  };
 
   // Read sources
   localparam [2:0] RD_NONE = 3'd0;
@@ -192,13 +213,11 @@ module ksl_shadow_store (
                   ~scrub_in_flight & ~((scrub_state_reg == SC_REQ) & scrub_en_i);
   wire use_st_wr = st_ready & st_ecc_valid_i;
 
-  // Head codeword. The self-test pattern shares the encoder, because it is
-  // written only while the head has no word to write.
-  wire [DATA_W-1:0] enc_data = head_idle ? `KSL_ST_ECC_PATTERN : hw_data_i;
+  // Head codeword
   wire [CODE_W-1:0] head_code;
 
   ksl_secded_enc u_head_enc (
-      .data_i(enc_data),
+      .data_i(hw_data_i),
       .code_o(head_code)
   );
 
@@ -246,7 +265,7 @@ module ksl_shadow_store (
       ram_en    = 1'b1;
       ram_we    = 1'b1;
       ram_addr  = WORD_SELFTEST;
-      ram_wdata = {{(RAM_W - CODE_W) {1'b0}}, head_code ^ st_ecc_flip_i};
+      ram_wdata = {{(RAM_W - CODE_W) {1'b0}}, ST_CODE ^ st_ecc_flip_i};
     end
   end
 
@@ -414,25 +433,34 @@ module ksl_shadow_store (
   wire scrub_lose_data = scrub_in_flight & (ram_read | use_rs_pc);
   wire scrub_cancel = scrub_cancel_reg | scrub_hit_write;
 
+  // The timer runs through a scrub, so reads are spaced by the rate
+  // whenever a scrub takes fewer cycles than that. It holds only when due
+  // while a scrub is under way.
+  wire scrub_timer_load = ~rst_n | ~scrub_en_i | ~scrub_due | (scrub_state_reg == SC_IDLE);
+  wire scrub_timer_clk;
+
+  ksl_clock_gate u_scrub_timer_gate (
+      .clk_i(clk),
+      .en_i (scrub_timer_load),
+      .clk_o(scrub_timer_clk)
+  );
+
+  always @(posedge scrub_timer_clk) begin
+    if (!rst_n || !scrub_en_i || scrub_due) begin
+      scrub_timer_reg <= 16'd0;
+    end else begin
+      scrub_timer_reg <= scrub_timer_reg + 16'd1;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       scrub_state_reg  <= SC_IDLE;
-      scrub_timer_reg  <= 16'd0;
       scrub_ptr_reg    <= {WORD_W{1'b0}};
       scrub_cancel_reg <= 1'b0;
     end else begin
       if (scrub_in_flight & (scrub_hit_write | scrub_lose_data)) begin
         scrub_cancel_reg <= 1'b1;
-      end
-
-      // The timer runs through a scrub, so reads are spaced by the rate
-      // whenever a scrub takes fewer cycles than that.
-      if (!scrub_en_i) begin
-        scrub_timer_reg <= 16'd0;
-      end else if (!scrub_due) begin
-        scrub_timer_reg <= scrub_timer_reg + 16'd1;
-      end else if (scrub_state_reg == SC_IDLE) begin
-        scrub_timer_reg <= 16'd0;
       end
 
       case (scrub_state_reg)
@@ -623,19 +651,45 @@ module ksl_shadow_store (
       flop_ue_pend_reg <= 4'd0;
       src_ce_reg       <= 1'b0;
       src_ue_reg       <= 1'b0;
-      ce_count_reg     <= 16'd0;
-      ue_count_reg     <= 16'd0;
     end else begin
       flop_ue_pend_reg <= (flop_ue_pend_reg & ~({4{report_ue_flop}} & flop_ue_pick)) | flop_ue_i;
       flop_ce_pend_reg <= (flop_ce_pend_reg & ~({4{report_ce_flop}} & flop_ce_pick)) | flop_ce_i;
       src_ce_reg       <= report_ce;
       src_ue_reg       <= report_ue;
-      if (report_ce && ce_count_reg != 16'hFFFF) begin
-        ce_count_reg <= ce_count_reg + 16'd1;
-      end
-      if (report_ue && ue_count_reg != 16'hFFFF) begin
-        ue_count_reg <= ue_count_reg + 16'd1;
-      end
+    end
+  end
+
+  // Saturating counters, each behind its own clock gate
+  wire ce_count_load = ~rst_n | (report_ce & (ce_count_reg != 16'hFFFF));
+  wire ue_count_load = ~rst_n | (report_ue & (ue_count_reg != 16'hFFFF));
+  wire ce_count_clk;
+  wire ue_count_clk;
+
+  ksl_clock_gate u_ce_count_gate (
+      .clk_i(clk),
+      .en_i (ce_count_load),
+      .clk_o(ce_count_clk)
+  );
+
+  ksl_clock_gate u_ue_count_gate (
+      .clk_i(clk),
+      .en_i (ue_count_load),
+      .clk_o(ue_count_clk)
+  );
+
+  always @(posedge ce_count_clk) begin
+    if (!rst_n) begin
+      ce_count_reg <= 16'd0;
+    end else begin
+      ce_count_reg <= ce_count_reg + 16'd1;
+    end
+  end
+
+  always @(posedge ue_count_clk) begin
+    if (!rst_n) begin
+      ue_count_reg <= 16'd0;
+    end else begin
+      ue_count_reg <= ue_count_reg + 16'd1;
     end
   end
 
@@ -650,6 +704,7 @@ module ksl_shadow_store (
   wire rs_item = dec_valid_reg & ((dec_src_reg == RD_RESTORE) | (dec_src_reg == RD_PC));
 
   assign hw_ready_o     = use_head;
+  assign hw_code_o      = head_code;
   assign wq_high_o      = wq_high_reg;
   assign rs_valid_o     = rs_item;
   assign rs_kind_o      = rd_kind;
