@@ -17,8 +17,7 @@ module ksl_secded_enc #(
   // ---------------------------------------------------------------------------
   // Check matrix rows
   // ---------------------------------------------------------------------------
-  // Every data column has weight three. The decoder and the self-test
-  // codeword of the store hold the same table.
+  // Every data column has weight three. The decoder holds the same table.
   localparam [DATA_W-1:0] ROW0 = 32'h0000_1FFF;
   localparam [DATA_W-1:0] ROW1 = 32'h007F_E00F;
   localparam [DATA_W-1:0] ROW2 = 32'h1F81_E0F0;

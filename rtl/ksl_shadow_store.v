@@ -67,25 +67,6 @@ module ksl_shadow_store (
   localparam [WORD_W-1:0] WORD_LAST_SCRUB = `KSL_SRAM_TEST_WORD0 - 6'd1;
   localparam [WORD_W-1:0] WORD_SELFTEST = `KSL_SRAM_TEST_WORD0;
 
-  // Self-test codeword, from the same check matrix as the encoder
-  localparam [DATA_W-1:0] ROW0 = 32'h0000_1FFF;
-  localparam [DATA_W-1:0] ROW1 = 32'h007F_E00F;
-  localparam [DATA_W-1:0] ROW2 = 32'h1F81_E0F0;
-  localparam [DATA_W-1:0] ROW3 = 32'h638E_2311;
-  localparam [DATA_W-1:0] ROW4 = 32'hACB2_4D22;
-  localparam [DATA_W-1:0] ROW5 = 32'hD554_9644;
-  localparam [DATA_W-1:0] ROW6 = 32'hFA69_1888;
-  localparam [DATA_W-1:0] ST_PATTERN = `KSL_ST_ECC_PATTERN;
-  localparam [CODE_W-1:0] ST_CODE = {
-    ^(ST_PATTERN & ROW6),
-    ^(ST_PATTERN & ROW5),
-    ^(ST_PATTERN & ROW4),
-    ^(ST_PATTERN & ROW3),
-    ^(ST_PATTERN & ROW2),
-    ^(ST_PATTERN & ROW1),
-    ^(ST_PATTERN & ROW0),
-    ST_PATTERN
-  };
 
   // Read sources
   localparam [2:0] RD_NONE = 3'd0;
@@ -221,6 +202,14 @@ module ksl_shadow_store (
       .code_o(head_code)
   );
 
+  // The self-test word is a constant, so its encoder folds away
+  wire [CODE_W-1:0] st_code;
+
+  ksl_secded_enc u_st_enc (
+      .data_i(`KSL_ST_ECC_PATTERN),
+      .code_o(st_code)
+  );
+
   always @(*) begin
     ram_en    = 1'b0;
     ram_we    = 1'b0;
@@ -265,7 +254,7 @@ module ksl_shadow_store (
       ram_en    = 1'b1;
       ram_we    = 1'b1;
       ram_addr  = WORD_SELFTEST;
-      ram_wdata = {{(RAM_W - CODE_W) {1'b0}}, ST_CODE ^ st_ecc_flip_i};
+      ram_wdata = {{(RAM_W - CODE_W) {1'b0}}, st_code ^ st_ecc_flip_i};
     end
   end
 
