@@ -504,19 +504,24 @@ module ksl_commit_gate #(
     end
   end
 
+  // A clash gives out two numbers at once. The flag of the second is the
+  // flag of the first rotated up by one place.
+  wire [`KSL_ERR_VEC_W-1:0] seq_flag;
+  wire [`KSL_ERR_VEC_W-1:0] given_flags;
+
+  assign seq_flag = {{(`KSL_ERR_VEC_W - 1) {1'b0}}, 1'b1} << next_seq_reg[3:0];
+  assign given_flags = ({`KSL_ERR_VEC_W{ar_take || store_start}} & seq_flag) |
+      ({`KSL_ERR_VEC_W{ar_take && store_start}} &
+       {seq_flag[`KSL_ERR_VEC_W-2:0], seq_flag[`KSL_ERR_VEC_W-1]});
+
   // every uncommitted request is gone at resume
   always @(posedge clk) begin
     if (!rst_n || resume_i) begin
       load_err_reg <= {`KSL_ERR_VEC_W{1'b0}};
     end else begin
+      load_err_reg <= load_err_reg & ~given_flags;
       if (commit_step) begin
         load_err_reg[commit_idx_reg] <= 1'b0;
-      end
-      if (ar_take) begin
-        load_err_reg[next_seq_reg[3:0]] <= 1'b0;
-      end
-      if (store_start) begin
-        load_err_reg[store_seq[3:0]] <= 1'b0;
       end
       if (err_set) begin
         load_err_reg[err_idx] <= 1'b1;

@@ -197,6 +197,17 @@ module ksl_gate_hold #(
   end
 
   // ---------------------------------------------------------------------------
+  // Entry order against the committed count
+  // ---------------------------------------------------------------------------
+  reg [DEPTH-1:0] entry_older;
+  always @(*) begin : commit_order
+    integer k;
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      entry_older[k] = ksl_seq_older(entry_seq[k], commit_mem_count_i);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Release candidate
   // ---------------------------------------------------------------------------
   wire                  cand_valid;
@@ -247,7 +258,7 @@ module ksl_gate_hold #(
   // A voted store can commit in the cycle its check flag is set, and the
   // committed flag would add a cycle behind it.
   assign cand_commit_next = cand_committed || (cand_seq == commit_mem_count_i) ||
-      ((VOTED != 0) && ksl_seq_older(cand_seq, commit_mem_count_i));
+      ((VOTED != 0) && entry_older[release_reg]);
 
   wire aw_space;
   wire w_space;
@@ -256,7 +267,7 @@ module ksl_gate_hold #(
   // The log is kept in sequence order, so the commit test here uses the
   // count itself and not the committed flag, which lags it by a cycle.
   // Normal reads are never logged, also when replay holds them.
-  assign log_needed = (cand_write || cand_device) && !ksl_seq_older(cand_seq, commit_mem_count_i);
+  assign log_needed = (cand_write || cand_device) && !entry_older[release_reg];
   assign log_ok = !log_needed || log_ready_i;
 
   // The log answers the request combinationally, and its answer is
@@ -311,16 +322,11 @@ module ksl_gate_hold #(
     end
   end
 
+  // These are read only with rq_seen_reg set and carry no reset.
   always @(posedge clk) begin
-    if (!rst_n) begin
-      rq_hit_reg   <= 1'b0;
-      rq_match_reg <= 1'b0;
-      rq_done_reg  <= 1'b0;
-    end else begin
-      rq_hit_reg   <= rq_hit_i;
-      rq_match_reg <= rq_match_i;
-      rq_done_reg  <= rq_done_i;
-    end
+    rq_hit_reg   <= rq_hit_i;
+    rq_match_reg <= rq_match_i;
+    rq_done_reg  <= rq_done_i;
   end
 
   // ---------------------------------------------------------------------------
@@ -581,18 +587,12 @@ module ksl_gate_hold #(
     end
   end
 
+  // The stage fields are read only with their valid bit and carry no reset.
   always @(posedge clk) begin
-    if (!rst_n) begin
-      pipe_write_reg <= 3'b000;
-      pipe_addr_reg  <= 3'b000;
-      pipe_data_reg  <= 3'b000;
-      pipe_idx_reg   <= {(IDX_W * 3) {1'b0}};
-    end else begin
-      pipe_write_reg <= {pipe_write_reg[1:0], alloc_write_i || part_reg};
-      pipe_addr_reg  <= {pipe_addr_reg[1:0], fill_addr_i};
-      pipe_data_reg  <= {pipe_data_reg[1:0], fill_data_i};
-      pipe_idx_reg   <= {pipe_idx_reg[IDX_W*2-1:0], fill_idx};
-    end
+    pipe_write_reg <= {pipe_write_reg[1:0], alloc_write_i || part_reg};
+    pipe_addr_reg  <= {pipe_addr_reg[1:0], fill_addr_i};
+    pipe_data_reg  <= {pipe_data_reg[1:0], fill_data_i};
+    pipe_idx_reg   <= {pipe_idx_reg[IDX_W*2-1:0], fill_idx};
   end
 
   // The voted stream has been compared before it arrives, so the voted
@@ -663,7 +663,7 @@ module ksl_gate_hold #(
           checked_reg[k] <= 1'b1;
         end
 
-        committed_reg[k] <= valid_reg[k] && ksl_seq_older(entry_seq[k], commit_mem_count_i);
+        committed_reg[k] <= valid_reg[k] && entry_older[k];
 
         // uncommitted entries die once the freeze has settled
         if (discard_i && valid_reg[k] && !released_reg[k] && !committed_reg[k]) begin
