@@ -472,10 +472,12 @@ module ksl_commit_gate #(
   // ---------------------------------------------------------------------------
   wire                  err_set;
   wire [           3:0] err_idx;
-  wire [`KSL_SEQ_W-1:0] store_seq;
+  wire [`KSL_SEQ_W-1:0] alloc_seq;
+  wire [           1:0] seq_step;
 
   // a clashing load takes the number before the store's
-  assign store_seq = next_seq_reg + {{(`KSL_SEQ_W - 1) {1'b0}}, ar_take};
+  assign alloc_seq = next_seq_reg + {{(`KSL_SEQ_W - 1) {1'b0}}, ar_take && store_start};
+  assign seq_step  = {ar_take && store_start, ar_take ^ store_start};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -483,7 +485,7 @@ module ksl_commit_gate #(
     end else if (resume_i) begin
       next_seq_reg <= commit_mem_count_i;
     end else if (ar_take || store_start) begin
-      next_seq_reg <= store_seq + {{(`KSL_SEQ_W - 1) {1'b0}}, store_start};
+      next_seq_reg <= next_seq_reg + {{(`KSL_SEQ_W - 2) {1'b0}}, seq_step};
     end
   end
 
@@ -577,7 +579,7 @@ module ksl_commit_gate #(
       .fill_data_i         (w_take),
       .alloc_device_i      (!normal_region),
       .alloc_illegal_i     (aw_take ? !aw_legal : !ar_legal),
-      .alloc_seq_i         (store_start ? store_seq : next_seq_reg),
+      .alloc_seq_i         (alloc_seq),
       .alloc_addr_i        (aw_take ? s_data_awaddr : s_data_araddr),
       .alloc_size_i        (aw_take ? s_data_awsize : s_data_arsize),
       .alloc_burst_i       (aw_take ? s_data_awburst : s_data_arburst),

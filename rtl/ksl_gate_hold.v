@@ -622,11 +622,15 @@ module ksl_gate_hold #(
   // ---------------------------------------------------------------------------
   // Entry control
   // ---------------------------------------------------------------------------
-  reg [ORD_W-1:0] check_diff[0:DEPTH-1];
+  wire [ORD_W-1:0] check_last;
+  reg  [ORD_W-1:0] check_diff [0:DEPTH-1];
+
+  assign check_last = check_count_reg - 1'b1;
+
   always @(*) begin : check_distance
     integer k;
     for (k = 0; k < DEPTH; k = k + 1) begin
-      check_diff[k] = check_count_reg - entry_order[k] - 1'b1;
+      check_diff[k] = check_last - entry_order[k];
     end
   end
 
