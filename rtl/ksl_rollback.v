@@ -137,10 +137,10 @@ module ksl_rollback (
   assign restart = held & ~split_i & (mm_valid_i | halt_timeout);
   assign begin_rollback = start | restart;
 
-  // The older window counter is above one while the rollback two back
+  // The older window counter is above two while the rollback two back
   // started fewer than rb_window_i cycles ago. Both counters leave reset at
   // zero, so the first two rollbacks never reach it.
-  assign window_hit = begin_rollback & (|window_older_reg[31:1]);
+  assign window_hit = begin_rollback & ((|window_older_reg[31:2]) | (&window_older_reg[1:0]));
 
   // The drain is timed from the first trigger, so a restart does not extend
   // it. The limit compare is registered to keep the subtractor out of the
@@ -245,20 +245,14 @@ module ksl_rollback (
   // Sequencer registers
   // ---------------------------------------------------------------------------
   wire [15:0] duration_inc;
-  wire [31:0] window_recent_dec;
-  wire [31:0] window_older_dec;
 
-  assign duration_inc      = (duration_reg == 16'hFFFF) ? duration_reg : duration_reg + 16'd1;
-  assign window_recent_dec = window_recent_reg - {31'd0, |window_recent_reg};
-  assign window_older_dec  = window_older_reg - {31'd0, |window_older_reg};
+  assign duration_inc = (duration_reg == 16'hFFFF) ? duration_reg : duration_reg + 16'd1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg         <= STATE_IDLE;
       timer_reg         <= 16'd0;
       duration_reg      <= 16'd0;
-      last_dur_reg      <= 16'd0;
-      count_reg         <= 16'd0;
       stream_busy_reg   <= 1'b0;
       stream_live_reg   <= 1'b0;
       hold_reg          <= 1'b0;
@@ -291,16 +285,6 @@ module ksl_rollback (
         duration_reg <= 16'd1;
       end else begin
         duration_reg <= duration_inc;
-      end
-
-      // The duration holds once idle, so it is copied in the resume cycle
-      if (resume_o) begin
-        last_dur_reg <= duration_reg;
-      end
-
-      // Rollback count and window
-      if (begin_rollback && count_reg != 16'hFFFF) begin
-        count_reg <= count_reg + 16'd1;
       end
 
       // Restore stream ownership
@@ -341,16 +325,89 @@ module ksl_rollback (
     escalate_cause_reg <= escalate_cause;
   end
 
-  always @(posedge clk) begin
+  // ---------------------------------------------------------------------------
+  // Statistics
+  // ---------------------------------------------------------------------------
+  // Both banks hold between loads, so each loads through its own clock gate,
+  // which is also open in reset.
+  wire last_load = ~rst_n | resume_o;
+  wire count_load = ~rst_n | (begin_rollback & (count_reg != 16'hFFFF));
+  wire last_clk;
+  wire count_clk;
+
+  ksl_clock_gate u_last_gate (
+      .clk_i(clk),
+      .en_i (last_load),
+      .clk_o(last_clk)
+  );
+
+  ksl_clock_gate u_count_gate (
+      .clk_i(clk),
+      .en_i (count_load),
+      .clk_o(count_clk)
+  );
+
+  // The duration holds once idle, so it is copied in the resume cycle
+  always @(posedge last_clk) begin
+    if (!rst_n) begin
+      last_dur_reg <= 16'd0;
+    end else begin
+      last_dur_reg <= duration_reg;
+    end
+  end
+
+  always @(posedge count_clk) begin
+    if (!rst_n) begin
+      count_reg <= 16'd0;
+    end else begin
+      count_reg <= count_reg + 16'd1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window counters
+  // ---------------------------------------------------------------------------
+  // A counter at zero has its clock stopped, so the decrement needs no
+  // saturation. The older counter takes the recent one before its decrement
+  // and so runs one above the time left to the rollback two back.
+  wire        recent_live = |window_recent_reg;
+  wire        older_live = |window_older_reg;
+  wire        recent_load = ~rst_n | begin_rollback | recent_live;
+  wire        older_load = ~rst_n | begin_rollback | older_live;
+  wire        recent_clk;
+  wire        older_clk;
+  wire [31:0] recent_dec = window_recent_reg - 32'd1;
+  wire [31:0] older_dec = window_older_reg - 32'd1;
+
+  ksl_clock_gate u_recent_gate (
+      .clk_i(clk),
+      .en_i (recent_load),
+      .clk_o(recent_clk)
+  );
+
+  ksl_clock_gate u_older_gate (
+      .clk_i(clk),
+      .en_i (older_load),
+      .clk_o(older_clk)
+  );
+
+  always @(posedge recent_clk) begin
     if (!rst_n) begin
       window_recent_reg <= 32'd0;
-      window_older_reg  <= 32'd0;
     end else if (begin_rollback) begin
       window_recent_reg <= rb_window_i;
-      window_older_reg  <= window_recent_dec;
     end else begin
-      window_recent_reg <= window_recent_dec;
-      window_older_reg  <= window_older_dec;
+      window_recent_reg <= recent_dec;
+    end
+  end
+
+  always @(posedge older_clk) begin
+    if (!rst_n) begin
+      window_older_reg <= 32'd0;
+    end else if (begin_rollback) begin
+      window_older_reg <= window_recent_reg;
+    end else begin
+      window_older_reg <= older_dec;
     end
   end
 
