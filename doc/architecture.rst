@@ -698,7 +698,9 @@ response. A write stays until its system write response returns, because it
 must keep forwarding its data until then.
 
 The per-entry state is listed in the table below. Control bits are reset,
-payload fields are not.
+payload fields are not. The same holds for the fields of the compare delay
+line, which are read only with their stage's valid bit, and for the
+registered log answer, which is read only with its seen bit.
 
 ================  ============================================================
 Field             Meaning
@@ -1990,8 +1992,13 @@ When several causes are present in one cycle, the lowest cause number is
 reported. The rollback that hits the window is counted before the
 escalation.
 
-The window is kept by two saturating down-counters loaded with
-``rb_window_i`` at each start and shifted by one start at the next. No
+The window is kept by two down-counters that stop at zero. The recent
+counter is loaded with ``rb_window_i`` at each start, and the older counter
+takes the recent counter's value at the next start. The older counter
+therefore runs one above the cycles left in the window of the rollback two
+back, and a start hits the window while it is above two. Each counter is
+clocked through its own gate, which is open only while the counter is
+non-zero, at a start and in reset, so the decrement needs no saturation. No
 subtraction of cycle stamps takes place. A window of 0 or 1 never escalates.
 
 Status
@@ -2654,10 +2661,12 @@ Level report
 
 On each level-2 output the tree completes the heartbeat of the level-1
 subtree that the output carries, named by the level-2 input number. The
-four synchronized levels of that subtree are rotated by the subtree's
-report pointer, the first high one is found, and the pointer is added back
-to give the named leaf. A subtree with no level high sends kind 2 with leaf
-0. The pointer steps when the heartbeat is transferred into level 3. The
+four synchronized levels of that subtree are searched from the subtree's
+report pointer, in the order 0, 1, 2, 3 with wrap-around, and the first high
+one is the named leaf. A subtree with no level high sends kind 2 with leaf
+0. The pointer counts in Gray order (00, 01, 11, 10), so that a step is a
+shift of its two bits, and it steps when the heartbeat is transferred into
+level 3. The
 levels are those of the transfer cycle, and ``hb_hold_i`` keeps every
 heartbeat back in the one cycle in which a loopback shows in a level.
 
@@ -2773,11 +2782,11 @@ the table below against the 10.417 ns period.
 =============================================  ============  ==========
 Path                                           Arrival (ns)  Slack (ns)
 =============================================  ============  ==========
-Leaf pending bit to a level-3 register         5.534         4.669
-Leaf pending bit to another leaf's pending     3.520         6.688
+Leaf pending bit to a level-3 register         4.988         5.220
+Leaf pending bit to another leaf's pending     3.472         6.741
 bit, valid up and acknowledge down
-Collector acknowledge to a leaf pending bit    2.807         7.406
-Loopback sequencer state to the owed leaf      6.839         3.375
+Collector acknowledge to a leaf pending bit    2.564         7.644
+Loopback sequencer state to the owed leaf      6.258         3.958
 register, the worst path into the network
 =============================================  ============  ==========
 
@@ -3658,12 +3667,64 @@ All kept levers together                     29,674   1.79
 No other register holds a clashing load's address, because the load is
 neither held nor issued, so the clash report keeps its own register. The
 collector's step raised the flat count alone and lowered it together with
-the others, which is the variation described above. On the RTL as
-delivered, with the responses held through a freeze, the resume mask and
-the escalations of cause 6, ``make synth`` gives 30,031 standard cells for
-the dual build, 31 over its target, 32,908 for the split-lock configuration
-and 33,488 for the triple build. The split-lock mode therefore costs 2,877
-cells against the plan's guide of 2,200, most of them in the split port.
+the others, which is the variation described above.
+
+Held responses, resume mask and cause 6
+---------------------------------------
+
+Responses held through a freeze, the interrupt mask of the resume cycle and
+the escalations of cause 6 took the dual build from 29,609 to 30,031 cells,
+31 over its target. The levers in the table below brought it back. Each
+keeps the unit's ports cycle for cycle. Each was measured by ``make synth``
+on the dual build, with the levers of the rows above it in the same unit in
+place and no other, so every unit starts from 30,031 cells. The unit
+figures are from the hierarchy-kept pass of the same run.
+
+===========================================  ======  =====  ===================
+Lever                                        Flat    Slack  Unit before, after
+                                                     (ns)
+===========================================  ======  =====  ===================
+Sequencer window counters and statistics     29,596  1.82   990, 895
+behind clock gates, the decrement without
+saturation
+Shadow state: mtvec code from the store's    29,574  1.75   5,245, 5,162
+head encoder, vector offset gated into the
+add, pc-field select from the tail
+Shadow state: self-test codeword from a      29,551  1.66   5,162, 5,129
+constant, no pattern input to the head
+encoder
+Shadow state: error counters and scrub       29,257  1.40   5,129, 5,044
+timer behind clock gates
+Level report searched from a Gray-order      29,556  1.65   4,435, 4,431
+pointer, heartbeat leaf ORed in
+Collector reaction terms without the         29,673  2.11   2,265, 2,272
+redundant enable, lowest source by a
+prefix OR
+Gate: one commit compare per entry, one      29,866  1.32   5,878, 5,828
+flag decoder, no reset on the delay line's
+fields and the registered log answer
+Gate: one adder for the next sequence        29,629  1.45   5,828, 5,858
+number, check distance from one shared count
+All levers together                          29,245  1.30
+===========================================  ======  =====  ===================
+
+Only the sequencer and the shadow state lose clearly more cells than the
+variation of their unit. The flat figures of single levers are not resolved,
+and the level report and the gate changes are kept because they remove an
+adder or a comparator that the unit no longer needs. ``make synth`` checks
+the count against the target in every run.
+
+A lever that was measured and not kept is the compare of the configuration
+copies mapped as one XNOR cell per bit by a kept net. It removes about 390
+cells of the unit, but the cells are larger, so the area grows. Flops with
+an inverted output would save an inverter per bit of the opposite-polarity
+stages of the compare and the fan-out, about 635 cells, but Yosys does not
+use that output, and a wrapper around the library cell was not written.
+
+On the RTL as delivered, ``make synth`` gives 29,245 standard cells for the
+dual build, 32,617 for the split-lock configuration and 32,835 for the
+triple build. The split-lock mode therefore costs 3,372 cells in this pair
+of runs against the plan's guide of 2,200, most of them in the split port.
 
 Layout Constraints
 ==================

@@ -142,9 +142,8 @@ The findings are listed in the table below.
        on payload storage, and synthesis of the dual build once it exists.
      - ``make synth`` and ``make synth-units``. The run fails when the
        standard cells reach the target, and ``make area`` runs it for both
-       builds in CI. The dual build measures 30,160 standard cells
-       and the SRAM macro against under 30,000, so the area target is not
-       met.
+       builds in CI. The dual build measures 29,245 standard cells
+       and the SRAM macro against under 30,000.
    * - R12
      - The hold buffer is full and a store to A waits with AW and W valid. A
        younger load from A is accepted because ARREADY only looked for a
@@ -227,7 +226,7 @@ The findings are listed in the table below.
        combinational, and level 3 and the root keep one register each. The
        leaf link carries no payload, and each level appends its input
        number. The budget is 4,500 cells.
-     - ``make synth-units`` (``u_alarm_tree``, 4,464 cells),
+     - ``make synth-units`` (``u_alarm_tree``, 4,431 cells),
        ``top_alarm_all_latency``. The longest alarm paths with their slack
        come from path queries by hand on the netlist of ``make synth``, which
        no make target repeats.
@@ -586,7 +585,7 @@ The findings are listed in the table below.
        flops before any logic, and the mapped network was about twice the
        budget.
      - medium
-     - The redesign of R19. The network holds 937 flops and measures 4,464
+     - The redesign of R19. The network holds 937 flops and measures 4,431
        cells in the per-unit pass.
      - ``make synth-units`` (``u_alarm_tree``)
    * - A3

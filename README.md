@@ -181,12 +181,12 @@ says otherwise. Each names the make target that measured it.
 | Cover points | 66 of 66 hit, 7 of them the split-lock configuration's | every point of the test plan | `make coverage` |
 | Mutants | 67 rows: 58 killed, 9 survived (rows 18 and 24 waived as equivalent by inspection, rows 27, 39, 47, 49, 61, 62 and 63 proved equivalent by `dv/mutants/proofs/voter_encoder.sh`, `gate_order_regs.sh`, `reset_guard.sh` and `log_kind_reset.sh`, which each run repeats). Row 63 is equivalent at the outputs that the I/O log defines and differs in `rq_done_o` and `rq_match_o` while replay is inactive | | `make mutants` |
 | Formal | the gate's release rule and the log's single replay are proved unbounded by k-induction, each at reduced and at full size, and the gate's load-error properties at reduced size (gate 16 s reduced and 48 s full at depth 8, log 2 s reduced and 9 s full, each with a cover task) | | `make formal` |
-| Area, dual build | 30,031 standard cells and 1 SRAM macro (`RM_IHPSG13_1P_64x64_c2_bm_bist`), 31 cells over the target (listed below) | under 30,000 cells and one macro | `make synth` |
-| Area, split-lock configuration | 32,908 standard cells and 1 SRAM macro, so the mode costs 2,877 cells | reported beside the dual build; the plan's guide for the mode is 2,200 | `make synth CONFIG=split` |
-| Area, triple build | 33,488 standard cells and 1 SRAM macro | under 38,000 cells and one macro | `make synth TOP=ksl_triple_top` |
-| Timing, synthesis | worst setup slack +1.591 ns (dual), +2.017 ns (split-lock) and +1.997 ns (triple) at 10.417 ns, slow corner (1.08 V, 125 C), with the port delays of `syn/ksl.sdc` (skew allowance 0.25 ns), before placement, no wire load, ideal clock | 96 MHz | `make synth` |
+| Area, dual build | 29,245 standard cells and 1 SRAM macro (`RM_IHPSG13_1P_64x64_c2_bm_bist`) | under 30,000 cells and one macro | `make synth`, `make area` |
+| Area, split-lock configuration | 32,617 standard cells and 1 SRAM macro, so the mode costs 3,372 cells (listed below) | reported beside the dual build; the plan's guide for the mode is 2,200 | `make synth CONFIG=split` |
+| Area, triple build | 32,835 standard cells and 1 SRAM macro | under 38,000 cells and one macro | `make synth TOP=ksl_triple_top`, `make area` |
+| Timing, synthesis | worst setup slack +1.300 ns (dual), +1.366 ns (split-lock) and +1.735 ns (triple) at 10.417 ns, slow corner (1.08 V, 125 C), with the port delays of `syn/ksl.sdc` (skew allowance 0.25 ns), before placement, no wire load, ideal clock | 96 MHz | `make synth` |
 | Input-to-output paths | none in either build or in the split-lock configuration: no output port depends combinationally on an input port | none | `make synth` (`syn/io_paths.tcl`) |
-| Alarm network paths | leaf pending bit to a level-3 register 5.53 ns (slack +4.67 ns), leaf valid up and acknowledge down 3.52 ns (slack +6.69 ns), collector acknowledge to a leaf 2.81 ns (slack +7.41 ns), from OpenSTA path queries by hand on the netlist of `make synth` of the RTL as delivered, at the slow corner, which no make target repeats | 96 MHz | OpenSTA by hand |
+| Alarm network paths | leaf pending bit to a level-3 register 4.99 ns (slack +5.22 ns), leaf valid up and acknowledge down 3.47 ns (slack +6.74 ns), collector acknowledge to a leaf 2.56 ns (slack +7.64 ns), from OpenSTA path queries by hand on the netlist of `make synth` of the RTL as delivered, at the slow corner, which no make target repeats | 96 MHz | OpenSTA by hand |
 | Layout, dual build | 41,151 of 41,151 signal nets routed, 0 router DRC violations, 0 antenna violations, worst setup slack +0.247 ns (slow) and +4.980 ns (fast), worst hold slack +0.389 ns and +0.080 ns, registers from -0.184 to +0.061 ns (slow) and -0.088 to +0.014 ns (fast) around the reference register's clock latency, 40,352 cells, 98 minutes on two cores shared with two other layouts | every net routed, no DRC or antenna violation, no negative slack, registers within *s* = 0.25 ns of the reference | `make pnr`, `make pnr-check` |
 | Layout, split-lock configuration | 46,081 of 46,081 nets, 0 DRC, 0 antenna, setup +0.796 and +5.154 ns, hold +0.237 and +0.096 ns, registers from -0.083 to +0.153 ns and -0.042 to +0.059 ns around the reference, 45,230 cells, 107 minutes | the same | `make pnr CONFIG=split`, `make pnr-check` |
 | Layout, triple build | 46,575 of 46,575 nets, 0 DRC, 0 antenna, setup +0.734 and +5.135 ns, hold +0.282 and +0.115 ns, registers from -0.121 to +0.223 ns and -0.056 to +0.095 ns around the reference, 45,434 cells, 94 minutes on three cores | the same | `make pnr TOP=ksl_triple_top`, `make pnr-check` |
@@ -201,42 +201,34 @@ pass, and they add up to more than the flat total.
 
 | Unit | Cells, dual (`make synth-units`) | Cells, triple (`make synth-units TOP=ksl_triple_top`) | Guide |
 |---|---|---|---|
-| Alarm network | 4,435 | 4,476 | 4,450 |
-| Configuration | 5,731 | 5,738 | 5,800 |
-| Shadow state (with the SRAM macro as one cell) | 5,245 | 5,238 | 5,300 |
-| Commit gate | 5,878 | 5,858 | 5,000 |
-| Compare | 2,974 | | 2,550 |
-| Fault collector | 2,265 | 2,370 | 2,250 |
-| I/O log | 1,172 | | 1,150 |
+| Alarm network | 4,431 | 4,464 | 4,450 |
+| Configuration | 5,737 | 5,754 | 5,800 |
+| Shadow state (with the SRAM macro as one cell) | 5,149 | 5,178 | 5,300 |
+| Commit gate | 5,908 | 5,743 | 5,000 |
+| Compare | 2,946 | | 2,550 |
+| Fault collector | 2,273 | 2,388 | 2,250 |
+| I/O log | 1,188 | | 1,150 |
 | Input fan-out | 1,325 | 1,426 | 1,160 |
-| Rollback sequencer | 990 | | 900 |
-| Self-test | 645 | 652 | 620 |
+| Rollback sequencer | 887 | | 900 |
+| Self-test | 631 | 652 | 620 |
 | Voter | | 6,255 | 6,300 |
 | Input queues | | 1,542 | |
-| Restore controller | | 1,154 | |
+| Restore controller | | 1,134 | |
 
 ## Known Issues
 
 Each line below is a missing feature, a missed or unshown target, a failing
 test or a weakness, with its reason.
 
-- The dual build misses its area target by 31 cells: `make synth` gives
-  30,031 standard cells and one macro against under 30,000. The release
-  1.0 RTL gave 29,610, and the repairs of this version (responses held
-  through a freeze, the resume mask, the escalation of a mismatch with
-  rollback disabled) added little logic, but the flat count moves by 100 to
-  300 cells with small changes anywhere in the design. No area work was done
-  on this version. Above their unit guides are the commit gate, the
-  compare, the fan-out, the sequencer, the collector and the self-test. The
-  per-unit study is in the Area section of the architecture specification.
 - CI misses the half hour that the requirements aim at: `.ci/run` took 78
   minutes on eight cores and, for the release 1.0 code, 92 minutes on two.
   Most of it is `make test`, which builds the three configurations with
   coverage, runs the directed lists one test after another and runs two
   campaigns of 10,000 upsets and one of 1,000.
-- The split-lock mode costs 2,877 cells (32,908 for the split-lock
-  configuration against 30,031 for the dual build, `make synth CONFIG=split`),
-  above the plan's guide of 2,200. The split port alone maps to about 2,400
+- The split-lock mode costs 3,372 cells (32,617 for the split-lock
+  configuration against 29,245 for the dual build, `make synth CONFIG=split`),
+  above the plan's guide of 2,200. The difference of two flat runs moves by
+  a few hundred cells with small changes in either. The split port alone maps to about 2,400
   cells: its slices and order tracking hold about 880 flops, and eight
   30-bit address compares and the slice multiplexers take most of the rest.
 - In the split-lock configuration one majority gate drives the D inputs of
