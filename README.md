@@ -175,12 +175,12 @@ says otherwise. Each names the make target that measured it.
 | Core 1's ports, split mode | with an always-ready system, every path of the split port takes exactly 1 cycle (fetch to `m1_instr`, beat to core 1, load and store to `m1_data`, read beat and write response to core 1), each channel carries a transfer in every cycle (157 fetch beats, 32 loads and four stores in a row), and no ready toward core 1 is low while it shows a request | one transfer per cycle per channel | `make test` (`split_rate_core1`) |
 | Occupancy reached | hold buffer 4 of 4, I/O log 5 of 5 (random tests and `top_model_log_full`), four data requests and four fetch bursts outstanding in the stand-ins, 4 records after a fetch beat | | `make test` |
 | Tests | 478 passed, 3 failed (`top_rst_apb_in_reset`, `top_store_release` and `triple_core_reset_mid_traffic`, listed below), from a clean clone by `.ci/run`, with the split-lock configuration's tests and campaign in the run | | `make test` |
-| Coverage, dual build | 99.7% of lines (1,834 of 1,839), 97.8% of branches (712 of 728) | 90% of lines and of branches | `make coverage` |
-| Coverage, triple build | 98.9% of lines (1,758 of 1,777), 97.9% of branches (704 of 719) | 90% of lines and of branches | `make coverage` |
-| Coverage, split-lock configuration | 95.6% of lines (1,853 of 1,939), 92.2% of branches (710 of 770), from the split-lock directed runs and the `config_split` and `split_port` unit runs | 90% of lines and of branches | `make coverage` |
+| Coverage, dual build | 99.7% of lines (1,830 of 1,835), 98.4% of branches (740 of 752) | 90% of lines and of branches | `make coverage` |
+| Coverage, triple build | 99.0% of lines (1,747 of 1,765), 98.1% of branches (727 of 741) | 90% of lines and of branches | `make coverage` |
+| Coverage, split-lock configuration | 95.5% of lines (1,847 of 1,935), 92.4% of branches (734 of 794), from the split-lock directed runs and the `config_split` and `split_port` unit runs | 90% of lines and of branches | `make coverage` |
 | Cover points | 66 of 66 hit, 7 of them the split-lock configuration's | every point of the test plan | `make coverage` |
 | Mutants | 67 rows: 58 killed, 9 survived (rows 18 and 24 waived as equivalent by inspection, rows 27, 39, 47, 49, 61, 62 and 63 proved equivalent by `dv/mutants/proofs/voter_encoder.sh`, `gate_order_regs.sh`, `reset_guard.sh` and `log_kind_reset.sh`, which each run repeats). Row 63 is equivalent at the outputs that the I/O log defines and differs in `rq_done_o` and `rq_match_o` while replay is inactive | | `make mutants` |
-| Formal | the gate's release rule and the log's single replay are proved unbounded by k-induction, each at reduced and at full size, and the gate's load-error properties at reduced size (gate 16 s reduced and 48 s full at depth 8, log 2 s reduced and 9 s full, each with a cover task) | | `make formal` |
+| Formal | the gate's release rule and the log's single replay are proved unbounded by k-induction, each at reduced and at full size, and the gate's load-error properties at reduced size (gate 14 s reduced and 31 s full at depth 8, log 3 s reduced and 8 s full, each with a cover task) | | `make formal` |
 | Area, dual build | 29,245 standard cells and 1 SRAM macro (`RM_IHPSG13_1P_64x64_c2_bm_bist`) | under 30,000 cells and one macro | `make synth`, `make area` |
 | Area, split-lock configuration | 32,617 standard cells and 1 SRAM macro, so the mode costs 3,372 cells (listed below) | reported beside the dual build; the plan's guide for the mode is 2,200 | `make synth CONFIG=split` |
 | Area, triple build | 32,835 standard cells and 1 SRAM macro | under 38,000 cells and one macro | `make synth TOP=ksl_triple_top`, `make area` |
@@ -192,7 +192,7 @@ says otherwise. Each names the make target that measured it.
 | Layout, triple build | 46,575 of 46,575 nets, 0 DRC, 0 antenna, setup +0.734 and +5.135 ns, hold +0.282 and +0.115 ns, registers from -0.121 to +0.223 ns and -0.056 to +0.095 ns around the reference, 45,434 cells, 94 minutes on three cores | the same | `make pnr TOP=ksl_triple_top`, `make pnr-check` |
 | Gate-level checks | on the routed netlists (`6_final.v`), `top_r10_rollback_time` (dual), `split_mode_after_reset` (split-lock) and `triple_smoke` (triple) pass, and reset from X leaves every control output known (dual 1,312 checks, split-lock 1,536 with the strap high and 1,536 with it low, triple 1,792) | | `make gls` |
 | Protocol models | `ksl_messages` 2,125,254 states in 76 s and `ksl_pipeline` 920,217 states in 168 s, no error; each of the 18 rule variants that must fail stops on its expected counterexample; the whole target took 24 minutes on a loaded machine | under 5 minutes each | `make model` |
-| CI time | 78 minutes in one piece from a clean clone with an empty HOME on eight cores, passing, of which `make test` took about 65; its first 20 minutes shared the machine with a second run of `make mutants` and `make formal`. A whole run on two cores was not timed on this version; the last one, of the release 1.0 code, took 92 minutes | half an hour | `.ci/run` |
+| CI time | 55 minutes in one piece from a clean clone with an empty HOME on eight cores, passing, of which `make area` took about 2 minutes, `make test` about 40 and `make mutants` about 11; the whole run shared the machine with three layouts of three cores each. A whole run on two cores was not timed on this version; the last one, of the release 1.0 code, took 92 minutes | half an hour | `.ci/run` |
 
 The cell counts per unit with the hierarchy kept are listed below against
 the guide per unit that the area target sets. They are upper bounds,
@@ -220,8 +220,9 @@ pass, and they add up to more than the flat total.
 Each line below is a missing feature, a missed or unshown target, a failing
 test or a weakness, with its reason.
 
-- CI misses the half hour that the requirements aim at: `.ci/run` took 78
-  minutes on eight cores and, for the release 1.0 code, 92 minutes on two.
+- CI misses the half hour that the requirements aim at: `.ci/run` took 55
+  minutes on eight cores shared with three layouts and, for the release 1.0
+  code, 92 minutes on two.
   Most of it is `make test`, which builds the three configurations with
   coverage, runs the directed lists one test after another and runs two
   campaigns of 10,000 upsets and one of 1,000.
