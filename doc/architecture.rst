@@ -3846,10 +3846,9 @@ and bear on the cell count or on routing are listed in the following table.
    * - Antenna repair
      - after global routing and after detailed routing
      - With the settings above the repair after global routing takes under
-       a minute. After detailed routing the dual build took 65 and then 3
-       diodes, the split-lock configuration 47 and 3, and the triple build
-       79, 6, 11 and 4 over four reroutes, each ending with no antenna
-       violation
+       a minute. After detailed routing the dual build took 45 diodes in one
+       round, the split-lock configuration 57 and then 16, and the triple
+       build 56 in one round, each ending with no antenna violation
 
 Sign-off
 --------

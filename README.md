@@ -187,9 +187,9 @@ says otherwise. Each names the make target that measured it.
 | Timing, synthesis | worst setup slack +1.300 ns (dual), +1.366 ns (split-lock) and +1.735 ns (triple) at 10.417 ns, slow corner (1.08 V, 125 C), with the port delays of `syn/ksl.sdc` (skew allowance 0.25 ns), before placement, no wire load, ideal clock | 96 MHz | `make synth` |
 | Input-to-output paths | none in either build or in the split-lock configuration: no output port depends combinationally on an input port | none | `make synth` (`syn/io_paths.tcl`) |
 | Alarm network paths | leaf pending bit to a level-3 register 4.99 ns (slack +5.22 ns), leaf valid up and acknowledge down 3.47 ns (slack +6.74 ns), collector acknowledge to a leaf 2.56 ns (slack +7.64 ns), from OpenSTA path queries by hand on the netlist of `make synth` of the RTL as delivered, at the slow corner, which no make target repeats | 96 MHz | OpenSTA by hand |
-| Layout, dual build | 41,151 of 41,151 signal nets routed, 0 router DRC violations, 0 antenna violations, worst setup slack +0.247 ns (slow) and +4.980 ns (fast), worst hold slack +0.389 ns and +0.080 ns, registers from -0.184 to +0.061 ns (slow) and -0.088 to +0.014 ns (fast) around the reference register's clock latency, 40,352 cells, 98 minutes on two cores shared with two other layouts | every net routed, no DRC or antenna violation, no negative slack, registers within *s* = 0.25 ns of the reference | `make pnr`, `make pnr-check` |
-| Layout, split-lock configuration | 46,081 of 46,081 nets, 0 DRC, 0 antenna, setup +0.796 and +5.154 ns, hold +0.237 and +0.096 ns, registers from -0.083 to +0.153 ns and -0.042 to +0.059 ns around the reference, 45,230 cells, 107 minutes | the same | `make pnr CONFIG=split`, `make pnr-check` |
-| Layout, triple build | 46,575 of 46,575 nets, 0 DRC, 0 antenna, setup +0.734 and +5.135 ns, hold +0.282 and +0.115 ns, registers from -0.121 to +0.223 ns and -0.056 to +0.095 ns around the reference, 45,434 cells, 94 minutes on three cores | the same | `make pnr TOP=ksl_triple_top`, `make pnr-check` |
+| Layout, dual build | 41,251 of 41,251 signal nets routed, 0 router DRC violations, 0 antenna violations, worst setup slack +0.402 ns (slow) and +5.021 ns (fast), worst hold slack +0.406 ns and +0.048 ns, registers from -0.123 to +0.091 ns (slow) and -0.059 to +0.027 ns (fast) around the reference register's clock latency, 40,417 cells, 47 minutes on three cores, beside two other layouts and a CI run | every net routed, no DRC or antenna violation, no negative slack, registers within *s* = 0.25 ns of the reference | `make pnr`, `make pnr-check` |
+| Layout, split-lock configuration | 45,574 of 45,574 nets, 0 DRC, 0 antenna, setup +0.293 and +4.973 ns, hold +0.201 and +0.085 ns, registers from -0.115 to +0.136 ns and -0.063 to +0.053 ns around the reference, 44,750 cells, 63 minutes on three cores | the same | `make pnr CONFIG=split`, `make pnr-check` |
+| Layout, triple build | 46,509 of 46,509 nets, 0 DRC, 0 antenna, setup +0.371 and +5.280 ns, hold +0.188 and +0.098 ns, registers from -0.160 to +0.136 ns and -0.080 to +0.046 ns around the reference, 45,323 cells, 62 minutes on three cores | the same | `make pnr TOP=ksl_triple_top`, `make pnr-check` |
 | Gate-level checks | on the routed netlists (`6_final.v`), `top_r10_rollback_time` (dual), `split_mode_after_reset` (split-lock) and `triple_smoke` (triple) pass, and reset from X leaves every control output known (dual 1,312 checks, split-lock 1,536 with the strap high and 1,536 with it low, triple 1,792) | | `make gls` |
 | Protocol models | `ksl_messages` 2,125,254 states in 76 s and `ksl_pipeline` 920,217 states in 168 s, no error; each of the 18 rule variants that must fail stops on its expected counterexample; the whole target took 24 minutes on a loaded machine | under 5 minutes each | `make model` |
 | CI time | 55 minutes in one piece from a clean clone with an empty HOME on eight cores, passing, of which `make area` took about 2 minutes, `make test` about 40 and `make mutants` about 11; the whole run shared the machine with three layouts of three cores each. A whole run on two cores was not timed on this version; the last one, of the release 1.0 code, took 92 minutes | half an hour | `.ci/run` |
