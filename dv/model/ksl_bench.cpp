@@ -162,6 +162,7 @@ std::vector<std::string> harness_failures(KslHarness& harness) {
     if (harness.hung()) failures.push_back("cycle watchdog expired");
     for (int index = 0; index < 2; index++)
         for (const auto& text : harness.contract(index).errors()) failures.push_back("core contract: " + text);
+    for (const auto& text : harness.responses().violations()) failures.push_back("response channel: " + text);
 #ifdef KSL_SPLIT_LOCK
     for (const auto& text : harness.m1_idle_errors()) failures.push_back(text);
     for (const auto& text : harness.system1().errors) failures.push_back("m1 port: " + text);

@@ -140,6 +140,7 @@ std::vector<std::string> check_against_model(KslTripleHarness& harness, const Tr
 std::vector<std::string> harness_failures(KslTripleHarness& harness) {
     TestResult result;
     harness.check_run(result, true);
+    for (const auto& text : harness.responses().violations()) result.failures.push_back("response channel: " + text);
     return result.failures;
 }
 

@@ -232,6 +232,7 @@ class KslHarness {
   };
   const std::vector<OccupancySample>& occupancy_samples() const { return occupancy_samples_; }
   const ContractMonitor& contract(int core_index) const { return contract_[core_index]; }
+  const ResponseMonitor& responses() const { return responses_; }
   const CoreOutputs& driven(int core_index) const { return driven_[core_index]; }   // after drive_override
 
   // APB reads made in the first cycle after a scheduled rst_n pulse (ID register)

@@ -15,8 +15,11 @@
 // ----------------------------------------------------------------------------
 // A read beat or write response shown to a core with its ready low must stay,
 // with the same payload, until the handshake. Only rst_n or the core's own
-// reset ends it. Every harness keeps one monitor for all its cores, and the
-// test runners fail a test on any violation seen by any harness it built.
+// reset ends it. No response valid is shown to a core in a cycle in which its
+// own cN_rst_n_o is low, the first cycle of that reset included. Every harness
+// keeps one monitor for all its cores. The directed-test runners fail a test on
+// any violation seen by any harness it built, and the random tests and
+// campaigns fail a run on the violations of its own harness.
 //
 // A trailing copy sees core 0's responses a fixed number of cycles later, so
 // its rule holds only while its ready equals core 0's of that earlier cycle.
@@ -32,8 +35,12 @@ class ResponseMonitor {
     return all;
   }
 
-  // Design outputs of this cycle toward one core and the readies driven to it. Core 0 comes first in every
-  // cycle. A skew of 0 marks a core with ports of its own (core 0, core 1 in split mode).
+  // Violations of this monitor alone, for runners that build several harnesses in one process
+  const std::vector<std::string>& violations() const { return own_; }
+
+  // Design outputs of this cycle toward one core and the readies driven to it, in.rst_n as sampled from
+  // cN_rst_n_o. Core 0 comes first in every cycle. A skew of 0 marks a core with ports of its own (core 0,
+  // core 1 in split mode).
   void clock(uint64_t cycle, int core, int skew, bool in_reset, const CoreInputs& in, const CoreOutputs& out) {
     if (core < 0 || core >= MAX_CORES || skew < 0 || skew + 1 >= HISTORY) return;
     Beat now[CHANNELS] = {{in.irvalid, out.irready, in.irid, in.irdata, in.irresp, in.irlast},
@@ -45,6 +52,7 @@ class ResponseMonitor {
         leading_[channel][0] = now[channel].ready;
       }
     for (int channel = 0; channel < CHANNELS; channel++) {
+      if (!in.rst_n && now[channel].valid) report_in_reset(cycle, core, channel, now[channel]);
       Beat& last = last_[core][channel];
       bool followed = skew == 0 || last.ready == leading_[channel][skew + 1];
       if (!in_reset && followed && last.valid && !last.ready && !now[channel].same(last))
@@ -78,19 +86,35 @@ class ResponseMonitor {
     return buffer;
   }
 
-  void report(uint64_t cycle, int core, int channel, const Beat& before, const Beat& after) {
+  static std::string port(int core, int channel) {
     static const char* const names[CHANNELS] = {"instr_r", "data_r", "data_b"};
+    return "s_c" + std::to_string(core) + "_" + names[channel];
+  }
+
+  void report(uint64_t cycle, int core, int channel, const Beat& before, const Beat& after) {
+    add(port(core, channel) + (after.valid ? " changed its payload" : " withdrawn") + " before the handshake in cycle " +
+        std::to_string(cycle) + " (cycle " + std::to_string(cycle - 1) + ": " + text(before, channel) + "; cycle " +
+        std::to_string(cycle) + ": " + text(after, channel) + ")");
+  }
+
+  void report_in_reset(uint64_t cycle, int core, int channel, const Beat& beat) {
+    add(port(core, channel) + " shown with c" + std::to_string(core) + "_rst_n_o low in cycle " + std::to_string(cycle) +
+        " (" + text(beat, channel) + ")");
+  }
+
+  void add(const std::string& message) {
     count_++;
-    if (count_ == REPORT_LIMIT + 1) run_violations().push_back("further violations follow, not listed");
+    if (count_ == REPORT_LIMIT + 1) {
+      run_violations().push_back("further violations follow, not listed");
+      own_.push_back(run_violations().back());
+    }
     if (count_ > REPORT_LIMIT) return;
-    std::string port = "s_c" + std::to_string(core) + "_" + names[channel];
-    std::string message = port + (after.valid ? " changed its payload" : " withdrawn") + " before the handshake in cycle " +
-                          std::to_string(cycle) + " (cycle " + std::to_string(cycle - 1) + ": " + text(before, channel) +
-                          "; cycle " + std::to_string(cycle) + ": " + text(after, channel) + ")";
     run_violations().push_back(message);
+    own_.push_back(message);
   }
 
   Beat last_[MAX_CORES][CHANNELS];
   bool leading_[CHANNELS][HISTORY] = {};   // core 0's readies, this cycle first
   uint64_t count_ = 0;
+  std::vector<std::string> own_;
 };

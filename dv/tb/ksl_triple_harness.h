@@ -112,6 +112,7 @@ class KslTripleHarness {
   uint64_t fail_safe_cycle() const { return fail_safe_first_; }
   bool toggling_broken() const { return toggle_error_; }
   const ContractMonitor& contract(int core_index) const { return contract_[core_index]; }
+  const ResponseMonitor& responses() const { return responses_; }
   uint64_t voted_writes_released() const { return writes_released_; }
   uint8_t fail_safe() const;
   bool irq_fault() const;
