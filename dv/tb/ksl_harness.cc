@@ -203,7 +203,7 @@ void KslHarness::monitor_protocol(const CoreInputs in[2], const SystemInputs& sy
 #ifdef KSL_SPLIT_LOCK
     if (split_sampled_) skew = 0;
 #endif
-    responses_.clock(cycle_, index, skew, !rst_n_ || !in[index].rst_n, in[index], out);
+    responses_.clock(cycle_, index, skew, !rst_n_, in[index], out);
     if (!rst_n_ || !in[index].rst_n) {
       for (auto& channel : held_[index]) channel = HeldChannel();
       continue;

@@ -39,10 +39,18 @@ class ResponseMonitor {
   const std::vector<std::string>& violations() const { return own_; }
 
   // Design outputs of this cycle toward one core and the readies driven to it, in.rst_n as sampled from
-  // cN_rst_n_o. Core 0 comes first in every cycle. A skew of 0 marks a core with ports of its own (core 0,
-  // core 1 in split mode).
-  void clock(uint64_t cycle, int core, int skew, bool in_reset, const CoreInputs& in, const CoreOutputs& out) {
+  // cN_rst_n_o, and the block's rst_n. Core 0 comes first in every cycle. A skew of 0 marks a core with ports
+  // of its own (core 0, core 1 in split mode).
+  void clock(uint64_t cycle, int core, int skew, bool block_reset, const CoreInputs& in, const CoreOutputs& out) {
     if (core < 0 || core >= MAX_CORES || skew < 0 || skew + 1 >= HISTORY) return;
+    bool in_reset = block_reset || !in.rst_n;
+
+    // The outputs are undefined at power-up until the first edge that samples rst_n low, so the reset rule
+    // starts in the cycle after the first cycle with rst_n low.
+    if (core == 0) {
+      reset_sampled_ = reset_sampled_ || block_low_;
+      block_low_ = block_reset;
+    }
     Beat now[CHANNELS] = {{in.irvalid, out.irready, in.irid, in.irdata, in.irresp, in.irlast},
                           {in.rvalid, out.rready, in.rid, in.rdata, in.rresp, in.rlast},
                           {in.bvalid, out.bready, in.bid, 0, in.bresp, false}};
@@ -52,7 +60,7 @@ class ResponseMonitor {
         leading_[channel][0] = now[channel].ready;
       }
     for (int channel = 0; channel < CHANNELS; channel++) {
-      if (!in.rst_n && now[channel].valid) report_in_reset(cycle, core, channel, now[channel]);
+      if (reset_sampled_ && !in.rst_n && now[channel].valid) report_in_reset(cycle, core, channel, now[channel]);
       Beat& last = last_[core][channel];
       bool followed = skew == 0 || last.ready == leading_[channel][skew + 1];
       if (!in_reset && followed && last.valid && !last.ready && !now[channel].same(last))
@@ -115,6 +123,7 @@ class ResponseMonitor {
 
   Beat last_[MAX_CORES][CHANNELS];
   bool leading_[CHANNELS][HISTORY] = {};   // core 0's readies, this cycle first
+  bool block_low_ = false, reset_sampled_ = false;
   uint64_t count_ = 0;
   std::vector<std::string> own_;
 };

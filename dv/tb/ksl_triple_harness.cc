@@ -217,7 +217,7 @@ void KslTripleHarness::monitor_protocol(const CoreInputs in[3], const SystemInpu
     if (core_reset) last_core_reset_[index] = cycle_;
     bool exempt = upset_unrestored(index);
     contract_[index].clock(out, in[index], core_reset || config_.park_cores, exempt, cycle_);
-    responses_.clock(cycle_, index, index, core_reset, in[index], out);
+    responses_.clock(cycle_, index, index, !rst_n_, in[index], out);
     if (core_reset || exempt) {
       for (auto& channel : held_[index]) channel = HeldChannel();
       continue;
