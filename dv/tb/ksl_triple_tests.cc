@@ -535,9 +535,10 @@ FirstFault first_disagreement(KslTripleHarness& harness) {
   return {SRC_DISAGREE, static_cast<uint32_t>(frame.field) | (static_cast<uint32_t>(frame.copy) << 8), true};
 }
 
-// Escalation leaves fail-safe and the cores held in reset and halted, with no resume after it
+// Escalation leaves fail-safe and the cores held in reset and halted, with no resume after it. The resumes are
+// counted on the traffic stand-ins when a bench drives the ports.
 void check_escalation(KslTripleHarness& harness, TestResult& part, uint32_t cause, uint32_t count, int resumed,
-                      const FirstFault& first) {
+                      const FirstFault& first, const TripleTraffic* traffic = nullptr) {
   auto escalations = harness.sources(SRC_ESCALATION);
   part.expect(escalations.size() == 1, "source 1 pulsed " + std::to_string(escalations.size()) + " times, expected 1");
   uint32_t want = (count << 16) | cause;
@@ -553,10 +554,12 @@ void check_escalation(KslTripleHarness& harness, TestResult& part, uint32_t caus
   part.expect(!harness.restores().empty() && harness.restores().back().resume == 0 && finished == resumed,
               std::to_string(finished) + " restores resumed, expected " + std::to_string(resumed) +
                   " and none after the escalation");
-  for (int index = 0; index < COPIES; index++)
-    part.expect(static_cast<int>(harness.core(index).rewinds().size()) == resumed,
-                "core " + std::to_string(index) + " resumed " + std::to_string(harness.core(index).rewinds().size()) +
-                    " times, expected " + std::to_string(resumed));
+  for (int index = 0; index < COPIES; index++) {
+    int seen = traffic ? static_cast<int>(traffic->cores[index]->resumes())
+                       : static_cast<int>(harness.core(index).rewinds().size());
+    part.expect(seen == resumed, "core " + std::to_string(index) + " resumed " + std::to_string(seen) +
+                                     " times, expected " + std::to_string(resumed));
+  }
   part.expect(!harness.dut_core_reset_released(), "the cores are not held in reset after the escalation");
   Vksl_triple_top* top = harness.dut();
   part.expect(top->c0_halt_req_o && top->c1_halt_req_o && top->c2_halt_req_o,
@@ -1041,6 +1044,206 @@ void triple_drain_step_timeout(const std::string& dir, TestResult& result) {
   drain_no_halt_ack(dir, result);
 }
 
+// ----------------------------------------------------------------------------
+// Posted write responses at an escalation
+// ----------------------------------------------------------------------------
+// A restore that escalates at its start resets the cores without the freeze and drain of a restore that
+// resumes. The traffic stand-ins make a long stream of stores, each with AW and W presented together, and the
+// cycle of the escalating request is searched, one run per cycle, until a store taken by core 0 in t puts its
+// posted response (T+1, so t+3) in the first cycle of core 0's reset. No response valid may be shown to a
+// core in any cycle in which its own reset is low.
+constexpr uint32_t POSTED_BASE = ksl::RAM_BASE + 0xC000u;
+constexpr int POSTED_STORES = 4000;
+constexpr int POSTED_TRIES = 32;
+constexpr uint64_t POSTED_SETTLE = 200;
+
+struct PostedBench : TripleTraffic {
+  uint64_t last_request = 0;                // cycle in which the escalating request is queued
+  uint64_t release = 0;                     // first cycle with rst_n high
+  std::vector<uint64_t> together;           // cycles in which core 0 had a store's AW and W taken together
+  std::vector<uint64_t> sw_cmd_access;      // access phases of SW_CMD writes
+  uint64_t reset_start[COPIES] = {};        // first cycle of each copy's reset from the escalating request
+  uint64_t halt_ack = 0;                    // first cycle of core 0's halt acknowledge from that request
+  bool reset_last[COPIES] = {true, true, true};
+  uint64_t reset_from[COPIES] = {};
+  std::vector<std::string> in_reset;        // response valids toward a core in its reset
+};
+
+std::shared_ptr<PostedBench> attach_posted(KslTripleHarness& harness, uint64_t last_request) {
+  std::vector<MemoryOp> ops;
+  for (int index = 0; index < POSTED_STORES; index++)
+    ops.push_back({true, POSTED_BASE + 4u * static_cast<uint32_t>(index % 64), 0x7E000000u + static_cast<uint32_t>(index), -1});
+  auto bench = std::make_shared<PostedBench>();
+  bench->last_request = last_request;
+  attach_traffic(harness, bench, ops, 40);
+  PostedBench* self = bench.get();
+  bench->also_watch = [self](KslTripleHarness& h, const CoreInputs* in) {
+    Vksl_triple_top* top = h.dut();
+    if (!top->rst_n) return;
+    uint64_t cycle = h.cycle();
+    if (!self->release) self->release = cycle;
+    const CoreOutputs& out = self->driven[0];
+    if (in[0].rst_n && out.awvalid && out.wvalid && in[0].awready && in[0].wready) self->together.push_back(cycle);
+    if (top->s_apb_psel && top->s_apb_penable && top->s_apb_pwrite && top->s_apb_paddr == SW_CMD)
+      self->sw_cmd_access.push_back(cycle);
+    if (cycle > self->last_request && out.halt_ack && !self->halt_ack) self->halt_ack = cycle;
+    for (int copy = 0; copy < COPIES; copy++) {
+      const CoreInputs& seen = in[copy];
+      if (!seen.rst_n && self->reset_last[copy]) self->reset_from[copy] = cycle;
+      self->reset_last[copy] = seen.rst_n;
+      if (seen.rst_n) continue;
+      if (cycle > self->last_request && !self->reset_start[copy]) self->reset_start[copy] = cycle;
+      if (!(seen.irvalid || seen.rvalid || seen.bvalid) || self->in_reset.size() >= 8) continue;
+      std::string shown;
+      if (seen.irvalid) shown += " instruction RVALID (RID " + std::to_string(seen.irid) + ")";
+      if (seen.rvalid) shown += " data RVALID (RID " + std::to_string(seen.rid) + ")";
+      if (seen.bvalid) shown += " BVALID (BID " + std::to_string(seen.bid) + ")";
+      self->in_reset.push_back("core " + std::to_string(copy) + " was shown" + shown + " in cycle " +
+                               std::to_string(cycle) + ", cycle " + std::to_string(cycle - self->reset_from[copy]) +
+                               " of its reset from " + std::to_string(self->reset_from[copy]) +
+                               ", expected every response valid low");
+    }
+  };
+  return bench;
+}
+
+struct PostedCase {
+  std::vector<uint64_t> resumed;   // software restores that run and resume
+  uint64_t first_try;              // earliest cycle of the escalating request
+  std::vector<std::pair<uint16_t, uint32_t>> setup;
+  uint32_t cause;
+  uint32_t count;                  // restore count of the escalation
+  FirstFault first;
+};
+
+void posted_escalation(const std::string& dir, TestResult& result, const PostedCase& item) {
+  const int posted = PortLatencies().posted_write;
+  std::unique_ptr<KslTripleHarness> harness;
+  std::shared_ptr<PostedBench> bench;
+  uint64_t store = 0;
+  int tries = 0;
+  for (uint64_t request = item.first_try; tries < POSTED_TRIES; request++, tries++) {
+    HarnessConfig config = parked_system(dir, 92);
+    config.system.read_min = config.system.read_max = 2;
+    config.system.write_min = config.system.write_max = 2;
+    config.setup_writes = item.setup;
+    config.watchdog = request + 4000;
+    harness = std::make_unique<KslTripleHarness>(config);
+    if (!harness->loaded()) {
+      result.failures.push_back("program not loaded: " + harness->load_error());
+      return;
+    }
+    bench = attach_posted(*harness, request);
+    std::vector<uint64_t> requests = item.resumed;
+    requests.push_back(request);
+    harness->on_cycle = [requests](KslTripleHarness& h) {
+      if (std::find(requests.begin(), requests.end(), h.cycle()) != requests.end()) h.queue_write(SW_CMD, 1);
+    };
+    harness->reset();
+    while (!harness->fail_safe_seen() && harness->cycle() < config.watchdog) harness->step();
+    harness->step(POSTED_SETTLE);
+    uint64_t start = bench->reset_start[0];
+    auto hit = std::find_if(bench->together.begin(), bench->together.end(),
+                            [start, posted](uint64_t taken) { return taken + static_cast<uint64_t>(posted) == start; });
+    if (start && hit != bench->together.end()) {
+      store = *hit;
+      break;
+    }
+  }
+  if (!store) {
+    result.failures.push_back("no request from cycle " + std::to_string(item.first_try) + " to " +
+                              std::to_string(item.first_try + POSTED_TRIES - 1) + " put a store's AW and W " +
+                              "handshake " + std::to_string(posted) + " cycles before the first cycle of core 0's " +
+                              "reset, so the case was not reached");
+    return;
+  }
+
+  // timing reached
+  TestResult part;
+  uint64_t release = bench->release;
+  uint64_t start = bench->reset_start[0];
+  std::string access = bench->sw_cmd_access.empty() ? "none" : std::to_string(bench->sw_cmd_access.back());
+  part.notes.push_back("rst_n high from cycle " + std::to_string(release) + ", request queued in " +
+                       std::to_string(bench->last_request) + " after " + std::to_string(tries) +
+                       " earlier tries, SW_CMD access phase in " + access + ", store AW and W taken in " +
+                       std::to_string(store) + ", c0_rst_n_o low from " + std::to_string(start));
+  for (int copy = 1; copy < COPIES; copy++)
+    part.expect(bench->reset_start[copy] == start + static_cast<uint64_t>(copy),
+                "core " + std::to_string(copy) + " entered its reset in cycle " + std::to_string(bench->reset_start[copy]) +
+                    ", core 0 in " + std::to_string(start) + ", expected " + std::to_string(copy) + " cycles later");
+  part.expect(bench->sw_cmd_access.size() == item.resumed.size() + 1,
+              std::to_string(bench->sw_cmd_access.size()) + " SW_CMD writes reached the APB port, expected " +
+                  std::to_string(item.resumed.size() + 1));
+  part.expect(!bench->halt_ack || bench->halt_ack >= start,
+              "core 0 raised its halt acknowledge in cycle " + std::to_string(bench->halt_ack) +
+                  ", before its reset in " + std::to_string(start) + ", so the escalation did not come at the start");
+
+  // posted latency of the stores answered before the reset
+  const auto& timing = bench->cores[0]->timing();
+  for (size_t index = 0; index < timing.size(); index++) {
+    if (!timing[index].taken || !timing[index].answered) continue;
+    if (timing[index].answered == timing[index].taken + static_cast<uint64_t>(posted)) continue;
+    part.failures.push_back("store " + std::to_string(index) + " taken in cycle " + std::to_string(timing[index].taken) +
+                            " was answered in " + std::to_string(timing[index].answered) + ", expected " +
+                            std::to_string(posted) + " cycles later");
+    break;
+  }
+
+  // responses in reset
+  for (const auto& text : bench->in_reset) part.failures.push_back(text + " (store taken in " + std::to_string(store) + ")");
+
+  // harness and stand-ins; the escalation resets each copy with its last stores unanswered
+  harness->check_run(part, false);
+  for (int index = 0; index < COPIES; index++) {
+    std::string owed = "reset in cycle " + std::to_string(bench->reset_start[index]) +
+                       " with accesses not retired or not answered";
+    for (const auto& text : bench->cores[index]->errors())
+      if (text != owed) part.failures.push_back("core " + std::to_string(index) + ": " + text);
+    for (const auto& text : bench->contract[index].errors()) part.failures.push_back("core contract: " + text);
+  }
+  for (const auto& text : bench->reset_takes) part.failures.push_back(text);
+  part.expect(harness->frames().empty(), "the traffic stand-ins differed");
+  part.expect(harness->sources(SRC_DISAGREE).empty(), "source 16 raised without a difference");
+
+  // restores and escalation
+  const auto& restores = harness->restores();
+  part.expect(restores.size() == item.resumed.size() + 1, std::to_string(restores.size()) + " restores seen, " +
+                                                               std::to_string(item.resumed.size() + 1) + " requested");
+  for (size_t index = 0; index < item.resumed.size() && index < restores.size(); index++) {
+    uint64_t next = index + 1 < item.resumed.size() ? item.resumed[index + 1] : bench->last_request;
+    part.expect(restores[index].resume && restores[index].resume < next,
+                "restore " + std::to_string(index) + " had not resumed by the next request in cycle " + std::to_string(next));
+  }
+  if (item.cause == CAUSE_DRAIN) {
+    auto timeouts = harness->sources(SRC_DRAIN_TMO);
+    auto escalations = harness->sources(SRC_ESCALATION);
+    part.expect(timeouts.size() == 1 && timeouts[0].info == 0,
+                "source 10 pulsed " + std::to_string(timeouts.size()) + " times, expected once with information 0");
+    part.expect(!timeouts.empty() && !escalations.empty() && escalations[0].cycle == timeouts[0].cycle,
+                "the escalation did not come in the cycle of the drain time-out");
+  }
+  for (int source : {SRC_HALT_TMO, SRC_RESTORE_TMO, SRC_RESTORE_DISAGREE})
+    part.expect(harness->sources(source).empty(), "source " + std::to_string(source) + " raised");
+  check_escalation(*harness, part, item.cause, item.count, static_cast<int>(item.resumed.size()), item.first, bench.get());
+  part.expect(harness->fail_safe() == 0, "fail_safe_o is " + std::to_string(harness->fail_safe()) +
+                                             " after the escalation, expected 00 until rst_n");
+
+  for (const auto& note : part.notes) result.notes.push_back(note);
+  for (const auto& failure : part.failures) result.failures.push_back(failure);
+}
+
+// Two software restores that resume, then a third within RB_WINDOW (reset value), which escalates with cause 1
+void triple_escalate_posted_response(const std::string& dir, TestResult& result) {
+  PostedCase item{{300, 700}, 1100, {}, CAUSE_WINDOW, 3, {SRC_ESCALATION, (3u << 16) | CAUSE_WINDOW, false}};
+  posted_escalation(dir, result, item);
+}
+
+// DRAIN_TMO 0: a single software restore escalates with cause 3 before its quiesce point
+void triple_drain_tmo_posted_response(const std::string& dir, TestResult& result) {
+  PostedCase item{{}, 400, {{ksl_reg::DRAIN_TMO, 0}}, CAUSE_DRAIN, 1, {SRC_ESCALATION, (1u << 16) | CAUSE_DRAIN, true}};
+  posted_escalation(dir, result, item);
+}
+
 // Writes to memory are answered after 80 cycles, to reach the restore's core reset while a released write is
 // still owed a response. The resume waits for the drain and the program ends with Spike's memory and traffic.
 void triple_core_reset_mid_traffic(const std::string& dir, TestResult& result) {
@@ -1344,6 +1547,8 @@ const std::vector<TripleTestCase>& triple_tests() {
       {"triple_window_restarts", triple_window_restarts},
       {"triple_window_spacing", triple_window_spacing},
       {"triple_drain_step_timeout", triple_drain_step_timeout},
+      {"triple_escalate_posted_response", triple_escalate_posted_response},
+      {"triple_drain_tmo_posted_response", triple_drain_tmo_posted_response},
       {"triple_core_reset_mid_traffic", triple_core_reset_mid_traffic},
       {"triple_inj_cmp", triple_inj_cmp},
       {"triple_selftest_wait_bound", triple_selftest_wait_bound},
