@@ -765,6 +765,18 @@ module ksl_triple_top #(
 
   assign lead_rst_n = core_run_reg & ~rst_core_rst;
 
+  // Response valids are masked with the core reset. An escalation from idle
+  // or from the quiesce or drain step resets the cores in the cycle of the
+  // freeze, so a beat or posted response loaded at the edge before would
+  // otherwise still be shown in the first cycle of the reset.
+  wire lead_instr_rvalid;
+  wire lead_data_bvalid;
+  wire lead_data_rvalid;
+
+  assign lead_instr_rvalid = gate_instr_rvalid & lead_rst_n;
+  assign lead_data_bvalid = skid_data_bvalid & lead_rst_n;
+  assign lead_data_rvalid = gate_data_rvalid & lead_rst_n;
+
   assign lead_in = {
     lead_rst_n,
     1'b0,
@@ -783,18 +795,18 @@ module ksl_triple_top #(
     gate_data_rresp,
     gate_data_rdata,
     gate_data_rid,
-    gate_data_rvalid,
+    lead_data_rvalid,
     skid_data_arready,
     skid_data_bresp,
     skid_data_bid,
-    skid_data_bvalid,
+    lead_data_bvalid,
     skid_data_wready,
     skid_data_awready,
     gate_instr_rlast,
     gate_instr_rresp,
     gate_instr_rdata,
     gate_instr_rid,
-    gate_instr_rvalid,
+    lead_instr_rvalid,
     skid_instr_arready
   };
 
