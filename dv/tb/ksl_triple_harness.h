@@ -243,3 +243,4 @@ const std::vector<TripleTestCase>& triple_port_tests();
 const std::vector<TripleTestCase>& triple_error_tests();
 const std::vector<TripleTestCase>& triple_config_tests();
 const std::vector<TripleTestCase>& triple_majority_tests();
+const std::vector<TripleTestCase>& triple_escalate_tests();
