@@ -1586,6 +1586,7 @@ const std::vector<TestCase>& log_frozen_tests();
 const std::vector<TestCase>& sequencer_tests();
 const std::vector<TestCase>& fault_report_tests();
 const std::vector<TestCase>& resume_freeze_tests();
+const std::vector<TestCase>& reset_response_tests();
 #ifdef KSL_SPLIT_LOCK
 const std::vector<TestCase>& split_tests();
 #endif
@@ -1630,7 +1631,7 @@ const std::vector<TestCase>& top_tests() {
   static const bool joined = [] {
     for (const auto* more : {&alarm_tests(), &selftest_tests(), &fetchbound_tests(), &rate_tests(), &replay_tests(),
                               &load_err_tests(), &log_frozen_tests(), &sequencer_tests(), &fault_report_tests(),
-                              &resume_freeze_tests()})
+                              &resume_freeze_tests(), &reset_response_tests()})
       tests.insert(tests.end(), more->begin(), more->end());
 #ifdef KSL_SPLIT_LOCK
     tests.insert(tests.end(), split_tests().begin(), split_tests().end());
