@@ -12,6 +12,7 @@
 #include "ksl_harness.h"
 #include "ksl_probe.h"
 #include "ksl_ref_model.h"
+#include "ksl_reset_watch.h"
 #include "ksl_scoreboard.h"
 #include "ksl_system_observe.h"
 #include "ksl_traffic.h"
@@ -665,6 +666,151 @@ void split_reset_mid_traffic(const std::string& dir, TestResult& result) {
     uint32_t mode = read_register(harness, MODE_STATUS, part);
     part.expect((mode & 3u) == 3u, "MODE_STATUS reads " + hex(mode) + " after the reset with the strap high");
     for (const auto& text : harness.reset_errors()) part.failures.push_back(text);
+    for (const auto& failure : part.failures) result.failures.push_back(part.name + ": " + failure);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Split port responses toward core 1 in its reset
+// ----------------------------------------------------------------------------
+// A reference run finds the cycle in which the split port first shows core 1
+// a write response, read beat or fetch beat that it took from m1 in the cycle
+// before. The probe run repeats it with rst_n low in that earlier cycle, so
+// the beat falls in the first cycle of core 1's reset. In the held cases core
+// 1 holds its data RREADY and BREADY low from its next store or load, and
+// rst_n is low in the cycle after the response is first shown.
+constexpr uint64_t RESPONSE_SEARCH_FROM = 300;
+constexpr int RESPONSE_RESET_LENGTH = 3;
+
+struct ResponseCase {
+  const char* label;
+  int channel;
+  bool held;
+  uint32_t seed;
+};
+
+HarnessConfig response_config(const std::string& dir, uint32_t seed) {
+  HarnessConfig config = split_config(dir, "stream", CORE1_PROGRAM, seed, true);
+  config.core.data_depth = 4;
+  config.core.ready_percent = 100;
+  for (SystemConfig* system : {&config.system, &config.system1}) {
+    system->read_min = system->write_min = 1;
+    system->read_max = system->write_max = 2;
+    system->ready_percent = system->valid_percent = 100;
+  }
+  return config;
+}
+
+struct ResponseRun {
+  ksl_reset::Recording recording;
+  uint64_t hold_from = 0, target = 0;
+};
+
+// The reference run stops once it has found its target, the probe run goes to the end of both programs
+void run_response(KslHarness& harness, ResponseRun& run, const ResponseCase& item, bool reference, uint64_t reset_at) {
+  ResponseRun* state = &run;
+  ResponseCase shape = item;
+  harness.on_inputs = [state, shape, reference](KslHarness& h, const CoreInputs* in) {
+    state->recording.sample(h, in);
+    uint64_t cycle = h.cycle();
+    const ksl_reset::CoreSample& now = state->recording.core(cycle, 1);
+    if (shape.held && !state->hold_from && cycle > RESPONSE_SEARCH_FROM &&
+        (shape.channel == ksl_reset::DATA_B ? now.aw_taken && now.w_taken : now.ar_taken)) {
+      h.core(1).hold_response_readies = true;
+      state->hold_from = cycle + 1;
+    }
+    if (!reference || state->target || cycle < RESPONSE_SEARCH_FROM) return;
+    if (shape.held && (!state->hold_from || cycle < state->hold_from)) return;
+    if (!state->recording.new_beat(cycle, 1, shape.channel)) return;
+    if (shape.held && now.channel[shape.channel].ready) return;
+    state->target = cycle;
+  };
+  if (reference) {
+    while (!run.target && harness.cycle() < 8000) harness.step();
+    harness.step(4);
+  } else {
+    harness.schedule_reset(reset_at, RESPONSE_RESET_LENGTH);
+    // Memory and devices restart with the system, so that both programs run again from their start
+    harness.on_cycle = [reset_at](KslHarness& h) {
+      if (h.cycle() == reset_at + 1) h.reload_memory();
+    };
+    harness.run();
+  }
+  harness.on_inputs = nullptr;
+  harness.on_cycle = nullptr;
+}
+
+void split_reset_response(const std::string& dir, TestResult& result) {
+  const ResponseCase cases[] = {{"write_response", ksl_reset::DATA_B, false, 91},
+                                {"read_beat", ksl_reset::DATA_R, false, 92},
+                                {"fetch_beat", ksl_reset::INSTR_R, false, 93},
+                                {"held_write_response", ksl_reset::DATA_B, true, 94},
+                                {"held_read_beat", ksl_reset::DATA_R, true, 95}};
+  for (const auto& item : cases) {
+    TestResult part;
+    part.name = result.name + "/" + item.label;
+    ResponseRun reference, probe;
+    {
+      KslHarness harness(response_config(dir, item.seed));
+      if (!harness.loaded()) {
+        result.failures.push_back(part.name + ": program not loaded: " + harness.load_error());
+        continue;
+      }
+      harness.reset();
+      run_response(harness, reference, item, true, 0);
+    }
+    if (!reference.target) {
+      result.failures.push_back(part.name + ": the reference run showed core 1 no such beat by cycle 8000");
+      continue;
+    }
+    uint64_t first = reference.target + (item.held ? 2 : 0);
+    uint64_t reset_at = first - 1;
+
+    KslHarness harness(response_config(dir, item.seed));
+    harness.reset();
+    run_response(harness, probe, item, false, reset_at);
+    harness.check_run(part);
+    const ksl_reset::Recording& run = probe.recording;
+
+    // Timing reached
+    part.expect(harness.split_mode(), "the strap was not sampled high in reset");
+    part.expect(run.reset_fall(1, reset_at) == first, "core 1's reset began in cycle " +
+                                                          cycles(run.reset_fall(1, reset_at)) + ", the probe places it in " +
+                                                          cycles(first));
+    uint64_t differs = run.first_difference(reference.recording, first);
+    part.expect(differs == first, "the core ports left the reference run's values in cycle " + cycles(differs) +
+                                      ", before cycle " + cycles(first));
+    if (item.held) {
+      const ksl_reset::Beat& beat = run.core(first - 1, 1).channel[item.channel];
+      part.expect(beat.valid && !beat.ready, std::string("core 1 was not waiting on a ") +
+                                                 ksl_reset::CHANNEL_NAMES[item.channel] + " response in cycle " +
+                                                 cycles(first - 1) + " (" + beat.text(item.channel) + ")");
+    } else {
+      const ksl_reset::Sample& before = reference.recording.at(first - 1);
+      bool taken = item.channel == ksl_reset::DATA_B ? before.split_write_answered
+                   : item.channel == ksl_reset::DATA_R ? before.split_read_taken
+                                                       : before.split_fetch_taken;
+      part.expect(taken, std::string("the reference run took no m1 ") + ksl_reset::CHANNEL_NAMES[item.channel] +
+                             " beat in cycle " + cycles(first - 1) + ", so the beat of cycle " + cycles(first) +
+                             " did not come through the split port");
+    }
+
+    // The rule, and the block back in split mode with a clean collector
+    for (int core = 0; core < 2; core++) ksl_reset::check_reset_rule(run, core, part);
+    for (const auto& text : harness.reset_errors()) part.failures.push_back(text);
+    uint32_t mode = read_register(harness, MODE_STATUS, part);
+    part.expect((mode & 3u) == 3u, "MODE_STATUS reads " + hex(mode) + " after the reset with the strap high");
+    uint32_t sources = read_register(harness, ksl_reg::SRC_INT, part);
+    uint32_t first_fault = read_register(harness, ksl_reg::FF_SOURCE, part);
+    part.expect(sources == 0 && first_fault == 0, "SRC_INT " + hex(sources) + " and FF_SOURCE " + hex(first_fault) +
+                                                      " after the reset, expected 0 and 0");
+    const ksl_reset::CoreSample& shown = run.core(first, 1);
+    std::printf("NOTE %s: target %llu, core 1 reset from %llu, core 1 in %llu: instr_r %d, data_r %d, data_b %d\n",
+                part.name.c_str(), static_cast<unsigned long long>(reference.target),
+                static_cast<unsigned long long>(run.reset_fall(1, reset_at)), static_cast<unsigned long long>(first),
+                shown.channel[ksl_reset::INSTR_R].valid, shown.channel[ksl_reset::DATA_R].valid,
+                shown.channel[ksl_reset::DATA_B].valid);
+    for (const auto& note : part.notes) result.notes.push_back(part.name + ": " + note);
     for (const auto& failure : part.failures) result.failures.push_back(part.name + ": " + failure);
   }
 }
@@ -1337,6 +1483,7 @@ const std::vector<TestCase>& split_tests() {
       {"split_strap_mid_traffic", split_strap_mid_traffic},
       {"split_strap_across_reset", split_strap_across_reset},
       {"split_reset_mid_traffic", split_reset_mid_traffic},
+      {"split_reset_response", split_reset_response},
       {"split_order_store_load", split_order_store_load},
       {"split_order_load_store", split_order_load_store},
       {"split_order_store_store", split_order_store_store},
