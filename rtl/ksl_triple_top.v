@@ -766,9 +766,9 @@ module ksl_triple_top #(
   assign lead_rst_n = core_run_reg & ~rst_core_rst;
 
   // Response valids are masked with the core reset. An escalation from idle
-  // or from the quiesce or drain step resets the cores in the cycle of the
-  // freeze, so a beat or posted response loaded at the edge before would
-  // otherwise still be shown in the first cycle of the reset.
+  // or from the quiesce step resets the cores in the cycle of the freeze, so
+  // a beat or posted response loaded at the edge before would otherwise
+  // still be shown in the first cycle of the reset.
   wire lead_instr_rvalid;
   wire lead_data_bvalid;
   wire lead_data_rvalid;
