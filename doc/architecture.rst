@@ -2247,10 +2247,16 @@ restore. Draining first is required, because the triple build has no I/O
 log: a response that arrived after the reset would reach the restored cores
 as the answer to their next request with the same ID. A core reset with a
 transaction outstanding therefore only happens when a restore escalates
-from the quiesce or drain step and holds the cores in reset. While the
-cores are in reset, and until they resume, every ready toward them is low
-because the freeze holds the input queues, so a request that a core
-presents in reset is never taken.
+from Idle or from the quiesce or drain step and holds the cores in reset.
+While the cores are in reset, and until they resume, every ready toward
+them is low because the freeze holds the input queues, so a request that a
+core presents in reset is never taken. The response valids toward the cores
+(instruction RVALID, data RVALID and BVALID) are masked with the core reset
+in the leading copy, ahead of the fan-out, and the delayed copies carry the
+mask. The mask is needed because an escalation from Idle or from the
+quiesce step raises the freeze and the core reset in the same cycle, and a
+read beat or posted write response loaded at the edge before would
+otherwise reach core 0 in the first cycle of its reset.
 
 The quiesce point depends on the voted halt acknowledge and on the voted
 request stream only, never on one core's own view of its requests, so a
@@ -3400,6 +3406,10 @@ and the sequencer checker the state register. The checked rules are summarised b
        NMI masking. NMI set, clear, hold and reset. Copy k equals copy 0
        delayed by k times ``STEP``. Idle control bits after reset. Stored
        polarity of every stage.
+   * - Core ports (``ksl_core_reset_sva``, bound into both tops)
+     - No instruction RVALID, data RVALID or BVALID toward a core in a cycle
+       in which its ``cN_rst_n_o`` is low, from the first edge that samples
+       ``rst_n`` low on.
    * - Compare
      - A bit-level reference compare with its own field table and code list
        checks every status output in t+3 and every event, code and multiple
