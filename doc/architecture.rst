@@ -3408,8 +3408,8 @@ and the sequencer checker the state register. The checked rules are summarised b
        polarity of every stage.
    * - Core ports (``ksl_core_reset_sva``, bound into both tops)
      - No instruction RVALID, data RVALID or BVALID toward a core in a cycle
-       in which its ``cN_rst_n_o`` is low, from the first edge that samples
-       ``rst_n`` low on.
+       in which its ``cN_rst_n_o`` is low, from the edge after the first
+       one that samples ``rst_n`` low.
    * - Compare
      - A bit-level reference compare with its own field table and code list
        checks every status output in t+3 and every event, code and multiple

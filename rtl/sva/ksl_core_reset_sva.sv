@@ -17,16 +17,21 @@ module ksl_core_reset_sva #(
   // First reset edge
   // ---------------------------------------------------------------------------
   // The ports hold power-up values until the first edge that samples rst_n
-  // low, so the check starts in the cycle after it. A later rst_n pulse is
+  // low, so the check is armed one edge after it. A later rst_n pulse is
   // checked from its first cycle.
   reg reset_seen_reg;
+  reg armed_reg;
 
-  initial reset_seen_reg = 1'b0;
+  initial begin
+    reset_seen_reg = 1'b0;
+    armed_reg      = 1'b0;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       reset_seen_reg <= 1'b1;
     end
+    armed_reg <= reset_seen_reg;
   end
 
   // ---------------------------------------------------------------------------
@@ -36,7 +41,7 @@ module ksl_core_reset_sva #(
   generate
     for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
       a_no_response_in_reset :
-      assert property (@(posedge clk) (reset_seen_reg && !core_rst_n[copy]) |->
+      assert property (@(posedge clk) (armed_reg && !core_rst_n[copy]) |->
         !(instr_rvalid[copy] || data_rvalid[copy] || data_bvalid[copy]))
       else $error("core %0d is shown a response while its reset is low", copy);
     end
