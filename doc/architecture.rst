@@ -3858,7 +3858,7 @@ and bear on the cell count or on routing are listed in the following table.
      - With the settings above the repair after global routing takes under
        a minute. After detailed routing the dual build took 45 diodes in one
        round, the split-lock configuration 57 and then 16, and the triple
-       build 56 in one round, each ending with no antenna violation
+       build 86 and then 4, each ending with no antenna violation
 
 Sign-off
 --------

@@ -183,13 +183,13 @@ says otherwise. Each names the make target that measured it.
 | Formal | the gate's release rule and the log's single replay are proved unbounded by k-induction, each at reduced and at full size, and the gate's load-error properties at reduced size (gate 14 s reduced and 31 s full at depth 8, log 3 s reduced and 8 s full, each with a cover task) | | `make formal` |
 | Area, dual build | 29,245 standard cells and 1 SRAM macro (`RM_IHPSG13_1P_64x64_c2_bm_bist`) | under 30,000 cells and one macro | `make synth`, `make area` |
 | Area, split-lock configuration | 32,617 standard cells and 1 SRAM macro, so the mode costs 3,372 cells (listed below) | reported beside the dual build; the plan's guide for the mode is 2,200 | `make synth CONFIG=split` |
-| Area, triple build | 32,835 standard cells and 1 SRAM macro | under 38,000 cells and one macro | `make synth TOP=ksl_triple_top`, `make area` |
-| Timing, synthesis | worst setup slack +1.300 ns (dual), +1.366 ns (split-lock) and +1.735 ns (triple) at 10.417 ns, slow corner (1.08 V, 125 C), with the port delays of `syn/ksl.sdc` (skew allowance 0.25 ns), before placement, no wire load, ideal clock | 96 MHz | `make synth` |
+| Area, triple build | 33,205 standard cells and 1 SRAM macro | under 38,000 cells and one macro | `make synth TOP=ksl_triple_top`, `make area` |
+| Timing, synthesis | worst setup slack +1.300 ns (dual), +1.366 ns (split-lock) and +1.730 ns (triple) at 10.417 ns, slow corner (1.08 V, 125 C), with the port delays of `syn/ksl.sdc` (skew allowance 0.25 ns), before placement, no wire load, ideal clock | 96 MHz | `make synth` |
 | Input-to-output paths | none in either build or in the split-lock configuration: no output port depends combinationally on an input port | none | `make synth` (`syn/io_paths.tcl`) |
 | Alarm network paths | leaf pending bit to a level-3 register 4.99 ns (slack +5.22 ns), leaf valid up and acknowledge down 3.47 ns (slack +6.74 ns), collector acknowledge to a leaf 2.56 ns (slack +7.64 ns), from OpenSTA path queries by hand on the netlist of `make synth` of the RTL as delivered, at the slow corner, which no make target repeats | 96 MHz | OpenSTA by hand |
-| Layout, dual build | 41,251 of 41,251 signal nets routed, 0 router DRC violations, 0 antenna violations, worst setup slack +0.402 ns (slow) and +5.021 ns (fast), worst hold slack +0.406 ns and +0.048 ns, registers from -0.123 to +0.091 ns (slow) and -0.059 to +0.027 ns (fast) around the reference register's clock latency, 40,417 cells, 47 minutes on three cores, beside two other layouts and a CI run | every net routed, no DRC or antenna violation, no negative slack, registers within *s* = 0.25 ns of the reference | `make pnr`, `make pnr-check` |
+| Layout, dual build | 41,251 of 41,251 signal nets routed, 0 router DRC violations, 0 antenna violations, worst setup slack +0.402 ns (slow) and +5.021 ns (fast), worst hold slack +0.406 ns and +0.048 ns, registers from -0.123 to +0.091 ns (slow) and -0.059 to +0.027 ns (fast) around the reference register's clock latency, 40,417 cells, 47 minutes on three cores, beside two other layouts and a CI run. The dual and split-lock layouts were made at commit c10bf13, and no design file of either build has changed since | every net routed, no DRC or antenna violation, no negative slack, registers within *s* = 0.25 ns of the reference | `make pnr`, `make pnr-check` |
 | Layout, split-lock configuration | 45,574 of 45,574 nets, 0 DRC, 0 antenna, setup +0.293 and +4.973 ns, hold +0.201 and +0.085 ns, registers from -0.115 to +0.136 ns and -0.063 to +0.053 ns around the reference, 44,750 cells, 63 minutes on three cores | the same | `make pnr CONFIG=split`, `make pnr-check` |
-| Layout, triple build | 46,509 of 46,509 nets, 0 DRC, 0 antenna, setup +0.371 and +5.280 ns, hold +0.188 and +0.098 ns, registers from -0.160 to +0.136 ns and -0.080 to +0.046 ns around the reference, 45,323 cells, 62 minutes on three cores | the same | `make pnr TOP=ksl_triple_top`, `make pnr-check` |
+| Layout, triple build | 46,309 of 46,309 nets, 0 DRC, 0 antenna, setup +1.199 and +5.343 ns, hold +0.324 and +0.115 ns, registers from -0.076 to +0.214 ns and -0.040 to +0.092 ns around the reference, 45,156 cells, 80 minutes on four cores beside the test runs. The run was made at the commit that masks the response valids (5c194f1); the delivered RTL differs from it in one comment, and `make synth` gives the same netlist, byte for byte, for both | the same | `make pnr TOP=ksl_triple_top`, `make pnr-check` |
 | Gate-level checks | on the routed netlists (`6_final.v`), `top_r10_rollback_time` (dual), `split_mode_after_reset` (split-lock) and `triple_smoke` (triple) pass, and reset from X leaves every control output known (dual 1,312 checks, split-lock 1,536 with the strap high and 1,536 with it low, triple 1,792) | | `make gls` |
 | Protocol models | `ksl_messages` 2,125,254 states in 76 s and `ksl_pipeline` 920,217 states in 168 s, no error; each of the 18 rule variants that must fail stops on its expected counterexample; the whole target took 24 minutes on a loaded machine | under 5 minutes each | `make model` |
 | CI time | 55 minutes in one piece from a clean clone with an empty HOME on eight cores, passing, of which `make area` took about 2 minutes, `make test` about 40 and `make mutants` about 11; the whole run shared the machine with three layouts of three cores each. A whole run on two cores was not timed on this version; the last one, of the release 1.0 code, took 92 minutes | half an hour | `.ci/run` |
@@ -283,6 +283,17 @@ test or a weakness, with its reason.
   `triple_drain_timeout`, `triple_drain_step_timeout` and
   `triple_three_restores` reset the cores with a
   system transaction owed.
+- In the dual build, a rollback that escalates in the cycle of the previous
+  rollback's resume (for example a third software request within RB_WINDOW
+  taken in that cycle) leaves every ready toward core 0 high for one cycle
+  after the escalation, against the Rollback section of the interface
+  specification, which holds both cores halted with every ready low. The
+  gate ignores the freeze in the resume cycle and the one after, and the
+  fail state of the dual build raises no core flush. In a probe run outside
+  the test lists, a fetch of core 0 was taken in that cycle and reached
+  `m_instr` one cycle later. Writes and device reads wait for the compare,
+  so only a fetch or a normal-memory read can leave. No test in the lists
+  reaches this case.
 - Core 0's data port refuses a request by a conservative ready where
   registered state cannot place it (interface specification, Port timing).
   Any held read refuses every load, because a load's ID is known only at its
