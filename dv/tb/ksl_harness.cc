@@ -29,6 +29,21 @@ std::string hex(uint32_t value) {
 
 }  // namespace
 
+HarnessConfig stream_system(uint32_t seed) {
+  HarnessConfig config;
+  config.program = "stream";
+  config.seed = seed;
+  config.core.data_depth = 4;
+  config.core.ready_percent = 100;
+  config.system.read_min = 1;
+  config.system.read_max = 2;
+  config.system.write_min = 1;
+  config.system.write_max = 2;
+  config.system.ready_percent = 100;
+  config.system.valid_percent = 100;
+  return config;
+}
+
 // ----------------------------------------------------------------------------
 // Construction
 // ----------------------------------------------------------------------------

@@ -61,6 +61,10 @@ struct HarnessConfig {
 #endif
 };
 
+// The stream program with loads, stores and fetches back to back, every ready high and memory answering in
+// one or two cycles
+HarnessConfig stream_system(uint32_t seed);
+
 struct MismatchEvent {
   uint64_t cycle;
   uint8_t  code;

@@ -447,24 +447,8 @@ void run_probe(const std::string& dir, TestResult& result, Probe probe) {
 }
 
 // ----------------------------------------------------------------------------
-// Stand-in configuration and targets
+// Targets
 // ----------------------------------------------------------------------------
-// Loads, stores and fetches back to back, with every response ready high
-HarnessConfig stream_config(uint32_t seed) {
-  HarnessConfig config;
-  config.program = "stream";
-  config.seed = seed;
-  config.core.data_depth = 4;
-  config.core.ready_percent = 100;
-  config.system.read_min = 1;
-  config.system.read_max = 2;
-  config.system.write_min = 1;
-  config.system.write_max = 2;
-  config.system.ready_percent = 100;
-  config.system.valid_percent = 100;
-  return config;
-}
-
 // A beat first shown to core 0 on the channel, from a cycle on
 std::function<bool(const Pass&, uint64_t)> new_beat_from(int channel, uint64_t from) {
   return [channel, from](const Pass& pass, uint64_t cycle) {
@@ -562,7 +546,7 @@ void expect_aimed(const Pass& pass, const Pass& reference, const StartCase& item
 
 void run_start(const std::string& dir, TestResult& result, Trigger trigger) {
   for (const auto& item : START_CASES) {
-    Probe probe{item.label, stream_config(item.seed)};
+    Probe probe{item.label, stream_system(item.seed)};
     probe.trigger = trigger;
     if (trigger == Trigger::COLLECTOR) probe.config.setup_writes = {{REACT_INT1, REACT_INT1_ALARM_ROLLBACK}};
     aim(probe, item);
@@ -693,7 +677,7 @@ void expect_held_halted(const Pass& pass, uint64_t from, TestResult& part) {
 // Two software rollbacks, then a third within RB_WINDOW in the cycle before
 // core 0 is first shown a new write response
 void escalation_window(const std::string& dir, TestResult& result) {
-  Probe probe{"window", stream_config(86)};
+  Probe probe{"window", stream_system(86)};
   probe.complete = false;
   probe.marker = Marker::HALT_RISE;
   probe.step = [](Pass& pass) {
@@ -742,7 +726,7 @@ void escalation_window(const std::string& dir, TestResult& result) {
 // data read. In the probe run the system keeps every data read that it has not
 // answered by the trigger cycle, so the drain never ends.
 void escalation_drain(const std::string& dir, TestResult& result, const char* label, uint32_t timeout, bool set) {
-  Probe probe{label, stream_config(87)};
+  Probe probe{label, stream_system(87)};
   if (set) probe.config.setup_writes = {{ksl_reg::DRAIN_TMO, timeout}};
   probe.complete = false;
   probe.config.watchdog = 20000;
@@ -783,7 +767,7 @@ void escalation_drain(const std::string& dir, TestResult& result, const char* la
 
 // A response due in core 0's first reset cycle, and a restore that fails
 void escalation_restore(const std::string& dir, TestResult& result, bool error) {
-  Probe probe{error ? "restore_error" : "restore_timeout", stream_config(error ? 89 : 88)};
+  Probe probe{error ? "restore_error" : "restore_timeout", stream_system(error ? 89 : 88)};
   probe.complete = false;
   probe.config.watchdog = 20000;
   if (error) {
@@ -816,7 +800,7 @@ void escalation_restore(const std::string& dir, TestResult& result, bool error) 
 
 // Rollback disabled: the mismatch escalates from idle, in the cycle before a new write response
 void escalation_rollback_off(const std::string& dir, TestResult& result) {
-  Probe probe{"rollback_disabled", stream_config(90)};
+  Probe probe{"rollback_disabled", stream_system(90)};
   probe.config.setup_writes = {{ksl_reg::CTRL, 2}};
   probe.complete = false;
   probe.config.watchdog = 20000;
@@ -925,7 +909,7 @@ void top_reset_response_escalation(const std::string& dir, TestResult& result) {
 // data response is first shown with its ready held low.
 void top_reset_response_rst(const std::string& dir, TestResult& result) {
   for (const auto& item : START_CASES) {
-    Probe probe{item.label, stream_config(item.seed + 10)};
+    Probe probe{item.label, stream_system(item.seed + 10)};
     probe.trigger = Trigger::RESET;
     aim(probe, item);
     // Memory and device restart with the system, so that the program runs again from its start

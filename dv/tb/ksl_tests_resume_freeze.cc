@@ -268,18 +268,8 @@ struct HoldWatch {
 };
 
 void run_hold(const std::string& dir, TestResult& result, const HoldCase& item) {
-  HarnessConfig config;
+  HarnessConfig config = stream_system(item.seed);
   config.program_dir = dir;
-  config.program = "stream";
-  config.seed = item.seed;
-  config.core.data_depth = 4;
-  config.core.ready_percent = 100;
-  config.system.read_min = 1;
-  config.system.read_max = 2;
-  config.system.write_min = 1;
-  config.system.write_max = 2;
-  config.system.ready_percent = 100;
-  config.system.valid_percent = 100;
   KslHarness harness(config);
   TestResult part;
   part.name = result.name + "/" + item.label;
