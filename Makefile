@@ -12,7 +12,8 @@ SVA_SPLIT_F := rtl/ksl_sva_split.f
 SIM_F      := rtl/ksl_sim.f
 WAIVERS    := rtl/lint/ksl_waivers.vlt
 
-.PHONY: all lint elab test test-unit test-top coverage mutants model formal synth synth-units area pnr pnr-check pnr-latency pnr-clean gls clean
+.PHONY: all lint elab test test-unit test-top coverage mutants model formal synth synth-build synth-units area \
+        pnr pnr-build pnr-check pnr-latency pnr-clean gls gls-build clean
 
 all: lint elab test
 
@@ -104,76 +105,124 @@ model:
 	$(MAKE) -C model BUILD=$(BUILD_ABS)/model
 
 # -----------------------------------------------------------------------------
-# Synthesis of one build
+# Builds
 # -----------------------------------------------------------------------------
-# No output may depend combinationally on an input, so the run fails when
-# io_paths.txt lists a path. CONFIG=split synthesizes the split-lock
-# configuration of the dual top. The last step checks the flat cell count
-# against the build's target.
-CONFIG    ?=
+# Three builds are synthesized and laid out: the dual top, its split-lock
+# configuration and the triple top. TOP, with CONFIG=split for the split-lock
+# configuration, names one of them. Without either, synth, pnr and gls take
+# all three, run side by side.
+BUILDS := ksl_dual_top ksl_dual_split ksl_triple_top
+CONFIG ?=
+ifeq ($(origin TOP)$(CONFIG),undefined)
+SELECTED := $(BUILDS)
+endif
+TOP      ?= ksl_dual_top
+SELECTED ?= $(if $(filter split,$(CONFIG)),ksl_dual_split,$(TOP))
+
+ifneq ($(filter-out split,$(CONFIG)),)
+$(error unknown CONFIG $(CONFIG))
+endif
+ifeq ($(CONFIG)$(TOP),splitksl_triple_top)
+$(error CONFIG=split applies to ksl_dual_top only)
+endif
+ifneq ($(filter-out $(BUILDS),$(SELECTED)),)
+$(error unknown build $(filter-out $(BUILDS),$(SELECTED)))
+endif
+
+build_top    = $(if $(filter ksl_triple_top,$(1)),ksl_triple_top,ksl_dual_top)
+build_config = $(if $(filter ksl_dual_split,$(1)),split)
+build_args   = TOP=$(call build_top,$(1)) CONFIG=$(call build_config,$(1))
+
+# Runs target $(1) once per build of $(2) at once, with the further
+# arguments $(5), each with its output in its own file $(3)/<build>.out, and
+# fails if any run failed. Lines of the outputs that match $(4) are printed
+# at the end.
+define run_builds
+@mkdir -p $(3); fail=0; \
+$(foreach name,$(2),$(MAKE) --no-print-directory $(1) $(call build_args,$(name)) $(5) \
+  > $(3)/$(name).out 2>&1 & pid_$(name)=$$!; ) \
+$(foreach name,$(2),wait $$pid_$(name) || { fail=1; \
+  echo "FAIL  make $(1) $(call build_args,$(name)): see $(3)/$(name).out"; }; ) \
+for name in $(2); do grep -h -E '$(4)' $(3)/$$name.out | sed "s/^/$$name: /"; done; \
+test $$fail -eq 0
+endef
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+# No output may depend combinationally on an input, so a build fails when
+# io_paths.txt lists a path. The last step checks the flat cell count
+# against the build's target. Each build has its own folder under
+# $(BUILD)/syn.
 PDK_CHECK := test -d "$$PDK_ROOT/ihp-sg13g2/libs.ref" || \
              { echo "PDK_ROOT must name the PDK folder holding ihp-sg13g2 (PDK_ROOT='$$PDK_ROOT')"; exit 1; }
+SYN_ROOT  := $(BUILD_ABS)/syn
+SYN_DIR   := $(SYN_ROOT)/$(firstword $(SELECTED))
+SYN_LINES := ^(PASS|FAIL|INFO) +area |^worst slack |^combinational
 
 synth:
 	@$(PDK_CHECK)
-	mkdir -p $(BUILD_ABS)/syn
-	BUILD=$(BUILD_ABS)/syn CONFIG=$(CONFIG) yosys -l $(BUILD_ABS)/syn/synth.log -c syn/synth.tcl
-	BUILD=$(BUILD_ABS)/syn sta -exit syn/sta.tcl > $(BUILD_ABS)/syn/sta.log 2>&1; \
-	  status=$$?; cat $(BUILD_ABS)/syn/sta.log; exit $$status
-	BUILD=$(BUILD_ABS)/syn yosys -q -l $(BUILD_ABS)/syn/io_paths.log -c syn/io_paths.tcl
-	@if [ -s $(BUILD_ABS)/syn/io_paths.txt ]; then cat $(BUILD_ABS)/syn/io_paths.txt; \
-	  echo "combinational input-to-output paths found"; exit 1; fi
-	scripts/check_area.py $(BUILD_ABS)/syn/stat.txt $(TOP) $(CONFIG)
+	$(call run_builds,synth-build,$(SELECTED),$(SYN_ROOT),$(SYN_LINES))
 
-# Cells of each unit by function, from the hierarchy-kept netlist of the last
-# make synth of the same BUILD and TOP
-synth-units:
-	scripts/unit_cells.py $(BUILD_ABS)/syn/units.json $(TOP)
-
-# -----------------------------------------------------------------------------
-# Area of the dual and triple builds
-# -----------------------------------------------------------------------------
-# Both syntheses run at once, each in its own folder with its own log, and
-# the target fails if either fails.
-AREA_DIR = $(BUILD_ABS)/area/$(1)
-
+# The area targets of the dual and the triple build, as CI runs them
 area:
 	@$(PDK_CHECK)
-	@mkdir -p $(call AREA_DIR,ksl_dual_top) $(call AREA_DIR,ksl_triple_top)
-	@$(MAKE) --no-print-directory synth TOP=ksl_dual_top CONFIG= BUILD=$(call AREA_DIR,ksl_dual_top) \
-	  > $(call AREA_DIR,ksl_dual_top)/synth.out 2>&1 & dual_pid=$$!; \
-	$(MAKE) --no-print-directory synth TOP=ksl_triple_top CONFIG= BUILD=$(call AREA_DIR,ksl_triple_top) \
-	  > $(call AREA_DIR,ksl_triple_top)/synth.out 2>&1 & triple_pid=$$!; \
-	wait $$dual_pid; dual=$$?; wait $$triple_pid; triple=$$?; \
-	grep -h -E '^(PASS|FAIL) +area ' $(call AREA_DIR,ksl_dual_top)/synth.out $(call AREA_DIR,ksl_triple_top)/synth.out; \
-	test $$dual -eq 0 || echo "make synth TOP=ksl_dual_top failed, see $(call AREA_DIR,ksl_dual_top)/synth.out"; \
-	test $$triple -eq 0 || echo "make synth TOP=ksl_triple_top failed, see $(call AREA_DIR,ksl_triple_top)/synth.out"; \
-	test $$dual -eq 0 -a $$triple -eq 0
+	$(call run_builds,synth-build,ksl_dual_top ksl_triple_top,$(SYN_ROOT),$(SYN_LINES))
+
+synth-build:
+	mkdir -p $(SYN_DIR)
+	BUILD=$(SYN_DIR) TOP=$(TOP) CONFIG=$(CONFIG) yosys -q -l $(SYN_DIR)/synth.log -c syn/synth.tcl
+	BUILD=$(SYN_DIR) TOP=$(TOP) sta -exit syn/sta.tcl > $(SYN_DIR)/sta.log 2>&1; \
+	  status=$$?; cat $(SYN_DIR)/sta.log; exit $$status
+	BUILD=$(SYN_DIR) TOP=$(TOP) yosys -q -l $(SYN_DIR)/io_paths.log -c syn/io_paths.tcl
+	@if [ -s $(SYN_DIR)/io_paths.txt ]; then cat $(SYN_DIR)/io_paths.txt; \
+	  echo "combinational input-to-output paths found"; exit 1; fi
+	scripts/check_area.py $(SYN_DIR)/stat.txt $(TOP) $(CONFIG)
+
+# Cells of each unit by function, from the hierarchy-kept netlist of the last
+# make synth of the same BUILD
+synth-units:
+	$(foreach name,$(SELECTED),scripts/unit_cells.py $(SYN_ROOT)/$(name)/units.json $(call build_top,$(name)) &&) true
 
 # -----------------------------------------------------------------------------
 # Layout with the OpenROAD flow, outside CI
 # -----------------------------------------------------------------------------
-# The flow writes into a folder beside the clone, set by PNR_HOME, and keeps
-# the builds apart by name: ksl_dual_top, ksl_dual_split for CONFIG=split and
-# ksl_triple_top. Each build can also have a folder of its own, which
-# pnr-check then takes from DUAL_PNR_HOME, SPLIT_PNR_HOME and
-# TRIPLE_PNR_HOME. A run that stopped is taken up again by the same command.
-TOP             ?= ksl_dual_top
-PNR_HOME        ?= ../$(notdir $(CURDIR))-runs
+# Every build is laid out whole, from its full-size netlist. The flow writes
+# into PNR_HOME and keeps the builds apart by name (ksl_dual_top,
+# ksl_dual_split, ksl_triple_top). Each build's run then takes the sign-off
+# check and the gate-level checks of its routed netlist, and the target
+# fails if any of them fails. The cores are shared out among the builds run
+# at once. A run that stopped is taken up again by the same command.
+PNR_HOME        ?= $(BUILD)/pnr
 PNR_ABS         := $(abspath $(PNR_HOME))
 DUAL_PNR_HOME   ?= $(PNR_HOME)
 SPLIT_PNR_HOME  ?= $(PNR_HOME)
 TRIPLE_PNR_HOME ?= $(PNR_HOME)
-NUM_CORES       ?= 4
-PNR_NAME        := $(if $(filter split,$(CONFIG)),ksl_dual_split,$(TOP))
-PNR_FLOW        := $(MAKE) -C $(PNR_ABS) -f $(FLOW_HOME)/Makefile \
+CPUS            := $(shell nproc 2>/dev/null || echo 2)
+NUM_CORES       ?= $(shell echo $$(( ($(CPUS) + $(words $(SELECTED)) - 1) / $(words $(SELECTED)) )))
+PNR_NAME        := $(firstword $(SELECTED))
+PNR_RESULTS     := $(PNR_ABS)/results/ihp-sg13g2/$(PNR_NAME)/base
+PNR_LINES       := ^(PASS|FAIL) +(layout|gls) |^FAIL  
+pnr_flow         = $(MAKE) -C $(PNR_ABS) -f $(FLOW_HOME)/Makefile \
                    DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_ABS) \
-                   TOP=$(TOP) CONFIG=$(CONFIG) NUM_CORES=$(NUM_CORES)
+                   $(call build_args,$(1)) NUM_CORES=$(NUM_CORES)
 
 pnr:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must name the OpenROAD flow folder (FLOW_HOME='$(FLOW_HOME)')"; exit 1; }
+	@$(PDK_CHECK)
+	$(call run_builds,pnr-build,$(SELECTED),$(PNR_ABS),$(PNR_LINES),NUM_CORES=$(NUM_CORES))
+
+# The check and the gate-level run are both taken, so that a failing check
+# still shows what the netlist does.
+pnr-build:
 	mkdir -p $(PNR_ABS)
-	$(PNR_FLOW)
-	scripts/check_pnr.py $(PNR_ABS) $(TOP) $(PNR_NAME)
+	$(call pnr_flow,$(PNR_NAME))
+	scripts/check_pnr.py $(PNR_ABS) $(TOP) $(PNR_NAME); check=$$?; \
+	$(MAKE) --no-print-directory gls-build; gls=$$?; \
+	test $$gls -eq 0 || echo "FAIL  gls $(PNR_NAME)"; \
+	test $$check -eq 0 -a $$gls -eq 0 && \
+	  echo "PASS  layout $(PNR_NAME): $(PNR_RESULTS)/6_final.gds" || \
+	  { echo "FAIL  layout $(PNR_NAME)"; exit 1; }
 
 pnr-check:
 	scripts/check_pnr.py $(abspath $(DUAL_PNR_HOME)) ksl_dual_top; dual=$$?; \
@@ -184,10 +233,11 @@ pnr-check:
 # Mean clock latency at the registers per corner after the clock tree, for
 # the insertion delays in ksl.sdc.
 pnr-latency:
-	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/clock_latency.tcl) RUN_LOG_NAME_STEM=4_clock_latency
+	$(foreach name,$(SELECTED),$(call pnr_flow,$(name)) run RUN_SCRIPT=$(abspath syn/clock_latency.tcl) \
+	  RUN_LOG_NAME_STEM=4_clock_latency &&) true
 
 pnr-clean:
-	$(PNR_FLOW) clean_all
+	$(foreach name,$(SELECTED),$(call pnr_flow,$(name)) clean_all &&) true
 
 # -----------------------------------------------------------------------------
 # Gate-level checks of the routed netlist from PNR_HOME
@@ -196,10 +246,15 @@ pnr-clean:
 # the build. Icarus starts the netlist from unknown values with the cell
 # models and no timing, and checks that the control outputs leave reset known.
 # The split-lock configuration takes the reset check twice, with the mode
-# strap high and low. Another netlist of the same build, such as the flow's
+# strap high and low. Another netlist of one build, such as the flow's
 # 1_2_yosys.v or the netlist of make synth, can be given as GLS_NETLIST.
+ifneq ($(origin GLS_NETLIST),undefined)
+ifneq ($(words $(SELECTED)),1)
+$(error GLS_NETLIST needs one build, named by TOP and CONFIG)
+endif
+endif
 GLS_DIR     := $(BUILD_ABS)/gls/$(PNR_NAME)
-GLS_NETLIST ?= $(PNR_ABS)/results/ihp-sg13g2/$(PNR_NAME)/base/6_final.v
+GLS_NETLIST ?= $(PNR_RESULTS)/6_final.v
 GLS_CELLS   := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GLS_FLAGS   := --cc --exe --build -j 2 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
                --top-module $(TOP) $(abspath dv/gls/ksl_gls.vlt) \
@@ -226,6 +281,9 @@ GLS_RUN      = $(MAKE) -C dv test-top BUILD=$(GLS_DIR) RTL_F=$(GLS_DIR)/netlist.
 endif
 
 gls:
+	$(call run_builds,gls-build,$(SELECTED),$(BUILD_ABS)/gls,^(PASS|FAIL) +gls )
+
+gls-build:
 	test -f $(GLS_NETLIST)
 	mkdir -p $(GLS_DIR)
 	NETLIST=$(GLS_NETLIST) OUTPUT=$(GLS_DIR)/netlist_flat.v TOP=$(TOP) \
@@ -242,6 +300,7 @@ ifeq ($(CONFIG),split)
 	vvp -n $(GLS_DIR)/reset.vvp +split_lock=0 | tee $(GLS_DIR)/reset_lock.log
 	grep -q '^PASS gate-level reset' $(GLS_DIR)/reset_lock.log
 endif
+	@echo "PASS  gls $(PNR_NAME): $(GLS_TEST) and reset from X on $(GLS_NETLIST)"
 
 clean:
 	rm -rf $(BUILD)

@@ -5,6 +5,7 @@
 # Usage: scripts/check_pnr.py WORK_HOME TOP [NAME]
 import json
 import re
+import struct
 import sys
 from pathlib import Path
 
@@ -116,6 +117,27 @@ if ("cells",) in summary and isinstance(metrics, dict) and core_key in metrics a
             f"core {metrics[core_key]:.0f} um^2, utilisation {100 * metrics[util_key]:.1f}%")
 else:
     missing("size", "cell line in 6_ksl_signoff.rpt or area in 6_report.json")
+
+# -----------------------------------------------------------------------------
+# Layout files
+# -----------------------------------------------------------------------------
+# The routed layout is the final GDS and database, written after the route.
+# The GDS must hold a structure named after the top.
+final_files = [results / f"6_final.{kind}" for kind in ("gds", "odb", "v")]
+routed_db = results / "5_route.odb"
+absent = [path.name for path in final_files if not path.is_file() or path.stat().st_size == 0]
+if not absent and routed_db.is_file():
+    stale = [path.name for path in final_files if path.stat().st_mtime < routed_db.stat().st_mtime]
+    name_bytes = top.encode() + (b"\0" if len(top) % 2 else b"")
+    structure = struct.pack(">HBB", 4 + len(name_bytes), 0x06, 0x06) + name_bytes
+    with open(final_files[0], "rb") as gds:
+        has_top = structure in gds.read()
+    verdict("layout files", not stale and has_top,
+            f"{final_files[0]}, structure {top} {'present' if has_top else 'absent'}, "
+            f"older than 5_route.odb: {', '.join(stale) or 'none'}")
+else:
+    missing("layout files", f"absent or empty: {', '.join(absent) or 'none'}, 5_route.odb "
+            f"{'present' if routed_db.is_file() else 'absent'}")
 
 # -----------------------------------------------------------------------------
 # Slack per corner
