@@ -3732,7 +3732,7 @@ stages of the compare and the fan-out, about 635 cells, but Yosys does not
 use that output, and a wrapper around the library cell was not written.
 
 On the RTL as delivered, ``make synth`` gives 29,245 standard cells for the
-dual build, 32,617 for the split-lock configuration and 32,835 for the
+dual build, 32,617 for the split-lock configuration and 33,205 for the
 triple build. The split-lock mode therefore costs 3,372 cells in this pair
 of runs against the plan's guide of 2,200, most of them in the split port.
 
@@ -3772,7 +3772,7 @@ tree, the hook ``syn/cts_post.tcl`` takes the register whose latency lies
 nearest the mean over all registers at both corners, reads the constraints
 again with that register and only then repairs timing. ``make pnr-latency``
 reports the mean, minimum and maximum latency per corner and the latency of
-the reference register, and ``make pnr-check`` fails if the reference lies
+the reference register, and the layout check fails if the reference lies
 more than *s*/2 from the mean at either corner.
 
 The SDC holds no timing exception. For the floorplan repair alone, while the
@@ -3863,12 +3863,14 @@ and bear on the cell count or on routing are listed in the following table.
 Sign-off
 --------
 
-A layout is signed off when ``make pnr-check`` passes on the dual build,
-the split-lock configuration and the triple build, and ``make gls`` passes
-on the routed netlist of each. ``make pnr-check`` runs
-``scripts/check_pnr.py`` on the run folders named by ``DUAL_PNR_HOME``,
-``SPLIT_PNR_HOME`` and ``TRIPLE_PNR_HOME``, and a figure that is missing or does not parse fails
-the check like a figure out of its limit. The summary lines at the top of
+``make pnr`` lays out the dual build, the split-lock configuration and the
+triple build whole, each from its full-size netlist, and a layout is signed
+off when the check of ``scripts/check_pnr.py`` and ``make gls`` pass on it.
+Both run at the end of each build's flow, and ``make pnr`` fails if either
+fails for any build. ``make pnr-check`` runs the check alone on the run
+folders named by ``DUAL_PNR_HOME``, ``SPLIT_PNR_HOME`` and
+``TRIPLE_PNR_HOME``. A figure that is missing or does not parse fails the
+check like a figure out of its limit. The summary lines at the top of
 ``6_ksl_signoff.rpt`` are written by ``syn/final_report.tcl`` at the end of
 the flow, followed by the worst paths and the worst port paths of each
 corner. A summary line that does not parse, or that appears twice, fails.
@@ -3889,6 +3891,12 @@ in the flow's reports, logs and results folders of the build.
    * - Size
      - ``cells`` line, core area and utilisation in ``6_report.json``
      - The layout holds one macro
+   * - Layout files
+     - ``6_final.gds``, ``6_final.odb``, ``6_final.v`` and ``5_route.odb``
+       in the results folder
+     - The three final files are present, not empty and not older than
+       the routed database, and the GDS holds a structure named after the
+       top
    * - Setup and hold
      - ``corner`` line of each corner
      - Worst slack is not negative and TNS is 0 for setup and for hold, at
@@ -3940,9 +3948,10 @@ in the flow's reports, logs and results folders of the build.
      - Each holds its elapsed time. The stage times and their sum are
        reported
 
-``make gls`` takes ``6_final.v`` of the build named by ``TOP`` from
-``PNR_HOME``, or any other netlist of that build given by ``GLS_NETLIST`` on
-the command line (for example the synthesized ``1_2_yosys.v``). The flow
+``make gls`` takes ``6_final.v`` of each build from ``PNR_HOME``, or of the
+build named by ``TOP`` and ``CONFIG``, which may also be given any other
+netlist of that build by ``GLS_NETLIST`` (for example the synthesized
+``1_2_yosys.v``). The flow
 writes ``6_final.v`` without its physical-only cells (fill, decap and
 antenna diodes), and the PDK's rows have no tap cells, so only logic cells,
 tie cells and the SRAM macro are simulated. Both runs are without delays.
