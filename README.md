@@ -142,7 +142,7 @@ make lint elab area test coverage mutants formal
 | `make synth` | Yosys against the SG13G2 slow corner, then OpenSTA at 10.417 ns with the port delays of `syn/ksl.sdc`, for the dual build, the split-lock configuration and the triple build side by side, each in its own folder `syn/<build>` of the build folder with its log in `syn/<build>.out`. `TOP=ksl_dual_top`, `TOP=ksl_triple_top` or `CONFIG=split` takes one of them. A build fails when OpenSTA fails, when the setup slack is negative, when an output depends combinationally on an input, when the standard cells of the flat netlist (every cell but the SRAM macro) reach the build's target, when the netlist holds a cell that is not mapped to the library, or when it does not hold exactly one macro, and the target fails if any build fails. The count is read from `stat.txt` by `scripts/check_area.py`, and a missing or unparsed report fails. The split-lock configuration has no target, so its count is only printed. Needs `PDK_ROOT`. |
 | `make area` | `make synth` of the dual build and of the triple build, the two with an area target, as CI runs it. |
 | `make synth-units` | The cells of each unit of the last `make synth` of each build, from its hierarchy-kept netlist, sorted into flop banks and the logic that each bank and output reaches (`scripts/unit_cells.py`). |
-| `make pnr` | The OpenROAD flow (`$FLOW_HOME`, platform `ihp-sg13g2`) on the dual build, the split-lock configuration and the triple build side by side, from `syn/config.mk` and `syn/ksl.sdc`, at the slow and fast corners, outside CI. Every build is laid out whole, from its full-size netlist, so every unit is in its layout. The runs go to `pnr` in the build folder (`PNR_HOME` moves them), one flow folder per build (`ksl_dual_top`, `ksl_dual_split`, `ksl_triple_top`), with each build's output in `pnr/<build>.out`. `NUM_CORES` is shared out among the builds, a third of the machine's cores each by default. When its flow ends, each build takes the check of `scripts/check_pnr.py` and then `make gls` on its routed netlist, and the target fails if any flow, check or gate-level run fails. It prints each failed check and the GDS of each passing build. `TOP` or `CONFIG=split` takes one build, and a run that stopped is taken up again by the same command. A build fails its check on a missing or unparsed figure, a missing or stale final GDS, database or netlist, an unrouted net, a router DRC violation, an antenna violation after routing, a negative slack, a port delay not taken from the reference register, or a register whose clock latency lies more than the skew allowance from the reference register's at either corner. The split-lock layout must also have the mode strap and core 1's system ports. `make pnr-check` runs the check alone on all three builds, each from its own `DUAL_PNR_HOME`, `SPLIT_PNR_HOME` or `TRIPLE_PNR_HOME` if given. `make pnr-latency` reports the clock latency per corner after the clock tree. |
+| `make pnr` | The OpenROAD flow (`$FLOW_HOME`, platform `ihp-sg13g2`) on the dual build, the split-lock configuration and the triple build side by side, from `syn/config.mk` and `syn/ksl.sdc`, at the slow and fast corners, outside CI. Every build is laid out whole, from its full-size netlist, so every unit is in its layout. None is reduced or laid out unit by unit, although each layout holds over 40,000 cells once the flow has added its buffers and tie cells. The runs go to `pnr` in the build folder (`PNR_HOME` moves them), one flow folder per build (`ksl_dual_top`, `ksl_dual_split`, `ksl_triple_top`), with each build's output in `pnr/<build>.out`. `NUM_CORES` is shared out among the builds, a third of the machine's cores each by default. When its flow ends, each build takes the check of `scripts/check_pnr.py` and then `make gls` on its routed netlist, and the target fails if any flow, check or gate-level run fails. It prints each failed check and the GDS of each passing build. `TOP` or `CONFIG=split` takes one build, and a run that stopped is taken up again by the same command. A build fails its check on a missing or unparsed figure, a missing or stale final GDS, database or netlist, an unrouted net, a router DRC violation, an antenna violation after routing, a negative slack, a port delay not taken from the reference register, or a register whose clock latency lies more than the skew allowance from the reference register's at either corner. The split-lock layout must also have the mode strap and core 1's system ports. `make pnr-check` runs the check alone on all three builds, each from its own `DUAL_PNR_HOME`, `SPLIT_PNR_HOME` or `TRIPLE_PNR_HOME` if given. `make pnr-latency` reports the clock latency per corner after the clock tree. |
 | `make gls` | The routed netlist of each build in one top-level test of the Verilator harness (`top_r10_rollback_time`, `split_mode_after_reset` and `triple_smoke`), and in Icarus from unknown values through reset, checking that every control output is known (`dv/gls/`), side by side, or of one build named by `TOP` or `CONFIG=split`. The split-lock netlist takes the reset check with the mode strap high and again low, and its checks include core 1's system ports. `make pnr` runs it on each build it lays out. |
 
 The testbench needs Verilator 5, the Debian packages `gcc-riscv64-unknown-elf`,
@@ -187,10 +187,10 @@ says otherwise. Each names the make target that measured it.
 | Timing, synthesis | worst setup slack +1.300 ns (dual), +1.366 ns (split-lock) and +1.730 ns (triple) at 10.417 ns, slow corner (1.08 V, 125 C), with the port delays of `syn/ksl.sdc` (skew allowance 0.25 ns), before placement, no wire load, ideal clock | 96 MHz | `make synth` |
 | Input-to-output paths | none in either build or in the split-lock configuration: no output port depends combinationally on an input port | none | `make synth` (`syn/io_paths.tcl`) |
 | Alarm network paths | leaf pending bit to a level-3 register 4.99 ns (slack +5.22 ns), leaf valid up and acknowledge down 3.47 ns (slack +6.74 ns), collector acknowledge to a leaf 2.56 ns (slack +7.64 ns), from OpenSTA path queries by hand on the netlist of `make synth` of the RTL as delivered, at the slow corner, which no make target repeats | 96 MHz | OpenSTA by hand |
-| Layout, dual build | 41,251 of 41,251 signal nets routed, 0 router DRC violations, 0 antenna violations, worst setup slack +0.402 ns (slow) and +5.021 ns (fast), worst hold slack +0.406 ns and +0.048 ns, registers from -0.123 to +0.091 ns (slow) and -0.059 to +0.027 ns (fast) around the reference register's clock latency, 40,417 cells, 47 minutes on three cores, beside two other layouts and a CI run. The dual and split-lock layouts were made at commit c10bf13, and no design file of either build has changed since | every net routed, no DRC or antenna violation, no negative slack, registers within *s* = 0.25 ns of the reference | `make pnr`, `make pnr-check` |
-| Layout, split-lock configuration | 45,574 of 45,574 nets, 0 DRC, 0 antenna, setup +0.293 and +4.973 ns, hold +0.201 and +0.085 ns, registers from -0.115 to +0.136 ns and -0.063 to +0.053 ns around the reference, 44,750 cells, 63 minutes on three cores | the same | `make pnr CONFIG=split`, `make pnr-check` |
-| Layout, triple build | 46,309 of 46,309 nets, 0 DRC, 0 antenna, setup +1.199 and +5.343 ns, hold +0.324 and +0.115 ns, registers from -0.076 to +0.214 ns and -0.040 to +0.092 ns around the reference, 45,156 cells, 80 minutes on four cores beside the test runs. The run was made at the commit that masks the response valids (5c194f1); the delivered RTL differs from it in one comment, and `make synth` gives the same netlist, byte for byte, for both | the same | `make pnr TOP=ksl_triple_top`, `make pnr-check` |
-| Gate-level checks | on the routed netlists (`6_final.v`), `top_r10_rollback_time` (dual), `split_mode_after_reset` (split-lock) and `triple_smoke` (triple) pass, and reset from X leaves every control output known (dual 1,312 checks, split-lock 1,536 with the strap high and 1,536 with it low, triple 1,792) | | `make gls` |
+| Layout, dual build | 41,251 of 41,251 signal nets routed, 0 router DRC violations, 0 antenna violations (45 diodes), worst setup slack +0.402 ns (slow) and +5.021 ns (fast), worst hold slack +0.406 ns and +0.048 ns, registers from -0.123 to +0.091 ns (slow) and -0.059 to +0.027 ns (fast) around the reference register's clock latency, 40,417 cells, 87 minutes of flow. The three layouts come from one plain `make pnr` in a clean clone at commit 95fd193, which differs from the delivered tree only in documents: the three builds side by side on eight cores, three each, beside one other layout of the dual build, 107 minutes for the whole target with the checks and gate-level runs, at most 3.2 GB per flow | every net routed, no DRC or antenna violation, no negative slack, registers within *s* = 0.25 ns of the reference | `make pnr` |
+| Layout, split-lock configuration | 45,574 of 45,574 nets, 0 DRC, 0 antenna (57 and then 16 diodes), setup +0.293 and +4.973 ns, hold +0.201 and +0.085 ns, registers from -0.115 to +0.136 ns and -0.063 to +0.053 ns around the reference, 44,750 cells, 103 minutes of flow | the same | `make pnr` |
+| Layout, triple build | 46,309 of 46,309 nets, 0 DRC, 0 antenna (86 and then 4 diodes), setup +1.199 and +5.343 ns, hold +0.324 and +0.115 ns, registers from -0.076 to +0.214 ns and -0.040 to +0.092 ns around the reference, 45,156 cells, 98 minutes of flow | the same | `make pnr` |
+| Gate-level checks | on the routed netlists (`6_final.v`) of the same run, `top_r10_rollback_time` (dual), `split_mode_after_reset` (split-lock) and `triple_smoke` (triple) pass, and reset from X leaves every control output known (dual 1,312 checks, split-lock 1,536 with the strap high and 1,536 with it low, triple 1,792) | | `make pnr` (`make gls`) |
 | Protocol models | `ksl_messages` 2,125,254 states in 76 s and `ksl_pipeline` 920,217 states in 168 s, no error; each of the 18 rule variants that must fail stops on its expected counterexample; the whole target took 24 minutes on a loaded machine | under 5 minutes each | `make model` |
 | CI time | 63 minutes in one piece from a clean clone with an empty HOME on eight cores, passing, of which `make area` took about 2 minutes, `make test` about 49 and `make coverage`, `make mutants` and `make formal` about 12 together. A whole run on two cores was not timed on this version; the last one, of the release 1.0 code, took 92 minutes | half an hour | `.ci/run` |
 
