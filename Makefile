@@ -202,7 +202,7 @@ CPUS            := $(shell nproc 2>/dev/null || echo 2)
 NUM_CORES       ?= $(shell echo $$(( ($(CPUS) + $(words $(SELECTED)) - 1) / $(words $(SELECTED)) )))
 PNR_NAME        := $(firstword $(SELECTED))
 PNR_RESULTS     := $(PNR_ABS)/results/ihp-sg13g2/$(PNR_NAME)/base
-PNR_LINES       := ^(PASS|FAIL) +(layout|gls) |^FAIL  
+PNR_LINES       := ^(PASS|FAIL) +(layout|gls) |^FAIL {2}
 pnr_flow         = $(MAKE) -C $(PNR_ABS) -f $(FLOW_HOME)/Makefile \
                    DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_ABS) \
                    $(call build_args,$(1)) NUM_CORES=$(NUM_CORES)
