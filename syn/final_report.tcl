@@ -12,7 +12,7 @@ foreach corner $::env(CORNERS) {
   set setup_tns [sta::total_negative_slack -scene $corner -max]
   set hold_ws   [sta::worst_slack -scene $corner -min]
   set hold_tns  [sta::total_negative_slack -scene $corner -min]
-  puts $out [format "corner %-5s setup_ws %.3f setup_tns %.3f hold_ws %.3f hold_tns %.3f" \
+  puts $out [format "corner %-5s setup_ws %.6f setup_tns %.6f hold_ws %.6f hold_tns %.6f" \
     $corner $setup_ws $setup_tns $hold_ws $hold_tns]
 }
 
