@@ -212,10 +212,20 @@ pnr:
 	@$(PDK_CHECK)
 	$(call run_builds,pnr-build,$(SELECTED),$(PNR_ABS),$(PNR_LINES),NUM_CORES=$(NUM_CORES))
 
-# The check and the gate-level run are both taken, so that a failing check
-# still shows what the netlist does.
+# The flow does not track its own settings, so a run whose settings have
+# changed since it started is cleared and begins again. The check and the
+# gate-level run are both taken, so that a failing check still shows what
+# the netlist does.
+PNR_STAMP := $(PNR_ABS)/$(PNR_NAME).settings
+
 pnr-build:
 	mkdir -p $(PNR_ABS)
+	@settings=$$(cat syn/config.mk syn/ksl.sdc syn/*.tcl | md5sum | cut -d ' ' -f 1); \
+	if [ -f $(PNR_STAMP) ] && [ "$$(cat $(PNR_STAMP))" != "$$settings" ]; then \
+	  echo "flow settings changed since the last run of $(PNR_NAME), starting it again"; \
+	  $(call pnr_flow,$(PNR_NAME)) clean_all || exit 1; \
+	fi; \
+	echo $$settings > $(PNR_STAMP)
 	$(call pnr_flow,$(PNR_NAME))
 	scripts/check_pnr.py $(PNR_ABS) $(TOP) $(PNR_NAME); check=$$?; \
 	$(MAKE) --no-print-directory gls-build; gls=$$?; \
@@ -283,8 +293,11 @@ endif
 gls:
 	$(call run_builds,gls-build,$(SELECTED),$(BUILD_ABS)/gls,^(PASS|FAIL) +gls )
 
+# The harness does not rebuild its model when the netlist changes, so every
+# run starts from an empty folder.
 gls-build:
 	test -f $(GLS_NETLIST)
+	rm -rf $(GLS_DIR)
 	mkdir -p $(GLS_DIR)
 	NETLIST=$(GLS_NETLIST) OUTPUT=$(GLS_DIR)/netlist_flat.v TOP=$(TOP) \
 	  yosys -q -l $(GLS_DIR)/netlist.log -c dv/gls/gls_netlist.tcl

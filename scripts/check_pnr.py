@@ -139,6 +139,18 @@ else:
     missing("layout files", f"absent or empty: {', '.join(absent) or 'none'}, 5_route.odb "
             f"{'present' if routed_db.is_file() else 'absent'}")
 
+# The route's reports must come from the route that made 5_route.odb, and
+# the sign-off figures from after it.
+grt_db = results / "5_1_grt.odb"
+newer = {"5_route_drc.rpt": (reports, grt_db), "drt_antennas.log": (reports, grt_db),
+         "6_ksl_signoff.rpt": (reports, routed_db), "6_report.json": (logs, routed_db)}
+if grt_db.is_file() and routed_db.is_file():
+    old = [file for file, (folder, base) in newer.items()
+           if not (folder / file).is_file() or (folder / file).stat().st_mtime < base.stat().st_mtime]
+    verdict("report dates", not old, f"absent or older than their stage: {', '.join(old) or 'none'}")
+else:
+    missing("report dates", "5_1_grt.odb or 5_route.odb")
+
 # -----------------------------------------------------------------------------
 # Slack per corner
 # -----------------------------------------------------------------------------
@@ -146,11 +158,38 @@ for corner in CORNERS:
     if ("corner", corner) not in summary:
         missing(f"timing {corner}", "no corner line in 6_ksl_signoff.rpt")
         continue
-    setup_ws, setup_tns, hold_ws, hold_tns = (float(value) for value in summary[("corner", corner)][1:])
-    verdict(f"setup {corner}", setup_ws >= 0 and setup_tns == 0,
-            f"worst {setup_ws:.3f} ns, TNS {setup_tns:.3f} ns")
-    verdict(f"hold {corner}", hold_ws >= 0 and hold_tns == 0,
-            f"worst {hold_ws:.3f} ns, TNS {hold_tns:.3f} ns")
+    # A minus sign fails even where the figure rounds to zero, and a slack of
+    # a period or more means that the corner timed no path.
+    texts = summary[("corner", corner)][1:]
+    setup_ws, setup_tns, hold_ws, hold_tns = (float(value) for value in texts)
+    signs_clear = {kind: not any(text.startswith("-") for text in pair)
+                   for kind, pair in (("setup", texts[0:2]), ("hold", texts[2:4]))}
+    verdict(f"setup {corner}", signs_clear["setup"] and setup_tns == 0 and setup_ws < CLOCK_PERIOD,
+            f"worst {texts[0]} ns, TNS {texts[1]} ns")
+    verdict(f"hold {corner}", signs_clear["hold"] and hold_tns == 0 and hold_ws < CLOCK_PERIOD,
+            f"worst {texts[2]} ns, TNS {texts[3]} ns")
+
+# -----------------------------------------------------------------------------
+# Capacitance, slew and fanout limits
+# -----------------------------------------------------------------------------
+# The flow's final metrics give the violations and the worst slack against
+# each limit as a fraction of it. Cell delays are characterized only within
+# the capacitance and slew limits, so both must hold. The fanout figure is
+# printed only: the library's default limit of 8 has no characterized
+# delay behind it, and most of the nets over it are clock tree leaves.
+if isinstance(metrics, dict):
+    drv = {key: metrics.get(f"finish__timing__drv__{key}") for key in
+           ("max_cap", "max_cap_limit", "max_slew", "max_slew_limit", "max_fanout")}
+    for limit in ("cap", "slew"):
+        count, slack = drv[f"max_{limit}"], drv[f"max_{limit}_limit"]
+        if isinstance(count, (int, float)) and isinstance(slack, (int, float)):
+            verdict(f"max {limit}", count == 0 and slack >= 0,
+                    f"{count} violations, worst slack {100 * slack:+.2f}% of the limit")
+        else:
+            missing(f"max {limit}", "finish__timing__drv figures in 6_report.json")
+    print(f"INFO  {'max fanout':<28} {drv['max_fanout']} pins over the library's default limit")
+else:
+    missing("max cap and slew", "6_report.json unreadable")
 
 # -----------------------------------------------------------------------------
 # Routed nets
@@ -304,16 +343,49 @@ if isinstance(final_sdc, str) and isinstance(netlist, str) and isinstance(source
     else:
         missing("reference pin latency", "no single reference pin in 6_final.sdc")
 
-    # Every exception in the source has a comment line directly above it, and
-    # none other reaches the final constraints.
+    # Every exception in the source has a comment line of at least three
+    # words directly above it, and none other reaches the final constraints.
     lines = source.splitlines()
     written = [i for i, line in enumerate(lines) if line.split()[:1] and line.split()[0] in EXCEPTIONS]
-    unexplained = [i + 1 for i in written if i == 0 or not lines[i - 1].lstrip().startswith("#")]
+    unexplained = [i + 1 for i in written
+                   if i == 0 or not lines[i - 1].lstrip().startswith("#")
+                   or len(re.findall(r"[A-Za-z]{2,}", lines[i - 1])) < 3]
     final_count = sum(1 for line in final_sdc.splitlines() if line.split()[:1] and line.split()[0] in EXCEPTIONS)
     verdict("timing exceptions", not unexplained and final_count == len(written),
             f"{len(written)} in ksl.sdc ({len(unexplained)} without a reason), {final_count} in 6_final.sdc")
+
+    # The final constraints hold only the clock, the port delays, drives and
+    # loads, and exceptions, which the line above counts. Every input bit
+    # has its drive and every output bit its load, and the sign-off timing,
+    # which reads 6_1_fill.sdc, saw the same file.
+    allowed = {"current_design", "create_clock", "set_propagated_clock", "set_input_delay",
+               "set_output_delay", "set_driving_cell", "set_load"} | set(EXCEPTIONS)
+    commands = [line.split()[0] for line in final_sdc.splitlines() if line.strip() and not line.lstrip().startswith("#")]
+    foreign = sorted(set(commands) - allowed)
+    driven = set(re.findall(r"^set_driving_cell -lib_cell sg13g2_buf_4 .*\[get_ports \{([^}]*)\}\]$", final_sdc, re.M))
+    loaded = set(re.findall(r"^set_load -pin_load 0\.0100 \[get_ports \{([^}]*)\}\]$", final_sdc, re.M))
+    undriven, unloaded = bits["input"] - driven, bits["output"] - loaded
+    fill_sdc = read(results / "6_1_fill.sdc")
+    verdict("constraint commands", not foreign and commands.count("create_clock") == 1 and not undriven
+            and not unloaded and fill_sdc == final_sdc,
+            f"other commands: {', '.join(foreign) or 'none'}, {commands.count('create_clock')} clock(s), "
+            f"{len(undriven)} inputs without sg13g2_buf_4 drive, {len(unloaded)} outputs without 10 fF load, "
+            f"6_1_fill.sdc {'the same' if fill_sdc == final_sdc else 'differs'}")
 else:
     missing("constraints", "6_final.sdc, 6_final.v or ksl.sdc unreadable")
+
+# -----------------------------------------------------------------------------
+# Registers in the clock figures
+# -----------------------------------------------------------------------------
+# The latency lines must cover every flop and macro of the routed netlist.
+if isinstance(netlist, str) and all(("latency", corner) in summary for corner in CORNERS):
+    registers = len(re.findall(r"^\s*(?:sg13g2_s?df\w*|RM_IHPSG13\w*)\s+\S+\s*\(", netlist, re.M))
+    counted = {int(summary[("latency", corner)][4]) for corner in CORNERS}
+    verdict("registers timed", counted == {registers} and registers > 0,
+            f"{registers} flops and macros in 6_final.v, {', '.join(str(value) for value in sorted(counted))} "
+            f"clock pins in the latency lines")
+else:
+    missing("registers timed", "6_final.v or the latency lines")
 
 # -----------------------------------------------------------------------------
 # Antenna
@@ -336,18 +408,28 @@ else:
 # The log of make pnr-latency comes from the flow's run target, which does
 # not time the script, so it is left out.
 seconds, unfinished = 0.0, []
+STAGES = ("1_1_yosys_canonicalize", "1_2_yosys", "1_synth", "2_1_floorplan", "2_2_floorplan_macro",
+          "2_3_floorplan_tapcell", "2_4_floorplan_pdn", "3_1_place_gp_skip_io", "3_2_place_iop",
+          "3_3_place_gp", "3_4_place_resized", "3_5_place_dp", "4_1_cts", "5_1_grt", "5_2_route",
+          "5_3_fillcell", "6_1_fill", "6_1_merge", "6_report")
 stage_logs = sorted(log for log in logs.glob("[1-6]_*.log")
                     if not log.name.endswith(".tmp.log") and log.stem != "4_clock_latency")
+absent_stages = sorted(set(STAGES) - {log.stem for log in stage_logs})
+erred = []
 for log in stage_logs:
-    match = re.search(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec", log.read_text(errors="replace"))
+    text = log.read_text(errors="replace")
+    if re.search(r"^\[ERROR |^Error:", text, re.M):
+        erred.append(log.stem)
+    match = re.search(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec", text)
     if match:
         stage_seconds = int(match[1] or 0) * 3600 + int(match[2]) * 60 + float(match[3])
         seconds += stage_seconds
         print(f"INFO  {'stage ' + log.stem:<28} {stage_seconds / 60:.1f} minutes")
     else:
         unfinished.append(log.stem)
-verdict("stage logs", bool(stage_logs) and not unfinished,
-        f"{len(stage_logs)} stage logs, without elapsed time: {', '.join(unfinished) or 'none'}")
+verdict("stage logs", bool(stage_logs) and not unfinished and not absent_stages and not erred,
+        f"{len(stage_logs)} stage logs, without elapsed time: {', '.join(unfinished) or 'none'}, "
+        f"absent: {', '.join(absent_stages) or 'none'}, with an error: {', '.join(erred) or 'none'}")
 print(f"INFO  {'wall time':<28} {seconds / 60:.1f} minutes over {len(stage_logs)} stage logs")
 
 if failures:
