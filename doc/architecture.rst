@@ -3853,6 +3853,12 @@ and bear on the cell count or on routing are listed in the following table.
      - The port delays need the reference register, which exists only
        after the tree, and the clock nets come out longer on the global
        route than estimated at placement
+   * - Design repair margins (``CAP_MARGIN``, ``SLEW_MARGIN``)
+     - 20% below each capacitance and slew limit
+     - The last design repair runs on the global route, and detailed
+       routing lengthens some wires after it. Without a margin, an SRAM
+       read data pin of the triple build ended at 0.070 pF against its
+       0.064 pF limit, and the dual build's worst pin just over it
    * - Antenna repair
      - after global routing and after detailed routing
      - With the settings above the repair after global routing takes under
@@ -3897,10 +3903,23 @@ in the flow's reports, logs and results folders of the build.
      - The three final files are present, not empty and not older than
        the routed database, and the GDS holds a structure named after the
        top
+   * - Report dates
+     - ``5_route_drc.rpt``, ``drt_antennas.log``, ``6_ksl_signoff.rpt``,
+       ``6_report.json``
+     - The route's reports are not older than ``5_1_grt.odb``, and the
+       sign-off figures not older than ``5_route.odb``
    * - Setup and hold
-     - ``corner`` line of each corner
-     - Worst slack is not negative and TNS is 0 for setup and for hold, at
-       the slow and at the fast corner
+     - ``corner`` line of each corner, in ns to six decimals
+     - Worst slack has no minus sign and is less than *T* (a corner with no
+       timed path reports a huge slack), and TNS is 0, for setup and for
+       hold, at the slow and at the fast corner
+   * - Capacitance and slew
+     - Final violation counts and worst slack against each limit in
+       ``6_report.json``
+     - No violation of the library's capacitance or slew limits and no
+       negative slack against them. The pins over the library's default
+       fanout limit of 8, most of them clock tree leaves, are printed only,
+       because no cell delay is characterized against fanout
    * - Routed nets
      - ``nets`` and ``design_is_routed`` lines
      - Every signal net with two or more pins has a wire and
@@ -3930,8 +3949,18 @@ in the flow's reports, logs and results folders of the build.
        both corners
    * - Timing exceptions
      - ``syn/ksl.sdc`` and ``6_final.sdc``
-     - Every exception in ``syn/ksl.sdc`` has a comment line above it, and
-       ``6_final.sdc`` holds the same number
+     - Every exception in ``syn/ksl.sdc`` has a comment line of three or
+       more words above it, and ``6_final.sdc`` holds the same number
+   * - Constraint commands
+     - ``6_final.sdc``, ``6_1_fill.sdc``
+     - The final constraints hold one clock and only port delays, drives,
+       loads and the counted exceptions, every input bit has the
+       ``sg13g2_buf_4`` drive and every output bit the 10 fF load, and
+       ``6_1_fill.sdc``, from which the sign-off timing is read, is the
+       same file
+   * - Registers timed
+     - ``latency`` lines, flops and macros of ``6_final.v``
+     - The latency figures cover every flop and macro of the netlist
    * - Antenna
      - Last net and pin counts in ``5_2_route.log``, ``drt_antennas.log``
      - Both counts are 0. A missing count or report fails
@@ -3945,7 +3974,8 @@ in the flow's reports, logs and results folders of the build.
    * - Stage logs
      - Every stage log ``1_*.log`` to ``6_*.log`` but the one of
        ``make pnr-latency``
-     - Each holds its elapsed time. The stage times and their sum are
+     - Every stage of the flow has its log, each holds its elapsed time,
+       and none holds an error line. The stage times and their sum are
        reported
 
 ``make gls`` takes ``6_final.v`` of each build from ``PNR_HOME``, or of the
