@@ -125,6 +125,9 @@ endif
 ifeq ($(CONFIG)$(TOP),splitksl_triple_top)
 $(error CONFIG=split applies to ksl_dual_top only)
 endif
+ifeq ($(strip $(SELECTED)),)
+$(error no build named: TOP is ksl_dual_top or ksl_triple_top)
+endif
 ifneq ($(filter-out $(BUILDS),$(SELECTED)),)
 $(error unknown build $(filter-out $(BUILDS),$(SELECTED)))
 endif
@@ -212,23 +215,28 @@ pnr:
 	@$(PDK_CHECK)
 	$(call run_builds,pnr-build,$(SELECTED),$(PNR_ABS),$(PNR_LINES),NUM_CORES=$(NUM_CORES))
 
-# The flow does not track its own settings, so a run whose settings have
-# changed since it started is cleared and begins again. The check and the
-# gate-level run are both taken, so that a failing check still shows what
-# the netlist does.
-PNR_STAMP := $(PNR_ABS)/$(PNR_NAME).settings
+# The flow does not track its own settings, so a run that holds no record of
+# them, or whose settings have changed since it started, is cleared and
+# begins again. The record covers the files of syn/ and the file lists and
+# includes without their comment lines, the flow and PDK folders and the
+# settings that the command line may override. The check and the gate-level
+# run are both taken, so that a failing check still shows what the netlist
+# does.
+PNR_STAMP    := $(PNR_ABS)/$(PNR_NAME).settings
+PNR_SETTINGS := $(FLOW_HOME) $(PDK_ROOT) $(CORE_UTILIZATION) $(PLACE_DENSITY) $(HOLD_SLACK_MARGIN)
 
 pnr-build:
 	mkdir -p $(PNR_ABS)
-	@settings=$$(cat syn/config.mk syn/ksl.sdc syn/*.tcl | md5sum | cut -d ' ' -f 1); \
-	if [ -f $(PNR_STAMP) ] && [ "$$(cat $(PNR_STAMP))" != "$$settings" ]; then \
-	  echo "flow settings changed since the last run of $(PNR_NAME), starting it again"; \
+	@settings=$$( { echo '$(PNR_SETTINGS)'; cat syn/config.mk syn/ksl.sdc syn/*.tcl rtl/*.f rtl/include/*; } | \
+	  grep -v -E '^[[:space:]]*(#|//|$$)' | md5sum | cut -d ' ' -f 1); \
+	if [ "$$(cat $(PNR_STAMP) 2>/dev/null)" != "$$settings" ]; then \
+	  echo "no record of the flow settings of $(PNR_NAME), or they changed: starting it again"; \
 	  $(call pnr_flow,$(PNR_NAME)) clean_all || exit 1; \
 	fi; \
 	echo $$settings > $(PNR_STAMP)
 	$(call pnr_flow,$(PNR_NAME))
 	scripts/check_pnr.py $(PNR_ABS) $(TOP) $(PNR_NAME); check=$$?; \
-	$(MAKE) --no-print-directory gls-build; gls=$$?; \
+	$(MAKE) --no-print-directory gls-build GLS_NETLIST=$(PNR_RESULTS)/6_final.v; gls=$$?; \
 	test $$gls -eq 0 || echo "FAIL  gls $(PNR_NAME)"; \
 	test $$check -eq 0 -a $$gls -eq 0 && \
 	  echo "PASS  layout $(PNR_NAME): $(PNR_RESULTS)/6_final.gds" || \

@@ -3857,7 +3857,7 @@ and bear on the cell count or on routing are listed in the following table.
      - 20% below each capacitance and slew limit
      - The last design repair runs on the global route, and detailed
        routing lengthens some wires after it. Without a margin, an SRAM
-       read data pin of the triple build ended at 0.070 pF against its
+       read data pin of the triple build ended at 0.0675 pF against its
        0.064 pF limit, and the dual build's worst pin just over it
    * - Antenna repair
      - after global routing and after detailed routing
@@ -3904,10 +3904,11 @@ in the flow's reports, logs and results folders of the build.
        the routed database, and the GDS holds a structure named after the
        top
    * - Report dates
-     - ``5_route_drc.rpt``, ``drt_antennas.log``, ``6_ksl_signoff.rpt``,
-       ``6_report.json``
-     - The route's reports are not older than ``5_1_grt.odb``, and the
-       sign-off figures not older than ``5_route.odb``
+     - ``5_route_drc.rpt``, ``drt_antennas.log``, ``5_2_route.log``,
+       ``6_ksl_signoff.rpt``, ``6_report.json``
+     - The route's reports and log are not older than ``5_1_grt.odb``, and
+       the sign-off figures not older than ``5_route.odb``. A run folder
+       that is copied must keep its file times
    * - Setup and hold
      - ``corner`` line of each corner, in ns to six decimals
      - Worst slack has no minus sign and is less than *T* (a corner with no
@@ -3969,13 +3970,15 @@ in the flow's reports, logs and results folders of the build.
        reference register's latency and the lowest and highest register
        latency on the routed parasitics, and *s* from ``syn/ksl.sdc``
      - Every register latency lies within *s* of the reference register's
-       at the slow and at the fast corner, and the reported reference pin
+       at the slow and at the fast corner, compared at the report's
+       resolution of 1 ps, and the reported reference pin
        is the one of ``6_final.sdc``
    * - Stage logs
      - Every stage log ``1_*.log`` to ``6_*.log`` but the one of
        ``make pnr-latency``
      - Every stage of the flow has its log, each holds its elapsed time,
-       and none holds an error line. The stage times and their sum are
+       and none holds an error line of OpenROAD, Yosys or KLayout or a
+       non-zero exit of the timed command. The stage times and their sum are
        reported
 
 ``make gls`` takes ``6_final.v`` of each build from ``PNR_HOME``, or of the

@@ -143,6 +143,7 @@ else:
 # the sign-off figures from after it.
 grt_db = results / "5_1_grt.odb"
 newer = {"5_route_drc.rpt": (reports, grt_db), "drt_antennas.log": (reports, grt_db),
+         "5_2_route.log": (logs, grt_db),
          "6_ksl_signoff.rpt": (reports, routed_db), "6_report.json": (logs, routed_db)}
 if grt_db.is_file() and routed_db.is_file():
     old = [file for file, (folder, base) in newer.items()
@@ -362,8 +363,10 @@ if isinstance(final_sdc, str) and isinstance(netlist, str) and isinstance(source
                "set_output_delay", "set_driving_cell", "set_load"} | set(EXCEPTIONS)
     commands = [line.split()[0] for line in final_sdc.splitlines() if line.strip() and not line.lstrip().startswith("#")]
     foreign = sorted(set(commands) - allowed)
-    driven = set(re.findall(r"^set_driving_cell -lib_cell sg13g2_buf_4 .*\[get_ports \{([^}]*)\}\]$", final_sdc, re.M))
-    loaded = set(re.findall(r"^set_load -pin_load 0\.0100 \[get_ports \{([^}]*)\}\]$", final_sdc, re.M))
+    driven = {port for ports in re.findall(r"^set_driving_cell -lib_cell sg13g2_buf_4 .*\[get_ports \{([^}]*)\}\]$",
+                                           final_sdc, re.M) for port in ports.split()}
+    loaded = {port for ports in re.findall(r"^set_load -pin_load 0\.0100 \[get_ports \{([^}]*)\}\]$", final_sdc, re.M)
+              for port in ports.split()}
     undriven, unloaded = bits["input"] - driven, bits["output"] - loaded
     fill_sdc = read(results / "6_1_fill.sdc")
     verdict("constraint commands", not foreign and commands.count("create_clock") == 1 and not undriven
@@ -418,7 +421,7 @@ absent_stages = sorted(set(STAGES) - {log.stem for log in stage_logs})
 erred = []
 for log in stage_logs:
     text = log.read_text(errors="replace")
-    if re.search(r"^\[ERROR |^Error:", text, re.M):
+    if re.search(r"^\[ERROR |^Error:|^ERROR:|Command exited with non-zero status", text, re.M):
         erred.append(log.stem)
     match = re.search(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec", text)
     if match:

@@ -137,7 +137,7 @@ export TNS_END_PERCENT    = 100
 
 # The design repair runs last on the global route, and detailed routing
 # then lengthens some wires. With no margin, an SRAM read data pin of the
-# triple build ended at 0.070 pF against its 0.064 pF limit and the dual
+# triple build ended at 0.0675 pF against its 0.064 pF limit and the dual
 # build's worst just over it, so the repair aims a fifth below each
 # capacitance and slew limit.
 export CAP_MARGIN  = 20

@@ -142,7 +142,7 @@ make lint elab area test coverage mutants formal
 | `make synth` | Yosys against the SG13G2 slow corner, then OpenSTA at 10.417 ns with the port delays of `syn/ksl.sdc`, for the dual build, the split-lock configuration and the triple build side by side, each in its own folder `syn/<build>` of the build folder with its log in `syn/<build>.out`. `TOP=ksl_dual_top`, `TOP=ksl_triple_top` or `CONFIG=split` takes one of them. A build fails when OpenSTA fails, when the setup slack is negative, when an output depends combinationally on an input, when the standard cells of the flat netlist (every cell but the SRAM macro) reach the build's target, when the netlist holds a cell that is not mapped to the library, or when it does not hold exactly one macro, and the target fails if any build fails. The count is read from `stat.txt` by `scripts/check_area.py`, and a missing or unparsed report fails. The split-lock configuration has no target, so its count is only printed. Needs `PDK_ROOT`. |
 | `make area` | `make synth` of the dual build and of the triple build, the two with an area target, as CI runs it. |
 | `make synth-units` | The cells of each unit of the last `make synth` of each build, from its hierarchy-kept netlist, sorted into flop banks and the logic that each bank and output reaches (`scripts/unit_cells.py`). |
-| `make pnr` | The OpenROAD flow (`$FLOW_HOME`, platform `ihp-sg13g2`) on the dual build, the split-lock configuration and the triple build side by side, from `syn/config.mk` and `syn/ksl.sdc`, at the slow and fast corners, outside CI. Every build is laid out whole, from its full-size netlist, so every unit is in its layout. None is reduced or laid out unit by unit, although each layout holds over 40,000 cells once the flow has added its buffers and tie cells. The runs go to `pnr` in the build folder (`PNR_HOME` moves them), one flow folder per build (`ksl_dual_top`, `ksl_dual_split`, `ksl_triple_top`), with each build's output in `pnr/<build>.out`. `NUM_CORES` is shared out among the builds, a third of the machine's cores each by default. When its flow ends, each build takes the check of `scripts/check_pnr.py` and then `make gls` on its routed netlist, and the target fails if any flow, check or gate-level run fails. It prints each failed check and the GDS of each passing build. `TOP` or `CONFIG=split` takes one build, and a run that stopped is taken up again by the same command. A build fails its check on a missing, unparsed or stale figure, a missing or stale final GDS, database or netlist, a stage log that is missing, unfinished or holds an error, an unrouted net, a router DRC violation, an antenna violation after routing, a negative slack, a capacitance or slew limit exceeded, a constraint other than the clock, port delays, drives, loads and exceptions with a reason, a port delay not taken from the reference register, or a register whose clock latency lies more than the skew allowance from the reference register's at either corner. A run whose flow settings in `syn/` have changed since it started is cleared and starts again. The split-lock layout must also have the mode strap and core 1's system ports. `make pnr-check` runs the check alone on all three builds, each from its own `DUAL_PNR_HOME`, `SPLIT_PNR_HOME` or `TRIPLE_PNR_HOME` if given. `make pnr-latency` reports the clock latency per corner after the clock tree. |
+| `make pnr` | The OpenROAD flow (`$FLOW_HOME`, platform `ihp-sg13g2`) on the dual build, the split-lock configuration and the triple build side by side, from `syn/config.mk` and `syn/ksl.sdc`, at the slow and fast corners, outside CI. Every build is laid out whole, from its full-size netlist, so every unit is in its layout. None is reduced or laid out unit by unit, although each layout holds over 40,000 cells once the flow has added its buffers and tie cells. The runs go to `pnr` in the build folder (`PNR_HOME` moves them), one flow folder per build (`ksl_dual_top`, `ksl_dual_split`, `ksl_triple_top`), with each build's output in `pnr/<build>.out`. Each build's flow runs `NUM_CORES` threads, by default the machine's cores divided among the builds and rounded up (three each on eight cores). When its flow ends, each build takes the check of `scripts/check_pnr.py` and then `make gls` on its routed netlist, and the target fails if any flow, check or gate-level run fails. It prints each failed check and the GDS of each passing build. `TOP` or `CONFIG=split` takes one build, and a run that stopped is taken up again by the same command. A build fails its check on a missing, unparsed or stale figure, a missing or stale final GDS, database or netlist, a stage log that is missing, unfinished or holds an error, an unrouted net, a router DRC violation, an antenna violation after routing, a negative slack, a capacitance or slew limit exceeded, a constraint other than the clock, port delays, drives, loads and exceptions with a reason, a port delay not taken from the reference register, or a register whose clock latency lies more than the skew allowance from the reference register's at either corner. A run that holds no record of its flow settings, or whose settings (`syn/`, the file lists and includes, the flow and PDK folders) have changed since it started, is cleared and starts again. `make pnr-clean` clears the runs, and `make clean` removes the build folder with every layout in it. The split-lock layout must also have the mode strap and core 1's system ports. `make pnr-check` runs the check alone on all three builds, each from its own `DUAL_PNR_HOME`, `SPLIT_PNR_HOME` or `TRIPLE_PNR_HOME` if given. `make pnr-latency` reports the clock latency per corner after the clock tree. |
 | `make gls` | The routed netlist of each build in one top-level test of the Verilator harness (`top_r10_rollback_time`, `split_mode_after_reset` and `triple_smoke`), and in Icarus from unknown values through reset, checking that every control output is known (`dv/gls/`), side by side, or of one build named by `TOP` or `CONFIG=split`. The split-lock netlist takes the reset check with the mode strap high and again low, and its checks include core 1's system ports. `make pnr` runs it on each build it lays out. |
 
 The testbench needs Verilator 5, the Debian packages `gcc-riscv64-unknown-elf`,
