@@ -3853,12 +3853,15 @@ and bear on the cell count or on routing are listed in the following table.
      - The port delays need the reference register, which exists only
        after the tree, and the clock nets come out longer on the global
        route than estimated at placement
-   * - Design repair margins (``CAP_MARGIN``, ``SLEW_MARGIN``)
-     - 20% below each capacitance and slew limit
+   * - Design repair margins (``syn/grt_pre.tcl``)
+     - 20% below each capacitance and slew limit, in the repair on the
+       global route only
      - The last design repair runs on the global route, and detailed
        routing lengthens some wires after it. Without a margin, an SRAM
        read data pin of the triple build ended at 0.0675 pF against its
-       0.064 pF limit, and the dual build's worst pin just over it
+       0.064 pF limit, and the dual build's worst pin just over it. With
+       the margins in the placement repair as well, the dual build's
+       global route ran over capacity after antenna repair
    * - Antenna repair
      - after global routing and after detailed routing
      - With the settings above the repair after global routing takes under

@@ -135,14 +135,6 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
 export HOLD_SLACK_MARGIN ?= 0.2
 export TNS_END_PERCENT    = 100
 
-# The design repair runs last on the global route, and detailed routing
-# then lengthens some wires. With no margin, an SRAM read data pin of the
-# triple build ended at 0.0675 pF against its 0.064 pF limit and the dual
-# build's worst just over it, so the repair aims a fifth below each
-# capacitance and slew limit.
-export CAP_MARGIN  = 20
-export SLEW_MARGIN = 20
-
 # Timing is repaired in the hook after the clock tree, once the hook has
 # chosen the reference register of the port delays, and again on the global
 # route's parasitics, where the clock nets come out longer than estimated at
