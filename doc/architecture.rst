@@ -3910,7 +3910,7 @@ in the flow's reports, logs and results folders of the build.
      - ``5_route_drc.rpt``, ``drt_antennas.log``, ``5_2_route.log``,
        ``6_ksl_signoff.rpt``, ``6_report.json``
      - The route's reports and log are not older than ``5_1_grt.odb``, and
-       the sign-off figures not older than ``5_route.odb``. A run folder
+       the sign-off figures not older than ``6_final.odb``. A run folder
        that is copied must keep its file times
    * - Setup and hold
      - ``corner`` line of each corner, in ns to six decimals
@@ -3958,7 +3958,8 @@ in the flow's reports, logs and results folders of the build.
    * - Constraint commands
      - ``6_final.sdc``, ``6_1_fill.sdc``
      - The final constraints hold one clock and only port delays, drives,
-       loads and the counted exceptions, every input bit has the
+       loads and the counted exceptions, every port delay, drive and load
+       line has the form that ``syn/ksl.sdc`` writes, every input bit has the
        ``sg13g2_buf_4`` drive and every output bit the 10 fF load, and
        ``6_1_fill.sdc``, from which the sign-off timing is read, is the
        same file
@@ -3967,7 +3968,8 @@ in the flow's reports, logs and results folders of the build.
      - The latency figures cover every flop and macro of the netlist
    * - Antenna
      - Last net and pin counts in ``5_2_route.log``, ``drt_antennas.log``
-     - Both counts are 0. A missing count or report fails
+     - Both counts are 0 and no entry of ``drt_antennas.log`` is marked
+       violated. A missing count or report fails
    * - Clock spread
      - ``reference`` lines of ``6_ksl_signoff.rpt``, one per corner, with the
        reference register's latency and the lowest and highest register
@@ -3981,7 +3983,7 @@ in the flow's reports, logs and results folders of the build.
        ``make pnr-latency``
      - Every stage of the flow has its log, each holds its elapsed time,
        and none holds an error line of OpenROAD, Yosys or KLayout or a
-       non-zero exit of the timed command. The stage times and their sum are
+       non-zero exit or a kill of the timed command. The stage times and their sum are
        reported
 
 ``make gls`` takes ``6_final.v`` of each build from ``PNR_HOME``, or of the

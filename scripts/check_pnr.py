@@ -140,17 +140,17 @@ else:
             f"{'present' if routed_db.is_file() else 'absent'}")
 
 # The route's reports must come from the route that made 5_route.odb, and
-# the sign-off figures from after it.
-grt_db = results / "5_1_grt.odb"
+# the sign-off figures from the final database.
+grt_db, final_db = results / "5_1_grt.odb", results / "6_final.odb"
 newer = {"5_route_drc.rpt": (reports, grt_db), "drt_antennas.log": (reports, grt_db),
          "5_2_route.log": (logs, grt_db),
-         "6_ksl_signoff.rpt": (reports, routed_db), "6_report.json": (logs, routed_db)}
-if grt_db.is_file() and routed_db.is_file():
+         "6_ksl_signoff.rpt": (reports, final_db), "6_report.json": (logs, final_db)}
+if grt_db.is_file() and final_db.is_file():
     old = [file for file, (folder, base) in newer.items()
            if not (folder / file).is_file() or (folder / file).stat().st_mtime < base.stat().st_mtime]
     verdict("report dates", not old, f"absent or older than their stage: {', '.join(old) or 'none'}")
 else:
-    missing("report dates", "5_1_grt.odb or 5_route.odb")
+    missing("report dates", "5_1_grt.odb or 6_final.odb")
 
 # -----------------------------------------------------------------------------
 # Slack per corner
@@ -363,15 +363,25 @@ if isinstance(final_sdc, str) and isinstance(netlist, str) and isinstance(source
                "set_output_delay", "set_driving_cell", "set_load"} | set(EXCEPTIONS)
     commands = [line.split()[0] for line in final_sdc.splitlines() if line.strip() and not line.lstrip().startswith("#")]
     foreign = sorted(set(commands) - allowed)
+    standard = {
+        "set_input_delay": r"set_input_delay \S+ -clock \[get_clocks \{clk\}\] -(min|max) -add_delay -reference_pin ",
+        "set_output_delay": r"set_output_delay \S+ -clock \[get_clocks \{clk\}\] -(min|max) -add_delay -reference_pin ",
+        "set_driving_cell": r"set_driving_cell -lib_cell sg13g2_buf_4 -pin \{X\} ",
+        "set_load": r"set_load -pin_load 0\.0100 \[get_ports ",
+    }
+    other_form = sum(1 for line in final_sdc.splitlines()
+                     if line.split()[:1] and line.split()[0] in standard
+                     and not re.match(standard[line.split()[0]], line))
     driven = {port for ports in re.findall(r"^set_driving_cell -lib_cell sg13g2_buf_4 .*\[get_ports \{([^}]*)\}\]$",
                                            final_sdc, re.M) for port in ports.split()}
     loaded = {port for ports in re.findall(r"^set_load -pin_load 0\.0100 \[get_ports \{([^}]*)\}\]$", final_sdc, re.M)
               for port in ports.split()}
     undriven, unloaded = bits["input"] - driven, bits["output"] - loaded
     fill_sdc = read(results / "6_1_fill.sdc")
-    verdict("constraint commands", not foreign and commands.count("create_clock") == 1 and not undriven
+    verdict("constraint commands", not foreign and not other_form and commands.count("create_clock") == 1 and not undriven
             and not unloaded and fill_sdc == final_sdc,
-            f"other commands: {', '.join(foreign) or 'none'}, {commands.count('create_clock')} clock(s), "
+            f"other commands: {', '.join(foreign) or 'none'}, {other_form} port lines in another form, "
+            f"{commands.count('create_clock')} clock(s), "
             f"{len(undriven)} inputs without sg13g2_buf_4 drive, {len(unloaded)} outputs without 10 fF load, "
             f"6_1_fill.sdc {'the same' if fill_sdc == final_sdc else 'differs'}")
 else:
@@ -399,8 +409,10 @@ antenna_log = route_log if isinstance(route_log, str) else ""
 net_count = re.findall(r"ANT-0002\] Found (\d+) net violations", antenna_log)
 pin_count = re.findall(r"ANT-0001\] Found (\d+) pin violations", antenna_log)
 if isinstance(antenna, str) and net_count and pin_count:
-    verdict("antenna", int(net_count[-1]) == 0 and int(pin_count[-1]) == 0,
-            f"{net_count[-1]} nets, {pin_count[-1]} pins in violation after routing")
+    flagged = len(re.findall(r"VIOLATED", antenna))
+    verdict("antenna", int(net_count[-1]) == 0 and int(pin_count[-1]) == 0 and flagged == 0,
+            f"{net_count[-1]} nets, {pin_count[-1]} pins in violation after routing, "
+            f"{flagged} entries marked VIOLATED in drt_antennas.log")
 else:
     missing("antenna", "drt_antennas.log or the antenna count in 5_2_route.log")
 
@@ -421,7 +433,7 @@ absent_stages = sorted(set(STAGES) - {log.stem for log in stage_logs})
 erred = []
 for log in stage_logs:
     text = log.read_text(errors="replace")
-    if re.search(r"^\[ERROR |^Error:|^ERROR:|Command exited with non-zero status", text, re.M):
+    if re.search(r"^\[ERROR |^Error:|^ERROR:|Command exited with non-zero status|^Command terminated by signal", text, re.M):
         erred.append(log.stem)
     match = re.search(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec", text)
     if match:
