@@ -175,12 +175,12 @@ says otherwise. Each names the make target that measured it.
 | Core 1's ports, split mode | with an always-ready system, every path of the split port takes exactly 1 cycle (fetch to `m1_instr`, beat to core 1, load and store to `m1_data`, read beat and write response to core 1), each channel carries a transfer in every cycle (157 fetch beats, 32 loads and four stores in a row), and no ready toward core 1 is low while it shows a request | one transfer per cycle per channel | `make test` (`split_rate_core1`) |
 | Occupancy reached | hold buffer 4 of 4, I/O log 5 of 5 (random tests and `top_model_log_full`), four data requests and four fetch bursts outstanding in the stand-ins, 4 records after a fetch beat | | `make test` |
 | Tests | 494 passed, 3 failed (`top_rst_apb_in_reset`, `top_store_release` and `triple_core_reset_mid_traffic`, listed below), from a clean clone by `.ci/run`, with the split-lock configuration's tests and campaign in the run. The response monitor of every harness, the random tests and campaigns included, fails a run on a response valid shown to a core in a cycle in which its reset is low | | `make test` |
-| Coverage, dual build | 99.7% of lines (1,830 of 1,835), 98.5% of branches (741 of 752) | 90% of lines and of branches | `make coverage` |
-| Coverage, triple build | 99.0% of lines (1,747 of 1,765), 98.1% of branches (727 of 741) | 90% of lines and of branches | `make coverage` |
+| Coverage, dual build | 99.7% of lines (1,830 of 1,835), 98.0% of branches (737 of 752) | 90% of lines and of branches | `make coverage` |
+| Coverage, triple build | 98.9% of lines (1,746 of 1,765), 98.0% of branches (726 of 741) | 90% of lines and of branches | `make coverage` |
 | Coverage, split-lock configuration | 96.8% of lines (1,874 of 1,935), 93.6% of branches (743 of 794), from the split-lock directed runs and the `config_split` and `split_port` unit runs | 90% of lines and of branches | `make coverage` |
 | Cover points | 66 of 66 hit, 7 of them the split-lock configuration's | every point of the test plan | `make coverage` |
 | Mutants | 67 rows: 58 killed, 9 survived (rows 18 and 24 waived as equivalent by inspection, rows 27, 39, 47, 49, 61, 62 and 63 proved equivalent by `dv/mutants/proofs/voter_encoder.sh`, `gate_order_regs.sh`, `reset_guard.sh` and `log_kind_reset.sh`, which each run repeats). Row 63 is equivalent at the outputs that the I/O log defines and differs in `rq_done_o` and `rq_match_o` while replay is inactive | | `make mutants` |
-| Formal | the gate's release rule and the log's single replay are proved unbounded by k-induction, each at reduced and at full size, and the gate's load-error properties at reduced size (gate 20 s reduced and 39 s full at depth 8, log 2 s reduced and 12 s full, each with a cover task) | | `make formal` |
+| Formal | the gate's release rule and the log's single replay are proved unbounded by k-induction, each at reduced and at full size, and the gate's load-error properties at reduced size (gate 19 s reduced and 38 s full at depth 8, log 3 s reduced and 10 s full, each with a cover task) | | `make formal` |
 | Area, dual build | 29,245 standard cells and 1 SRAM macro (`RM_IHPSG13_1P_64x64_c2_bm_bist`) | under 30,000 cells and one macro | `make synth`, `make area` |
 | Area, split-lock configuration | 32,617 standard cells and 1 SRAM macro, so the mode costs 3,372 cells (listed below) | reported beside the dual build; the plan's guide for the mode is 2,200 | `make synth CONFIG=split` |
 | Area, triple build | 33,205 standard cells and 1 SRAM macro | under 38,000 cells and one macro | `make synth TOP=ksl_triple_top`, `make area` |
@@ -192,7 +192,7 @@ says otherwise. Each names the make target that measured it.
 | Layout, triple build | 46,309 of 46,309 nets, 0 DRC, 0 antenna (86 and then 4 diodes), setup +1.199 and +5.343 ns, hold +0.324 and +0.115 ns, registers from -0.076 to +0.214 ns and -0.040 to +0.092 ns around the reference, 45,156 cells, 98 minutes of flow | the same | `make pnr` |
 | Gate-level checks | on the routed netlists (`6_final.v`) of the same run, `top_r10_rollback_time` (dual), `split_mode_after_reset` (split-lock) and `triple_smoke` (triple) pass, and reset from X leaves every control output known (dual 1,312 checks, split-lock 1,536 with the strap high and 1,536 with it low, triple 1,792) | | `make pnr` (`make gls`) |
 | Protocol models | `ksl_messages` 2,125,254 states in 76 s and `ksl_pipeline` 920,217 states in 168 s, no error; each of the 18 rule variants that must fail stops on its expected counterexample; the whole target took 24 minutes on a loaded machine | under 5 minutes each | `make model` |
-| CI time | 63 minutes in one piece from a clean clone with an empty HOME on eight cores, passing, of which `make area` took about 2 minutes, `make test` about 49 and `make coverage`, `make mutants` and `make formal` about 12 together. A whole run on two cores was not timed on this version; the last one, of the release 1.0 code, took 92 minutes | half an hour | `.ci/run` |
+| CI time | 82 minutes in one piece from a clean clone with an empty HOME on eight cores, passing, beside three layouts of `make pnr` that shared the same cores. The run before it, on eight cores beside one layout, took 63 minutes, of which `make area` took about 2 minutes, `make test` about 49 and `make coverage`, `make mutants` and `make formal` about 12 together. A whole run on two cores was not timed on this version; the last one, of the release 1.0 code, took 92 minutes | half an hour | `.ci/run` |
 
 The cell counts per unit with the hierarchy kept are listed below against
 the guide per unit that the area target sets. They are upper bounds,
