@@ -34,10 +34,12 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # of make pnr (6_ksl_signoff.rpt):
 #
 #   build            corner  Lb (ns)  register mean  min    max
-#   ksl_dual_top     slow    1.256    1.262          1.111  1.479
-#   ksl_dual_top     fast    0.595    0.593          0.500  0.676
-#   ksl_triple_top   slow    1.253    1.264          1.155  1.512
-#   ksl_triple_top   fast    0.592    0.601          0.548  0.695
+#   ksl_dual_top     slow    1.828    1.792          1.707  1.917
+#   ksl_dual_top     fast    0.858    0.836          0.798  0.881
+#   ksl_dual_split   slow    1.783    1.782          1.668  1.918
+#   ksl_dual_split   fast    0.846    0.842          0.785  0.899
+#   ksl_triple_top   slow    1.724    1.732          1.646  1.936
+#   ksl_triple_top   fast    0.809    0.813          0.768  0.900
 #
 # The allowance covers the block's own tree as well. With clock routing on
 # Metal4 and Metal5 and buffered trunks, the routed layouts at s = 0.15 ns
