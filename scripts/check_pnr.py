@@ -369,14 +369,18 @@ if isinstance(final_sdc, str) and isinstance(netlist, str) and isinstance(source
         "set_driving_cell": r"set_driving_cell -lib_cell sg13g2_buf_4 -pin \{X\} ",
         "set_load": r"set_load -pin_load 0\.0100 \[get_ports ",
     }
-    other_form = sum(1 for line in final_sdc.splitlines()
-                     if line.split()[:1] and line.split()[0] in standard
-                     and not re.match(standard[line.split()[0]], line))
-    driven = {port for ports in re.findall(r"^set_driving_cell -lib_cell sg13g2_buf_4 .*\[get_ports \{([^}]*)\}\]$",
-                                           final_sdc, re.M) for port in ports.split()}
-    loaded = {port for ports in re.findall(r"^set_load -pin_load 0\.0100 \[get_ports \{([^}]*)\}\]$", final_sdc, re.M)
-              for port in ports.split()}
-    undriven, unloaded = bits["input"] - driven, bits["output"] - loaded
+    other_form, ported = 0, {command: set() for command in standard}
+    for line in final_sdc.splitlines():
+        command = line.split()[0] if line.split() else ""
+        if command not in standard:
+            continue
+        if not re.match(standard[command], line):
+            other_form += 1
+            continue
+        for ports in re.findall(r"\[get_ports \{([^}]*)\}\]$", line):
+            ported[command].update(ports.split())
+    undriven = bits["input"] - ported["set_driving_cell"]
+    unloaded = bits["output"] - ported["set_load"]
     fill_sdc = read(results / "6_1_fill.sdc")
     verdict("constraint commands", not foreign and not other_form and commands.count("create_clock") == 1 and not undriven
             and not unloaded and fill_sdc == final_sdc,
