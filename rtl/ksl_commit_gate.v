@@ -202,13 +202,11 @@ module ksl_commit_gate #(
   reg  enable_reg;
   reg  frozen_reg;
   reg  settled_reg;
-  reg  resume_d1_reg;
   wire frozen;
   wire freeze_start;
 
-  // The sequencer may still show freeze for a cycle after its resume pulse,
-  // so freeze_i is ignored in the resume cycle and the one after.
-  assign freeze_start = mm_valid_i || (freeze_i && !resume_i && !resume_d1_reg);
+  // The resume pulse ends a freeze whatever freeze_i shows in its cycle.
+  assign freeze_start = mm_valid_i || (freeze_i && !resume_i);
 
   // Readies come from the registered out-of-reset state, never from rst_n
   // itself. A handshake on the first edge of a reset is discarded by it.
@@ -218,13 +216,11 @@ module ksl_commit_gate #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      enable_reg    <= 1'b0;
-      frozen_reg    <= 1'b0;
-      settled_reg   <= 1'b0;
-      resume_d1_reg <= 1'b0;
+      enable_reg  <= 1'b0;
+      frozen_reg  <= 1'b0;
+      settled_reg <= 1'b0;
     end else begin
-      enable_reg    <= 1'b1;
-      resume_d1_reg <= resume_i;
+      enable_reg <= 1'b1;
       // a mismatch in the resume cycle keeps the gate frozen
       if (freeze_start) begin
         frozen_reg  <= 1'b1;
