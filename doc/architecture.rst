@@ -931,8 +931,12 @@ Freeze, drain and resume
 ------------------------
 
 The gate is frozen from the cycle ``mm_valid_i`` is high, and while
-``freeze_i`` is high, until the ``resume_i`` pulse. ``freeze_i`` is ignored in
-the resume cycle and the one after, in case the sequencer drops it a cycle late.
+``freeze_i`` is high, until the ``resume_i`` pulse. The pulse ends the freeze
+whatever ``freeze_i`` shows in its own cycle. A ``freeze_i`` in the cycle after
+the pulse freezes the gate again at once, so a rollback or escalation that
+the sequencer or restore controller starts in a resume cycle lowers every
+ready toward core 0 from the first cycle of its freeze, with or without a
+core flush.
 While frozen:
 
 * every ready toward core 0 is low and no new response is shown. A read beat,

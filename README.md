@@ -282,17 +282,6 @@ test or a weakness, with its reason.
   `triple_drain_timeout`, `triple_drain_step_timeout`,
   `triple_three_restores`, the two posted-response tests and
   `triple_escalate_sweep` reset the cores with a system transaction owed.
-- In the dual build, a rollback that escalates in the cycle of the previous
-  rollback's resume (for example a third software request within RB_WINDOW
-  taken in that cycle) leaves every ready toward core 0 high for one cycle
-  after the escalation, against the Rollback section of the interface
-  specification, which holds both cores halted with every ready low. The
-  gate ignores the freeze in the resume cycle and the one after, and the
-  fail state of the dual build raises no core flush. In a probe run outside
-  the test lists, a fetch of core 0 was taken in that cycle and reached
-  `m_instr` one cycle later. Writes and device reads wait for the compare,
-  so only a fetch or a normal-memory read can leave. No test in the lists
-  reaches this case.
 - Core 0's data port refuses a request by a conservative ready where
   registered state cannot place it (interface specification, Port timing).
   Any held read refuses every load, because a load's ID is known only at its
