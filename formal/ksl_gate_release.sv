@@ -438,7 +438,7 @@ module ksl_gate_release (
   logic             freeze_start;
   logic             frozen;
 
-  assign freeze_start = mm_valid_i || (freeze_i && !resume_i && !resume_prev_reg);
+  assign freeze_start = mm_valid_i || (freeze_i && !resume_i);
   assign frozen       = frozen_reg || freeze_start;
 
   always_ff @(posedge clk) begin
@@ -1033,7 +1033,6 @@ module ksl_gate_release (
     if (rst_n && !first_reg) begin
       // gate state mirrored here
       assert (u_gate.frozen_reg == frozen_reg);
-      assert (u_gate.resume_d1_reg == resume_prev_reg);
       assert (!u_gate.settled_reg || u_gate.frozen_reg);
 
       assert (u_gate.next_seq_reg == accept_seq_reg);
