@@ -45,7 +45,7 @@ TESTS_gate       := gate_release_rules gate_r4_w_after_aw gate_ld_st_order gate_
                     gate_clash gate_refuse_read_queue gate_refuse_bresp_full gate_replay_departure \
                     gate_committed_read_log gate_load_err_reuse \
                     gate_load_err_early_fault gate_load_err_rollback gate_load_err_late \
-                    gate_load_err_late_half_range gate_freeze_shown_response
+                    gate_load_err_late_half_range gate_freeze_shown_response gate_freeze_after_resume
 TESTS_log        := log_fifo log_replay log_second_rollback log_replay_hold log_resume_mask
 TESTS_shadow     := shadow_commit shadow_restore shadow_r2_scrub_race \
                     shadow_r2_scrub_test_words shadow_wq_watermark shadow_st_ecc \

@@ -190,6 +190,13 @@ struct ResponseSample {
     uint32_t r_data = 0, i_data = 0;
 };
 
+// Request readies toward the core and request valids toward the system in one cycle
+struct PortSample {
+    bool i_ar_valid = false, i_ar_ready = false, ar_valid = false, ar_ready = false;
+    bool aw_valid = false, aw_ready = false, w_valid = false, w_ready = false;
+    bool m_instr_ar = false, m_data_ar = false, m_data_aw = false, m_data_w = false;
+};
+
 class GateBench {
 public:
     GateBench(VerilatedContext* context, Checker& check, uint64_t seed)
@@ -218,6 +225,9 @@ public:
     // response channels by cycle, kept while record_responses is set
     bool record_responses = false;
     std::map<uint64_t, ResponseSample> response_seen;
+    // request ports by cycle, kept while record_ports is set
+    bool record_ports = false;
+    std::map<uint64_t, PortSample> port_seen;
 
     // per program request: cycles of interest
     std::vector<int64_t> accept_cycle, checked_cycle, system_cycle, answer_cycle;
@@ -236,6 +246,7 @@ public:
     std::vector<int64_t> fetch_present, fetch_accept_cycle;
 
     uint64_t now() const { return check_.cycle; }
+    size_t writes_delivered() const { return writes_delivered_; }
 
     void set_window(unsigned n, uint32_t base, uint32_t mask, bool enable) {
         base_[n] = (base & 0xFFFFF000u) | (enable ? 1 : 0);
@@ -419,6 +430,41 @@ public:
         restart_from_commit();
         core_halted_ = false;
     }
+
+    // Freeze, core reset and drain after the event, as above, up to the
+    // resume cycle.
+    void drain_from_event() {
+        cycle();
+        mm_valid_ = false;
+        freeze_ = true;
+        core_flush_ = true;
+        core_halted_ = true;
+        for (unsigned i = 0; i < 4; i++) cycle();
+        core_flush_ = false;
+        clear_core_side();
+        diff_from_ = UINT64_MAX;
+        unsigned guard = 0;
+        for (unsigned i = 0; i < 40 || (!dut_->drain_done_o && guard < 2000); i++, guard++) cycle();
+        check_.expect(dut_->drain_done_o, "drain completed");
+        check_.expect(sys_reads_.empty() && !dut_->m_data_arvalid, "no system data read open after the drain");
+    }
+
+    // Resume cycle with freeze_i low, as the sequencers drive it, or high.
+    // An escalation begun in the resume cycle raises freeze_i in the next
+    // cycle with no core flush, and the core runs on until halt_core().
+    void resume_after_drain(bool freeze_shown, bool escalate) {
+        resume_ = true;
+        freeze_ = freeze_shown;
+        cycle();
+        resume_ = false;
+        freeze_ = escalate;
+        stop_commit_ = escalate;
+        rollbacks++;
+        restart_from_commit();
+        core_halted_ = false;
+    }
+
+    void halt_core() { core_halted_ = true; }
 
     void cycle();
 
@@ -916,6 +962,23 @@ void GateBench::observe() {
     seen.i_resp = d.s_instr_rresp;
     seen.i_last = d.s_instr_rlast;
     if (record_responses) response_seen[now()] = seen;
+
+    if (record_ports) {
+        PortSample port;
+        port.i_ar_valid = d.s_instr_arvalid;
+        port.i_ar_ready = d.s_instr_arready;
+        port.ar_valid = d.s_data_arvalid;
+        port.ar_ready = d.s_data_arready;
+        port.aw_valid = d.s_data_awvalid;
+        port.aw_ready = d.s_data_awready;
+        port.w_valid = d.s_data_wvalid;
+        port.w_ready = d.s_data_wready;
+        port.m_instr_ar = d.m_instr_arvalid;
+        port.m_data_ar = d.m_data_arvalid;
+        port.m_data_aw = d.m_data_awvalid;
+        port.m_data_w = d.m_data_wvalid;
+        port_seen[now()] = port;
+    }
 
     // frozen or core held: nothing accepted
     if (frozen || core_flush_) {
@@ -2686,6 +2749,130 @@ KSL_TEST(gate_freeze_shown_response, 200000) {
         bench.reset();
         bench.response_seen.clear();
     }
+}
+
+// A rollback drains and resumes, with freeze_i low in the resume cycle as
+// the sequencers drive it, or high. In half the rounds an escalation begun in
+// the resume cycle raises freeze_i in the next cycle with no core flush, and
+// core 0 presents requests until its halt takes effect. Every ready toward
+// the core must then be low from that cycle on, and no request may reach the
+// system. Otherwise the resume alone ends the freeze, so every ready is high
+// in the next cycle, and the program completes.
+KSL_TEST(gate_freeze_after_resume, 200000) {
+    GateBench bench(context, check, seed);
+    Rng& rng = bench.rng();
+    bench.options.fetch_enable = true;
+    bench.options.overlap_pct = 100;
+    bench.options.data_sys.latency_min = 1;
+    bench.options.data_sys.latency_max = 16;
+    bench.options.checked_pct = 60;
+    bench.record_ports = true;
+    bench.reset();
+    GenConfig config;
+    config.device_pct = 30;
+    unsigned fetch_rounds = 0;
+    for (unsigned round = 0; round < 24; round++) {
+        bool freeze_shown = round & 1;
+        bool escalate = round & 2;
+        Memory start_image = bench.system_memory;
+        bench.load_program(generate(rng, 40, config));
+        std::vector<FetchRequest> fetches;
+        for (unsigned n = 0; n < 24; n++) fetches.push_back(make_fetch(rng, true, true));
+        bench.load_fetches(fetches);
+
+        uint64_t start = bench.now(), run = rng.range(20, 120);
+        while (bench.now() - start < run && bench.commit_point() + 4 < bench.program().size()) bench.cycle();
+        bench.mismatch_next();
+        bench.drain_from_event();
+        uint64_t resume = bench.now();
+        bench.resume_after_drain(freeze_shown, escalate);
+
+        // The drain left the gate empty and the core presented nothing in the
+        // resume cycle, so only a freeze can hold a ready low in the next one.
+        if (!escalate) {
+            bench.run_to_completion(8000);
+            bench.final_checks();
+            check.expect(bench.port_seen.count(resume + 1), "cycle after the resume recorded");
+            const PortSample& next = bench.port_seen[resume + 1];
+            check.expect(next.i_ar_ready && next.ar_ready && next.aw_ready && next.w_ready,
+                         "every ready toward the core high in the cycle after the resume");
+            bench.port_seen.clear();
+            continue;
+        }
+
+        // escalated core runs on, then halts
+        size_t committed = bench.commit_point();
+        unsigned running = rng.range(2, 12);
+        for (unsigned i = 0; i < running; i++) bench.cycle();
+        bench.halt_core();
+        for (unsigned i = 0; i < 40; i++) bench.cycle();
+        uint64_t end = bench.now();
+        check.expect(bench.dut().drain_done_o, "gate empty in the escalation");
+        check.eq("no commit in the escalation", bench.commit_point(), committed);
+        check.eq("escalation cycles recorded", bench.port_seen.count(resume) + bench.port_seen.count(end - 1), size_t(2));
+
+        const PortSample& next = bench.port_seen[resume + 1];
+        check.expect(next.ar_valid || next.aw_valid || next.w_valid,
+                     "data request presented in the cycle after the resume");
+        if (next.i_ar_valid) fetch_rounds++;
+        for (uint64_t c = resume + 1; c < end; c++) {
+            const PortSample& p = bench.port_seen[c];
+            if (p.i_ar_ready || p.ar_ready || p.aw_ready || p.w_ready) {
+                check.fail("ready toward the core high %llu cycles after the resume (fetch AR %d, AR %d, AW %d, W %d)",
+                           (unsigned long long)(c - resume), p.i_ar_ready, p.ar_ready, p.aw_ready, p.w_ready);
+                break;
+            }
+        }
+        check.checks++;
+
+        // The drain emptied the gate before the resume, so any system request
+        // from the resume on comes from a request taken after it.
+        for (uint64_t c = resume; c < end; c++) {
+            const PortSample& p = bench.port_seen[c];
+            if (p.m_instr_ar || p.m_data_ar || p.m_data_aw || p.m_data_w) {
+                check.fail("system request %llu cycles after the resume (fetch AR %d, AR %d, AW %d, W %d)",
+                           (unsigned long long)(c - resume), p.m_instr_ar, p.m_data_ar, p.m_data_aw, p.m_data_w);
+                break;
+            }
+        }
+        check.checks++;
+
+        // Writes reach the system once each and in program order, which the
+        // bench checks as they arrive. Every committed write has arrived, and
+        // at most the next one besides, released before the event as the next
+        // to commit.
+        const std::vector<DataRequest>& program = bench.program();
+        size_t committed_writes = 0;
+        for (size_t i = 0; i < committed; i++)
+            if (program[i].write && !program[i].illegal) committed_writes++;
+        size_t next_write = committed < program.size() && program[committed].write && !program[committed].illegal;
+        size_t delivered = bench.writes_delivered();
+        check.expect(delivered >= committed_writes && delivered <= committed_writes + next_write,
+                     "committed writes reach the system, and nothing younger than the next to commit");
+        Memory image = start_image;
+        size_t applied = 0;
+        for (const auto& r : program) {
+            if (applied == delivered) break;
+            if (!r.write || r.illegal) continue;
+            if (!r.error) image.write(r.addr, r.data, r.strb);
+            applied++;
+        }
+        std::map<uint32_t, uint8_t> touched = image.bytes;
+        touched.insert(bench.system_memory.bytes.begin(), bench.system_memory.bytes.end());
+        for (const auto& entry : touched) {
+            if (bench.system_memory.get(entry.first) != image.get(entry.first)) {
+                check.fail("memory byte 0x%08x seen 0x%02x expected 0x%02x after the escalation", entry.first,
+                           bench.system_memory.get(entry.first), image.get(entry.first));
+                break;
+            }
+        }
+        check.checks++;
+
+        // fail-safe ends only with rst_n
+        bench.reset();
+        bench.port_seen.clear();
+    }
+    check.expect(fetch_rounds >= 8, "fetches presented in the cycle after the resume");
 }
 
 int main(int argc, char** argv) { return run_unit_main(argc, argv); }
