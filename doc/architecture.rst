@@ -3735,9 +3735,9 @@ an inverted output would save an inverter per bit of the opposite-polarity
 stages of the compare and the fan-out, about 635 cells, but Yosys does not
 use that output, and a wrapper around the library cell was not written.
 
-On the RTL as delivered, ``make synth`` gives 29,245 standard cells for the
-dual build, 32,617 for the split-lock configuration and 33,205 for the
-triple build. The split-lock mode therefore costs 3,372 cells in this pair
+On the RTL as delivered, ``make synth`` gives 29,412 standard cells for the
+dual build, 32,394 for the split-lock configuration and 33,227 for the
+triple build. The split-lock mode therefore costs 2,982 cells in this pair
 of runs against the plan's guide of 2,200, most of them in the split port.
 
 Layout Constraints

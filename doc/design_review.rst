@@ -142,7 +142,7 @@ The findings are listed in the table below.
        on payload storage, and synthesis of the dual build once it exists.
      - ``make synth`` and ``make synth-units``. The run fails when the
        standard cells reach the target, and ``make area`` runs it for both
-       builds in CI. The dual build measures 29,245 standard cells
+       builds in CI. The dual build measures 29,412 standard cells
        and the SRAM macro against under 30,000.
    * - R12
      - The hold buffer is full and a store to A waits with AW and W valid. A

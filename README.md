@@ -181,10 +181,10 @@ says otherwise. Each names the make target that measured it.
 | Cover points | 66 of 66 hit, 7 of them the split-lock configuration's | every point of the test plan | `make coverage` |
 | Mutants | 67 rows: 58 killed, 9 survived (rows 18 and 24 waived as equivalent by inspection, rows 27, 39, 47, 49, 61, 62 and 63 proved equivalent by `dv/mutants/proofs/voter_encoder.sh`, `gate_order_regs.sh`, `reset_guard.sh` and `log_kind_reset.sh`, which each run repeats). Row 63 is equivalent at the outputs that the I/O log defines and differs in `rq_done_o` and `rq_match_o` while replay is inactive | | `make mutants` |
 | Formal | the gate's release rule and the log's single replay are proved unbounded by k-induction, each at reduced and at full size, and the gate's load-error properties at reduced size (gate 19 s reduced and 38 s full at depth 8, log 3 s reduced and 10 s full, each with a cover task) | | `make formal` |
-| Area, dual build | 29,245 standard cells and 1 SRAM macro (`RM_IHPSG13_1P_64x64_c2_bm_bist`) | under 30,000 cells and one macro | `make synth`, `make area` |
-| Area, split-lock configuration | 32,617 standard cells and 1 SRAM macro, so the mode costs 3,372 cells (listed below) | reported beside the dual build; the plan's guide for the mode is 2,200 | `make synth CONFIG=split` |
-| Area, triple build | 33,205 standard cells and 1 SRAM macro | under 38,000 cells and one macro | `make synth TOP=ksl_triple_top`, `make area` |
-| Timing, synthesis | worst setup slack +1.300 ns (dual), +1.366 ns (split-lock) and +1.730 ns (triple) at 10.417 ns, slow corner (1.08 V, 125 C), with the port delays of `syn/ksl.sdc` (skew allowance 0.25 ns), before placement, no wire load, ideal clock | 96 MHz | `make synth` |
+| Area, dual build | 29,412 standard cells and 1 SRAM macro (`RM_IHPSG13_1P_64x64_c2_bm_bist`) | under 30,000 cells and one macro | `make synth`, `make area` |
+| Area, split-lock configuration | 32,394 standard cells and 1 SRAM macro, so the mode costs 2,982 cells (listed below) | reported beside the dual build; the plan's guide for the mode is 2,200 | `make synth CONFIG=split` |
+| Area, triple build | 33,227 standard cells and 1 SRAM macro | under 38,000 cells and one macro | `make synth TOP=ksl_triple_top`, `make area` |
+| Timing, synthesis | worst setup slack +1.404 ns (dual), +1.626 ns (split-lock) and +1.848 ns (triple) at 10.417 ns, slow corner (1.08 V, 125 C), with the port delays of `syn/ksl.sdc` (skew allowance 0.25 ns), before placement, no wire load, ideal clock | 96 MHz | `make synth` |
 | Input-to-output paths | none in either build or in the split-lock configuration: no output port depends combinationally on an input port | none | `make synth` (`syn/io_paths.tcl`) |
 | Alarm network paths | leaf pending bit to a level-3 register 4.99 ns (slack +5.22 ns), leaf valid up and acknowledge down 3.47 ns (slack +6.74 ns), collector acknowledge to a leaf 2.56 ns (slack +7.64 ns), from OpenSTA path queries by hand on the netlist of `make synth` of the RTL as delivered, at the slow corner, which no make target repeats | 96 MHz | OpenSTA by hand |
 | Layout, dual build | 41,258 of 41,258 signal nets routed, 0 router DRC violations, 0 antenna violations (38 and then 11 diodes), worst setup slack +0.216 ns (slow) and +4.948 ns (fast), worst hold slack +0.384 ns and +0.046 ns, no capacitance or slew violation (worst +5.9% and +2.0% of the limit), registers from -0.121 to +0.089 ns (slow) and -0.060 to +0.023 ns (fast) around the reference register's clock latency, 40,424 cells, 86 minutes of flow. The three layouts come from one plain `make pnr` in a clean clone at commit 012cb19, the three builds side by side on eight cores, three each, 99 minutes for the whole target with the checks and gate-level runs, under 3 GB per flow. The same run folder then took a plain `make pnr` at commit c636c1b, which has the check as delivered, found every flow up to date and passed the check and gate-level runs again. The commits after 012cb19 change the check, the documents and comment lines of `syn/ksl.sdc`, and no flow setting or design file | every net routed, no DRC or antenna violation, no negative slack, no capacitance or slew violation, registers within *s* = 0.25 ns of the reference | `make pnr` |
@@ -225,8 +225,8 @@ test or a weakness, with its reason.
   Most of it is `make test`, which builds the three configurations with
   coverage, runs the directed lists one test after another and runs two
   campaigns of 10,000 upsets and one of 1,000.
-- The split-lock mode costs 3,372 cells (32,617 for the split-lock
-  configuration against 29,245 for the dual build, `make synth CONFIG=split`),
+- The split-lock mode costs 2,982 cells (32,394 for the split-lock
+  configuration against 29,412 for the dual build, `make synth CONFIG=split`),
   above the plan's guide of 2,200. The difference of two flat runs moves by
   a few hundred cells with small changes in either. The split port alone maps to about 2,400
   cells: its slices and order tracking hold about 880 flops, and eight
