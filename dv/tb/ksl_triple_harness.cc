@@ -349,8 +349,19 @@ void KslTripleHarness::monitor_restore(const CoreInputs in[3]) {
   if (restores_.empty()) return;
   RestoreSeen& open = restores_.back();
   if (!in[0].rst_n && core_rst_last_[0]) open.core_resets++;
-  for (int index = 0; index < ksl_triple::COPIES; index++)
-    if (in[index].resume && !open.resume_copy[index]) open.resume_copy[index] = cycle_;
+
+  // A trailing copy's pulse belongs to the restore that core 0 resumed, also when the next halt request has
+  // risen in between
+  for (int index = 0; index < ksl_triple::COPIES; index++) {
+    if (!in[index].resume) continue;
+    RestoreSeen* owner = &open;
+    for (auto it = restores_.rbegin(); index > 0 && it != restores_.rend(); ++it)
+      if (it->resume && !it->resume_copy[index]) {
+        owner = &*it;
+        break;
+      }
+    if (!owner->resume_copy[index]) owner->resume_copy[index] = cycle_;
+  }
   if (in[0].resume && !open.resume) {
     open.resume = cycle_;
     int owed = system_->outstanding();
