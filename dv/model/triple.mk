@@ -7,9 +7,9 @@ TRIPLE_RTL_F    ?= rtl/ksl_triple.f rtl/ksl_sim.f rtl/ksl_sva_triple.f
 TRIPLE_DIR      := $(abspath $(BUILD))/triple
 TRIPLE_BIN      := $(TRIPLE_DIR)/Vksl_triple_top
 TRIPLE_TB       := $(addprefix $(abspath $(TB_DIR))/,ksl_triple_tests.cc ksl_triple_tests_ports.cc ksl_triple_tests_errors.cc ksl_triple_tests_config.cc \
-                   ksl_triple_tests_majority.cc ksl_triple_tests_escalate.cc ksl_triple_harness.cc ksl_triple_probe.cc \
-                   ksl_triple_traffic.cc ksl_traffic_core.cc ksl_core.cc ksl_trace.cc ksl_system.cc) \
-                   $(abspath model)/ksl_ref_model.cpp
+                   ksl_triple_tests_majority.cc ksl_triple_tests_escalate.cc ksl_triple_tests_resume.cc ksl_triple_harness.cc \
+                   ksl_triple_probe.cc ksl_triple_traffic.cc ksl_traffic_core.cc ksl_core.cc ksl_trace.cc ksl_system.cc) \
+                   $(addprefix $(abspath model)/,ksl_ref_model.cpp ksl_scoreboard.cpp ksl_triple_bench.cpp)
 TRIPLE_SV       := $(abspath $(TB_DIR))/ksl_collector_probe.sv $(sort $(wildcard $(abspath faults/triple)/*.sv))
 ifeq ($(COVERAGE),1)
 TRIPLE_TB       += $(abspath $(TB_DIR))/ksl_coverage.cc

@@ -245,3 +245,4 @@ const std::vector<TripleTestCase>& triple_error_tests();
 const std::vector<TripleTestCase>& triple_config_tests();
 const std::vector<TripleTestCase>& triple_majority_tests();
 const std::vector<TripleTestCase>& triple_escalate_tests();
+const std::vector<TripleTestCase>& triple_resume_tests();

@@ -1562,6 +1562,7 @@ const std::vector<TripleTestCase>& triple_tests() {
     tests.insert(tests.end(), triple_config_tests().begin(), triple_config_tests().end());
     tests.insert(tests.end(), triple_majority_tests().begin(), triple_majority_tests().end());
     tests.insert(tests.end(), triple_escalate_tests().begin(), triple_escalate_tests().end());
+    tests.insert(tests.end(), triple_resume_tests().begin(), triple_resume_tests().end());
     joined = true;
   }
   return tests;
