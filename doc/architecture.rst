@@ -2314,8 +2314,9 @@ Checker                        Properties
                                cache, protection, data and strobes), no
                                release without a voted write, no ready toward
                                core 0 while it is in reset, and every ready
-                               toward core 0 high in its resume cycle and the
-                               one after
+                               toward core 0 high in its resume cycle and,
+                               unless a restore or an escalation has begun
+                               in it, in the one after
 =============================  ===============================================
 
 ``ksl_triple_release_sva`` is bound into ``ksl_triple_top`` and builds its

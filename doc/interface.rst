@@ -871,7 +871,10 @@ From the freeze until resume every ready toward the cores is low, so a
 request that a core presents while it is held in reset is never taken and
 never reaches the system. The readies toward core 0 are high in the cycle
 in which it sees ``c0_resume_o``, so a fetch or data request that core 0
-presents in the first cycle after its resume is taken in that cycle.
+presents in the first cycle after its resume is taken in that cycle. An
+escalation that begins in the resume cycle is the exception: it holds the
+cores in reset from the next cycle, and every ready toward them is low from
+then on.
 
 A disagreement, a field with no majority or a collector reaction during a
 restore does not start a new one.
