@@ -3826,6 +3826,12 @@ and bear on the cell count or on routing are listed in the following table.
        third of Metal2, left Metal4 and Metal5 nearly empty, and the
        detailed router's first pass ended with about 25,000 Metal2 shorts
        and spacing violations
+   * - Placement density
+     - 0.56 in the dual build, 0.60 in the split-lock and triple builds
+     - At 0.60 the dual build's global route ran over capacity (GRT-0232)
+       after the hold repair on the global route added 236 buffers, in the
+       incremental route that follows the repair. The other two builds
+       route at 0.60
    * - Cell padding
      - one site on each side, in global and detailed placement
      - A free site beside each cell gives the pins of neighbouring cells a

@@ -79,7 +79,14 @@ export ADDITIONAL_GDS       = $(SRAM_DIR)/gds/$(SRAM).gds
 # The power ring sits in the 20 um between core and die.
 export CORE_UTILIZATION   ?= 45
 export CORE_MARGIN         = 20
+
+# At 0.60 the hold buffers of the dual build overran the incremental global
+# route after timing repair, so its cells are spread a little wider.
+ifeq ($(NICKNAME),ksl_dual_top)
+export PLACE_DENSITY      ?= 0.56
+else
 export PLACE_DENSITY      ?= 0.60
+endif
 export PDN_TCL             = $(KSL_ROOT)/syn/pdn.tcl
 export MAKE_TRACKS         = $(KSL_ROOT)/syn/make_tracks.tcl
 export MACRO_PLACEMENT_TCL = $(KSL_ROOT)/syn/macro_place.tcl
