@@ -73,7 +73,7 @@ TB_SOURCES := $(addprefix $(abspath $(TB_DIR))/,ksl_main.cc ksl_tests.cc ksl_har
               ksl_probe.cc ksl_tests_alarm.cc ksl_tests_selftest.cc ksl_tests_fetchbound.cc ksl_traffic.cc ksl_tests_rate.cc \
               ksl_tests_replay.cc ksl_tests_load_err.cc ksl_tests_log_frozen.cc ksl_model_check.cc ksl_tests_sequencer.cc \
               ksl_tests_fault_report.cc \
-              ksl_tests_resume_freeze.cc ksl_tests_reset_response.cc) \
+              ksl_tests_resume_freeze.cc ksl_tests_reset_response.cc ksl_tests_resume_causes.cc) \
               $(abspath model)/ksl_ref_model.cpp $(abspath model)/ksl_scoreboard.cpp
 # Test-only SystemVerilog: the collector probe and the faults that tests switch on by plusarg
 TB_SV      := $(abspath $(TB_DIR))/ksl_collector_probe.sv $(sort $(wildcard $(abspath faults)/*.sv))

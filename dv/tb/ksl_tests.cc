@@ -1587,6 +1587,7 @@ const std::vector<TestCase>& sequencer_tests();
 const std::vector<TestCase>& fault_report_tests();
 const std::vector<TestCase>& resume_freeze_tests();
 const std::vector<TestCase>& reset_response_tests();
+const std::vector<TestCase>& resume_cause_tests();
 #ifdef KSL_SPLIT_LOCK
 const std::vector<TestCase>& split_tests();
 #endif
@@ -1631,7 +1632,7 @@ const std::vector<TestCase>& top_tests() {
   static const bool joined = [] {
     for (const auto* more : {&alarm_tests(), &selftest_tests(), &fetchbound_tests(), &rate_tests(), &replay_tests(),
                               &load_err_tests(), &log_frozen_tests(), &sequencer_tests(), &fault_report_tests(),
-                              &resume_freeze_tests(), &reset_response_tests()})
+                              &resume_freeze_tests(), &reset_response_tests(), &resume_cause_tests()})
       tests.insert(tests.end(), more->begin(), more->end());
 #ifdef KSL_SPLIT_LOCK
     tests.insert(tests.end(), split_tests().begin(), split_tests().end());
