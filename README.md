@@ -282,6 +282,15 @@ test or a weakness, with its reason.
   `triple_drain_timeout`, `triple_drain_step_timeout`,
   `triple_three_restores`, the two posted-response tests and
   `triple_escalate_sweep` reset the cores with a system transaction owed.
+- `split_lock_resume_alarm_escalate` fails before its stimulus starts. The
+  split port checker's `a_write_half_once` fires at the model's first rising
+  edge, with `rst_n` low from the first evaluation, at the run seed of the
+  lists (1 and 2, not 3 or 4). Its disable condition holds `rst_n` low, and
+  a run with a time step of its own before that edge fails the same way, so
+  the likely cause is the sampled values that Verilator gives the first edge
+  from the random start state, not the split port. Every check of the test
+  passes, and the same case passes in the dual build
+  (`top_resume_alarm_escalate`). The cause was not traced further.
 - Core 0's data port refuses a request by a conservative ready where
   registered state cannot place it (interface specification, Port timing).
   Any held read refuses every load, because a load's ID is known only at its
