@@ -10,3 +10,4 @@ rtl/sva/ksl_config_sva.sv
 rtl/sva/ksl_cover_sva.sv
 rtl/sva/ksl_triple_release_sva.sv
 rtl/sva/ksl_core_reset_sva.sv
+rtl/sva/ksl_halt_ready_sva.sv
