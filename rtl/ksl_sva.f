@@ -1,3 +1,4 @@
++define+KSL_SVA_TOP
 rtl/sva/ksl_fanout_sva.sv
 rtl/sva/ksl_compare_sva.sv
 rtl/sva/ksl_commit_gate_sva.sv

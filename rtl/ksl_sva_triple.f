@@ -1,3 +1,4 @@
++define+KSL_SVA_TOP
 +define+KSL_SVA_TRIPLE
 rtl/sva/ksl_fanout_sva.sv
 rtl/sva/ksl_voter_sva.sv

@@ -131,6 +131,7 @@ module ksl_commit_gate_sva #(
     input wire [   `KSL_HOLD_DEPTH-1:0] hold_cmp_ok,
     // release after agreement, end to end
     input wire                          store_checked_i,
+    input wire                          freeze_i,
     input wire                          resume_i,
     input wire                          rel_ar,
     input wire [   `KSL_HOLD_IDX_W-1:0] release_idx,
@@ -326,6 +327,14 @@ module ksl_commit_gate_sva #(
   a_s_ready_frozen :
   assert property (@(posedge clk) disable iff (!rst_n)
       frozen |-> !s_instr_arready && !s_data_arready && !s_data_awready && !s_data_wready);
+
+`ifdef KSL_SVA_TOP
+  // In both builds the sequencer is idle again in its resume cycle, so freeze
+  // never comes with resume and the gate's resume term is not reached. The
+  // unit bench drives the two freely, so the check is left to the builds.
+  a_freeze_resume_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(freeze_i && resume_i));
+`endif
 
   // Program order: no store half while an older load waits, no load while
   // an older store half waits or a store is incomplete
