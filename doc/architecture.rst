@@ -936,7 +936,10 @@ whatever ``freeze_i`` shows in its own cycle. A ``freeze_i`` in the cycle after
 the pulse freezes the gate again at once, so a rollback or escalation that
 the sequencer or restore controller starts in a resume cycle lowers every
 ready toward core 0 from the first cycle of its freeze, with or without a
-core flush.
+core flush. Neither the sequencer nor the restore controller shows
+``freeze_i`` in its resume cycle, so in the builds the pulse never meets a
+freeze (``a_freeze_resume_apart``), and only the gate's unit bench reaches
+that case.
 While frozen:
 
 * every ready toward core 0 is low and no new response is shown. A read beat,
@@ -3414,6 +3417,18 @@ and the sequencer checker the state register. The checked rules are summarised b
      - No instruction RVALID, data RVALID or BVALID toward a core in a cycle
        in which its ``cN_rst_n_o`` is low, from the edge after the first
        one that samples ``rst_n`` low.
+   * - Core readies (``ksl_halt_ready_sva``, bound into both tops)
+     - In the dual build and in lock mode, no instruction ARREADY, data
+       ARREADY, AWREADY or WREADY toward a core from the first cycle of its
+       ``cN_halt_req_o`` to the cycle before its ``cN_resume_o``, for a
+       rollback and for an escalation alike. In the triple build, none toward
+       core 0 from the freeze, or from the cycle after a frame whose voted
+       halt acknowledge is high in a restore, to the cycle before
+       ``c0_resume_o``, and none toward cores 1 and 2 one and two cycles
+       later. From an escalation's source 1 pulse until ``rst_n`` (in the
+       triple build a restore failure's), with each core's skew, no ready
+       and no new response toward a core, which is held halted out of reset
+       in the dual build and in reset in the triple build.
    * - Compare
      - A bit-level reference compare with its own field table and code list
        checks every status output in t+3 and every event, code and multiple
