@@ -1,3 +1,4 @@
++define+KSL_SVA_TOP
 +define+KSL_SVA_TRIPLE
 rtl/sva/ksl_fanout_sva.sv
 rtl/sva/ksl_voter_sva.sv
@@ -10,3 +11,4 @@ rtl/sva/ksl_config_sva.sv
 rtl/sva/ksl_cover_sva.sv
 rtl/sva/ksl_triple_release_sva.sv
 rtl/sva/ksl_core_reset_sva.sv
+rtl/sva/ksl_halt_ready_sva.sv
