@@ -408,19 +408,7 @@ public:
     }
 
     void rollback_from_event() {
-        cycle();
-        mm_valid_ = false;
-        freeze_ = true;
-        core_flush_ = true;
-        core_halted_ = true;
-        for (unsigned i = 0; i < 4; i++) cycle();
-        core_flush_ = false;
-        clear_core_side();
-        diff_from_ = UINT64_MAX;
-        unsigned guard = 0;
-        for (unsigned i = 0; i < 40 || (!dut_->drain_done_o && guard < 2000); i++, guard++) cycle();
-        check_.expect(dut_->drain_done_o, "drain completed");
-        check_.expect(sys_reads_.empty() && !dut_->m_data_arvalid, "no system data read open after the drain");
+        drain_from_event();
         resume_ = true;
         cycle();
         resume_ = false;
@@ -431,8 +419,7 @@ public:
         core_halted_ = false;
     }
 
-    // Freeze, core reset and drain after the event, as above, up to the
-    // resume cycle.
+    // Freeze, core reset and drain after the event, up to the resume cycle
     void drain_from_event() {
         cycle();
         mm_valid_ = false;
