@@ -3891,9 +3891,9 @@ and bear on the cell count or on routing are listed in the following table.
    * - Antenna repair
      - after global routing and after detailed routing
      - With the settings above the repair after global routing takes under
-       a minute. After detailed routing the dual build took 38 and then 11
-       diodes, the split-lock configuration 85 and then 3, and the triple
-       build 89 and then 1, each ending with no antenna violation
+       a minute. After detailed routing the dual build took 82 and then 2
+       diodes, the split-lock configuration 67, and the triple build 64 and
+       then 1, each ending with no antenna violation
 
 Sign-off
 --------

@@ -34,12 +34,12 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # of make pnr (6_ksl_signoff.rpt):
 #
 #   build            corner  Lb (ns)  register mean  min    max
-#   ksl_dual_top     slow    1.828    1.792          1.707  1.917
-#   ksl_dual_top     fast    0.858    0.836          0.798  0.881
-#   ksl_dual_split   slow    1.783    1.782          1.668  1.918
-#   ksl_dual_split   fast    0.846    0.842          0.785  0.899
-#   ksl_triple_top   slow    1.724    1.732          1.646  1.936
-#   ksl_triple_top   fast    0.809    0.813          0.768  0.900
+#   ksl_dual_top     slow    1.838    1.786          1.666  2.010
+#   ksl_dual_top     fast    0.859    0.833          0.780  0.923
+#   ksl_dual_split   slow    1.765    1.763          1.656  1.927
+#   ksl_dual_split   fast    0.832    0.835          0.790  0.912
+#   ksl_triple_top   slow    1.826    1.749          1.692  1.905
+#   ksl_triple_top   fast    0.863    0.826          0.796  0.888
 #
 # The allowance covers the block's own tree as well. With clock routing on
 # Metal4 and Metal5 and buffered trunks, the routed layouts at s = 0.15 ns

@@ -187,10 +187,10 @@ says otherwise. Each names the make target that measured it.
 | Timing, synthesis | worst setup slack +1.404 ns (dual), +1.626 ns (split-lock) and +1.848 ns (triple) at 10.417 ns, slow corner (1.08 V, 125 C), with the port delays of `syn/ksl.sdc` (skew allowance 0.25 ns), before placement, no wire load, ideal clock | 96 MHz | `make synth` |
 | Input-to-output paths | none in either build or in the split-lock configuration: no output port depends combinationally on an input port | none | `make synth` (`syn/io_paths.tcl`) |
 | Alarm network paths | leaf pending bit to a level-3 register 4.99 ns (slack +5.22 ns), leaf valid up and acknowledge down 3.47 ns (slack +6.74 ns), collector acknowledge to a leaf 2.56 ns (slack +7.64 ns), from OpenSTA path queries by hand on the netlist of `make synth` of the RTL as delivered, at the slow corner, which no make target repeats | 96 MHz | OpenSTA by hand |
-| Layout, dual build | 41,258 of 41,258 signal nets routed, 0 router DRC violations, 0 antenna violations (38 and then 11 diodes), worst setup slack +0.216 ns (slow) and +4.948 ns (fast), worst hold slack +0.384 ns and +0.046 ns, no capacitance or slew violation (worst +5.9% and +2.0% of the limit), registers from -0.121 to +0.089 ns (slow) and -0.060 to +0.023 ns (fast) around the reference register's clock latency, 40,424 cells, 86 minutes of flow. The three layouts come from one plain `make pnr` in a clean clone at commit 012cb19, the three builds side by side on eight cores, three each, 99 minutes for the whole target with the checks and gate-level runs, under 3 GB per flow. The same run folder then took a plain `make pnr` at commit c636c1b, which has the check as delivered, found every flow up to date and passed the check and gate-level runs again. The commits after 012cb19 change the check, the documents and comment lines of `syn/ksl.sdc`, and no flow setting or design file | every net routed, no DRC or antenna violation, no negative slack, no capacitance or slew violation, registers within *s* = 0.25 ns of the reference | `make pnr` |
-| Layout, split-lock configuration | 45,584 of 45,584 nets, 0 DRC, 0 antenna (85 and then 3 diodes), setup +0.319 and +4.984 ns, hold +0.188 and +0.076 ns, no capacitance or slew violation (+25.6% and +7.7%), registers from -0.115 to +0.135 ns and -0.061 to +0.053 ns around the reference, 44,760 cells, 94 minutes of flow | the same | `make pnr` |
-| Layout, triple build | 46,318 of 46,318 nets, 0 DRC, 0 antenna (89 and then 1 diode), setup +1.209 and +5.344 ns, hold +0.218 and +0.080 ns, no capacitance or slew violation (+2.3% and +26.1%), registers from -0.078 to +0.212 ns and -0.041 to +0.091 ns around the reference, 45,165 cells, 88 minutes of flow | the same | `make pnr` |
-| Gate-level checks | on the routed netlists (`6_final.v`) of the same run, `top_r10_rollback_time` (dual), `split_mode_after_reset` (split-lock) and `triple_smoke` (triple) pass, and reset from X leaves every control output known (dual 1,312 checks, split-lock 1,536 with the strap high and 1,536 with it low, triple 1,792) | | `make pnr` (`make gls`) |
+| Layout, dual build | 41,153 of 41,153 signal nets routed, 0 router DRC violations, 0 antenna violations (82 and then 2 diodes), worst setup slack +0.687 ns (slow) and +5.131 ns (fast), worst hold slack +0.370 ns and +0.101 ns, no capacitance or slew violation (worst +26.7% and +16.7% of the limit), registers from -0.172 to +0.172 ns (slow) and -0.079 to +0.064 ns (fast) around the reference register's clock latency, 40,327 cells, 73 minutes of flow, placed at density 0.56. From `make pnr TOP=ksl_dual_top` in a clean clone at commit 2f5aaf1 on three cores, 72 minutes for the target with the check and gate-level runs. The split-lock and triple layouts come from one plain `make pnr` in a clean clone at commit 3630538, on eight cores, three per build, 84 minutes for the whole target. In that run the dual build, then placed at 0.60, failed its global route (GRT-0232), and commit 2f5aaf1 gives it 0.56 while the other two builds keep 0.60. The commits after 2f5aaf1 change tests, checkers and their file lists, and documents, and no design file or flow setting. Because the record of flow settings covers every file list, a plain `make pnr` at a later commit starts the three runs again | every net routed, no DRC or antenna violation, no negative slack, no capacitance or slew violation, registers within *s* = 0.25 ns of the reference | `make pnr` |
+| Layout, split-lock configuration | 45,490 of 45,490 nets, 0 DRC, 0 antenna (67 diodes), setup +0.647 and +5.093 ns, hold +0.211 and +0.106 ns, no capacitance or slew violation (+5.9% and +21.8%), registers from -0.109 to +0.162 ns and -0.042 to +0.080 ns around the reference, 44,658 cells, 65 minutes of flow | the same | `make pnr` |
+| Layout, triple build | 46,359 of 46,359 nets, 0 DRC, 0 antenna (64 and then 1 diode), setup +1.045 and +5.261 ns, hold +0.206 and +0.090 ns, no capacitance or slew violation (+5.0% and +20.3%), registers from -0.134 to +0.079 ns and -0.067 to +0.025 ns around the reference, 45,193 cells, 80 minutes of flow | the same | `make pnr` |
+| Gate-level checks | on the routed netlists (`6_final.v`) of the same runs, `top_r10_rollback_time` (dual), `split_mode_after_reset` (split-lock) and `triple_smoke` (triple) pass, and reset from X leaves every control output known (dual 1,312 checks, split-lock 1,536 with the strap high and 1,536 with it low, triple 1,792) | | `make pnr` (`make gls`) |
 | Protocol models | `ksl_messages` 2,125,254 states in 76 s and `ksl_pipeline` 920,217 states in 168 s, no error; each of the 18 rule variants that must fail stops on its expected counterexample; the whole target took 24 minutes on a loaded machine | under 5 minutes each | `make model` |
 | CI time | 82 minutes in one piece from a clean clone with an empty HOME on eight cores, passing, beside three layouts of `make pnr` that shared the same cores. The run before it, on eight cores beside one layout, took 63 minutes, of which `make area` took about 2 minutes, `make test` about 49 and `make coverage`, `make mutants` and `make formal` about 12 together. A whole run on two cores was not timed on this version; the last one, of the release 1.0 code, took 92 minutes | half an hour | `.ci/run` |
 
