@@ -174,10 +174,10 @@ says otherwise. Each names the make target that measured it.
 | Data-port rate, triple build | with an always-ready system and one-cycle memory, 0.563 loads per cycle (3.38 per read round trip of 6 cycles), 0.558 stores, 0.249 in lw/sw pairs, 0.453 and 0.474 in two mixed streams, 0.493 device reads and 0.257 in a mixed stream with device reads, each stream taking exactly as many cycles as a model of the specification's latencies and reset rule, over 400 accesses; a fetch outside every window and a device read leave in *t+5*, and every store leaves in the cycle that the write rule gives (`triple_store_release`); the tests print the cycles in which an input queue refused a request (none) | queues that never set the rate | `make test` (`test-triple`, `triple_rate_*`, `triple_store_release`) |
 | Core 1's ports, split mode | with an always-ready system, every path of the split port takes exactly 1 cycle (fetch to `m1_instr`, beat to core 1, load and store to `m1_data`, read beat and write response to core 1), each channel carries a transfer in every cycle (157 fetch beats, 32 loads and four stores in a row), and no ready toward core 1 is low while it shows a request | one transfer per cycle per channel | `make test` (`split_rate_core1`) |
 | Occupancy reached | hold buffer 4 of 4, I/O log 5 of 5 (random tests and `top_model_log_full`), four data requests and four fetch bursts outstanding in the stand-ins, 4 records after a fetch beat | | `make test` |
-| Tests | 494 passed, 3 failed (`top_rst_apb_in_reset`, `top_store_release` and `triple_core_reset_mid_traffic`, listed below), from a clean clone by `.ci/run`, with the split-lock configuration's tests and campaign in the run. The response monitor of every harness, the random tests and campaigns included, fails a run on a response valid shown to a core in a cycle in which its reset is low | | `make test` |
-| Coverage, dual build | 99.7% of lines (1,830 of 1,835), 98.0% of branches (737 of 752) | 90% of lines and of branches | `make coverage` |
-| Coverage, triple build | 98.9% of lines (1,746 of 1,765), 98.0% of branches (726 of 741) | 90% of lines and of branches | `make coverage` |
-| Coverage, split-lock configuration | 96.8% of lines (1,874 of 1,935), 93.6% of branches (743 of 794), from the split-lock directed runs and the `config_split` and `split_port` unit runs | 90% of lines and of branches | `make coverage` |
+| Tests | 509 passed, 4 failed (`top_rst_apb_in_reset`, `top_store_release`, `triple_core_reset_mid_traffic` and `split_lock_resume_alarm_escalate`, listed below), from a clean clone by `.ci/run`, with the split-lock configuration's tests and campaign in the run. The response monitor of every harness, the random tests and campaigns included, fails a run on a response valid shown to a core in a cycle in which its reset is low | | `make test` |
+| Coverage, dual build | 99.7% of lines (1,828 of 1,833), 98.1% of branches (738 of 752) | 90% of lines and of branches | `make coverage` |
+| Coverage, triple build | 98.9% of lines (1,744 of 1,763), 98.0% of branches (726 of 741) | 90% of lines and of branches | `make coverage` |
+| Coverage, split-lock configuration | 96.8% of lines (1,872 of 1,933), 93.8% of branches (745 of 794), from the split-lock directed runs and the `config_split` and `split_port` unit runs | 90% of lines and of branches | `make coverage` |
 | Cover points | 66 of 66 hit, 7 of them the split-lock configuration's | every point of the test plan | `make coverage` |
 | Mutants | 67 rows: 58 killed, 9 survived (rows 18 and 24 waived as equivalent by inspection, rows 27, 39, 47, 49, 61, 62 and 63 proved equivalent by `dv/mutants/proofs/voter_encoder.sh`, `gate_order_regs.sh`, `reset_guard.sh` and `log_kind_reset.sh`, which each run repeats). Row 63 is equivalent at the outputs that the I/O log defines and differs in `rq_done_o` and `rq_match_o` while replay is inactive | | `make mutants` |
 | Formal | the gate's release rule and the log's single replay are proved unbounded by k-induction, each at reduced and at full size, and the gate's load-error properties at reduced size (gate 19 s reduced and 38 s full at depth 8, log 3 s reduced and 10 s full, each with a cover task) | | `make formal` |
@@ -192,7 +192,7 @@ says otherwise. Each names the make target that measured it.
 | Layout, triple build | 46,359 of 46,359 nets, 0 DRC, 0 antenna (64 and then 1 diode), setup +1.045 and +5.261 ns, hold +0.206 and +0.090 ns, no capacitance or slew violation (+5.0% and +20.3%), registers from -0.134 to +0.079 ns and -0.067 to +0.025 ns around the reference, 45,193 cells, 80 minutes of flow | the same | `make pnr` |
 | Gate-level checks | on the routed netlists (`6_final.v`) of the same runs, `top_r10_rollback_time` (dual), `split_mode_after_reset` (split-lock) and `triple_smoke` (triple) pass, and reset from X leaves every control output known (dual 1,312 checks, split-lock 1,536 with the strap high and 1,536 with it low, triple 1,792) | | `make pnr` (`make gls`) |
 | Protocol models | `ksl_messages` 2,125,254 states in 76 s and `ksl_pipeline` 920,217 states in 168 s, no error; each of the 18 rule variants that must fail stops on its expected counterexample; the whole target took 24 minutes on a loaded machine | under 5 minutes each | `make model` |
-| CI time | 82 minutes in one piece from a clean clone with an empty HOME on eight cores, passing, beside three layouts of `make pnr` that shared the same cores. The run before it, on eight cores beside one layout, took 63 minutes, of which `make area` took about 2 minutes, `make test` about 49 and `make coverage`, `make mutants` and `make formal` about 12 together. A whole run on two cores was not timed on this version; the last one, of the release 1.0 code, took 92 minutes | half an hour | `.ci/run` |
+| CI time | 64 minutes in one piece from a clean clone with an empty HOME on eight cores, passing, beside two layouts of the dual build that shared the same cores. An earlier run, on eight cores beside one layout, took 63 minutes, of which `make area` took about 2 minutes, `make test` about 49 and `make coverage`, `make mutants` and `make formal` about 12 together. A whole run on two cores was not timed on this version; the last one, of the release 1.0 code, took 92 minutes | half an hour | `.ci/run` |
 
 The cell counts per unit with the hierarchy kept are listed below against
 the guide per unit that the area target sets. They are upper bounds,
@@ -220,8 +220,9 @@ pass, and they add up to more than the flat total.
 Each line below is a missing feature, a missed or unshown target, a failing
 test or a weakness, with its reason.
 
-- CI misses the half hour that the requirements aim at: `.ci/run` took 63
-  minutes on eight cores and, for the release 1.0 code, 92 minutes on two.
+- CI misses the half hour that the requirements aim at: `.ci/run` took 64
+  minutes on eight cores shared with layouts and, for the release 1.0 code,
+  92 minutes on two.
   Most of it is `make test`, which builds the three configurations with
   coverage, runs the directed lists one test after another and runs two
   campaigns of 10,000 upsets and one of 1,000.
